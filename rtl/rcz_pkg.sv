@@ -114,11 +114,12 @@ package rcz_pkg;
   // Tag order (receive arrival tags and drain tag)
   // ---------------------------------------------------------------------------
 
-  // True once the drain pointer has moved past tag
-  function automatic logic tag_passed(input tag_t tag, input tag_t drain_next);
-    tag_t distance;
-    distance = tag_t'(tag - drain_next);
-    return distance[TAG_W-1];
+  // True once the drain has moved past tag. Tags between the drain pointer and the next
+  // arrival tag are still pending; a half-space compare would misjudge a tag that waited
+  // while more than half the tag space drained.
+  function automatic logic tag_passed(input tag_t tag, input tag_t drain_next,
+                                      input tag_t arrival_next);
+    return tag_t'(tag - drain_next) >= tag_t'(arrival_next - drain_next);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -140,20 +141,20 @@ package rcz_pkg;
 
   // BTH opcodes, RC transport
   typedef enum logic [7:0] {
-    OP_SEND_FIRST        = 8'h00,
-    OP_SEND_MIDDLE       = 8'h01,
-    OP_SEND_LAST         = 8'h02,
-    OP_SEND_ONLY         = 8'h04,
-    OP_WRITE_FIRST       = 8'h06,
-    OP_WRITE_MIDDLE      = 8'h07,
-    OP_WRITE_LAST        = 8'h08,
-    OP_WRITE_ONLY        = 8'h0A,
-    OP_READ_REQUEST      = 8'h0C,
-    OP_READ_RESP_FIRST   = 8'h0D,
-    OP_READ_RESP_MIDDLE  = 8'h0E,
-    OP_READ_RESP_LAST    = 8'h0F,
-    OP_READ_RESP_ONLY    = 8'h10,
-    OP_ACKNOWLEDGE       = 8'h11
+    OP_SEND_FIRST       = 8'h00,
+    OP_SEND_MIDDLE      = 8'h01,
+    OP_SEND_LAST        = 8'h02,
+    OP_SEND_ONLY        = 8'h04,
+    OP_WRITE_FIRST      = 8'h06,
+    OP_WRITE_MIDDLE     = 8'h07,
+    OP_WRITE_LAST       = 8'h08,
+    OP_WRITE_ONLY       = 8'h0A,
+    OP_READ_REQUEST     = 8'h0C,
+    OP_READ_RESP_FIRST  = 8'h0D,
+    OP_READ_RESP_MIDDLE = 8'h0E,
+    OP_READ_RESP_LAST   = 8'h0F,
+    OP_READ_RESP_ONLY   = 8'h10,
+    OP_ACKNOWLEDGE      = 8'h11
   } bth_opcode_e;
 
   localparam logic [2:0] BTH_TRANSPORT_RC = 3'b000;
@@ -171,8 +172,7 @@ package rcz_pkg;
   endfunction
 
   function automatic logic opcode_has_reth(input logic [7:0] opcode);
-    return (opcode == OP_WRITE_FIRST) || (opcode == OP_WRITE_ONLY) ||
-        (opcode == OP_READ_REQUEST);
+    return (opcode == OP_WRITE_FIRST) || (opcode == OP_WRITE_ONLY) || (opcode == OP_READ_REQUEST);
   endfunction
 
   function automatic logic opcode_has_aeth(input logic [7:0] opcode);
@@ -186,10 +186,10 @@ package rcz_pkg;
   localparam logic [2:0] AETH_NAK = 3'b011;
 
   typedef enum logic [4:0] {
-    NAK_PSN_SEQ_ERR    = 5'd0,
-    NAK_INVALID_REQ    = 5'd1,
-    NAK_REMOTE_ACCESS  = 5'd2,
-    NAK_REMOTE_OP_ERR  = 5'd3
+    NAK_PSN_SEQ_ERR   = 5'd0,
+    NAK_INVALID_REQ   = 5'd1,
+    NAK_REMOTE_ACCESS = 5'd2,
+    NAK_REMOTE_OP_ERR = 5'd3
   } nak_code_e;
 
   localparam logic [4:0] CREDIT_INVALID = 5'd31;
@@ -260,82 +260,82 @@ package rcz_pkg;
   // ---------------------------------------------------------------------------
 
   localparam int TIMER_TICK_CYCLES = 1024;
-  localparam int TIMER_DEADLINE_W = 32;
+  localparam int TIMER_DEADLINE_W = 34;
 
   // RNR timer code to scan ticks, rounded up
   function automatic logic [TIMER_DEADLINE_W-1:0] rnr_timer_ticks(input logic [4:0] code);
     case (code)
-      5'd0: return 32'd256000;
-      5'd1: return 32'd4;
-      5'd2: return 32'd8;
-      5'd3: return 32'd12;
-      5'd4: return 32'd16;
-      5'd5: return 32'd24;
-      5'd6: return 32'd32;
-      5'd7: return 32'd47;
-      5'd8: return 32'd63;
-      5'd9: return 32'd94;
-      5'd10: return 32'd125;
-      5'd11: return 32'd188;
-      5'd12: return 32'd250;
-      5'd13: return 32'd375;
-      5'd14: return 32'd500;
-      5'd15: return 32'd750;
-      5'd16: return 32'd1000;
-      5'd17: return 32'd1500;
-      5'd18: return 32'd2000;
-      5'd19: return 32'd3000;
-      5'd20: return 32'd4000;
-      5'd21: return 32'd6000;
-      5'd22: return 32'd8000;
-      5'd23: return 32'd12000;
-      5'd24: return 32'd16000;
-      5'd25: return 32'd24000;
-      5'd26: return 32'd32000;
-      5'd27: return 32'd48000;
-      5'd28: return 32'd64000;
-      5'd29: return 32'd96000;
-      5'd30: return 32'd128000;
-      default: return 32'd192000;
+      5'd0: return 34'd256000;
+      5'd1: return 34'd4;
+      5'd2: return 34'd8;
+      5'd3: return 34'd12;
+      5'd4: return 34'd16;
+      5'd5: return 34'd24;
+      5'd6: return 34'd32;
+      5'd7: return 34'd47;
+      5'd8: return 34'd63;
+      5'd9: return 34'd94;
+      5'd10: return 34'd125;
+      5'd11: return 34'd188;
+      5'd12: return 34'd250;
+      5'd13: return 34'd375;
+      5'd14: return 34'd500;
+      5'd15: return 34'd750;
+      5'd16: return 34'd1000;
+      5'd17: return 34'd1500;
+      5'd18: return 34'd2000;
+      5'd19: return 34'd3000;
+      5'd20: return 34'd4000;
+      5'd21: return 34'd6000;
+      5'd22: return 34'd8000;
+      5'd23: return 34'd12000;
+      5'd24: return 34'd16000;
+      5'd25: return 34'd24000;
+      5'd26: return 34'd32000;
+      5'd27: return 34'd48000;
+      5'd28: return 34'd64000;
+      5'd29: return 34'd96000;
+      5'd30: return 34'd128000;
+      default: return 34'd192000;
     endcase
   endfunction
 
   // Local ACK timeout 4.096 us * 2^code in ticks, rounded up; code 0 disables the timer
   function automatic logic [TIMER_DEADLINE_W-1:0] ack_timeout_ticks(input logic [4:0] code);
     case (code)
-      5'd0: return 32'd0;
-      5'd1: return 32'd4;
-      5'd2: return 32'd7;
-      5'd3: return 32'd13;
-      5'd4: return 32'd26;
-      5'd5: return 32'd52;
-      5'd6: return 32'd103;
-      5'd7: return 32'd205;
-      5'd8: return 32'd410;
-      5'd9: return 32'd820;
-      5'd10: return 32'd1639;
-      5'd11: return 32'd3277;
-      5'd12: return 32'd6554;
-      5'd13: return 32'd13108;
-      5'd14: return 32'd26215;
-      5'd15: return 32'd52429;
-      5'd16: return 32'd104858;
-      5'd17: return 32'd209716;
-      5'd18: return 32'd419431;
-      5'd19: return 32'd838861;
-      5'd20: return 32'd1677722;
-      5'd21: return 32'd3355444;
-      5'd22: return 32'd6710887;
-      5'd23: return 32'd13421773;
-      5'd24: return 32'd26843546;
-      5'd25: return 32'd53687092;
-      5'd26: return 32'd107374183;
-      5'd27: return 32'd214748365;
-      5'd28: return 32'd429496730;
-      5'd29: return 32'd858993460;
-      5'd30: return 32'd1717986919;
-      5'd31: return 32'd3435973837;
-      default: return 32'd0;
+      5'd0: return 34'd0;
+      5'd1: return 34'd4;
+      5'd2: return 34'd7;
+      5'd3: return 34'd13;
+      5'd4: return 34'd26;
+      5'd5: return 34'd52;
+      5'd6: return 34'd103;
+      5'd7: return 34'd205;
+      5'd8: return 34'd410;
+      5'd9: return 34'd820;
+      5'd10: return 34'd1639;
+      5'd11: return 34'd3277;
+      5'd12: return 34'd6554;
+      5'd13: return 34'd13108;
+      5'd14: return 34'd26215;
+      5'd15: return 34'd52429;
+      5'd16: return 34'd104858;
+      5'd17: return 34'd209716;
+      5'd18: return 34'd419431;
+      5'd19: return 34'd838861;
+      5'd20: return 34'd1677722;
+      5'd21: return 34'd3355444;
+      5'd22: return 34'd6710887;
+      5'd23: return 34'd13421773;
+      5'd24: return 34'd26843546;
+      5'd25: return 34'd53687092;
+      5'd26: return 34'd107374183;
+      5'd27: return 34'd214748365;
+      5'd28: return 34'd429496730;
+      5'd29: return 34'd858993460;
+      5'd30: return 34'd1717986919;
+      5'd31: return 34'd3435973837;
+      default: return 34'd0;
     endcase
   endfunction
 
@@ -450,18 +450,18 @@ package rcz_pkg;
 
   // Completion status codes
   typedef enum logic [7:0] {
-    WC_SUCCESS          = 8'd0,
-    WC_LOC_LEN_ERR      = 8'd1,
-    WC_LOC_QP_OP_ERR    = 8'd2,
-    WC_LOC_PROT_ERR     = 8'd4,
-    WC_WR_FLUSH_ERR     = 8'd5,
-    WC_BAD_RESP_ERR     = 8'd7,
-    WC_REM_INV_REQ_ERR  = 8'd9,
-    WC_REM_ACCESS_ERR   = 8'd10,
-    WC_REM_OP_ERR       = 8'd11,
-    WC_RETRY_EXC_ERR    = 8'd12,
+    WC_SUCCESS           = 8'd0,
+    WC_LOC_LEN_ERR       = 8'd1,
+    WC_LOC_QP_OP_ERR     = 8'd2,
+    WC_LOC_PROT_ERR      = 8'd4,
+    WC_WR_FLUSH_ERR      = 8'd5,
+    WC_BAD_RESP_ERR      = 8'd7,
+    WC_REM_INV_REQ_ERR   = 8'd9,
+    WC_REM_ACCESS_ERR    = 8'd10,
+    WC_REM_OP_ERR        = 8'd11,
+    WC_RETRY_EXC_ERR     = 8'd12,
     WC_RNR_RETRY_EXC_ERR = 8'd13,
-    WC_HOST_ERR         = 8'd21
+    WC_HOST_ERR          = 8'd21
   } wc_status_e;
 
   // CQE, 32 bytes, written in one beat
@@ -494,14 +494,14 @@ package rcz_pkg;
   } cmd_op_e;
 
   typedef enum logic [3:0] {
-    CMD_OK              = 4'd0,
-    CMD_ERR_BAD_OP      = 4'd1,
-    CMD_ERR_BAD_QPN     = 4'd2,
-    CMD_ERR_BAD_STATE   = 4'd3,
-    CMD_ERR_BAD_ATTR    = 4'd4,
-    CMD_ERR_NO_QPN      = 4'd5,
-    CMD_ERR_BAD_MR      = 4'd6,
-    CMD_ERR_BUSY        = 4'd7
+    CMD_OK            = 4'd0,
+    CMD_ERR_BAD_OP    = 4'd1,
+    CMD_ERR_BAD_QPN   = 4'd2,
+    CMD_ERR_BAD_STATE = 4'd3,
+    CMD_ERR_BAD_ATTR  = 4'd4,
+    CMD_ERR_NO_QPN    = 4'd5,
+    CMD_ERR_BAD_MR    = 4'd6,
+    CMD_ERR_BUSY      = 4'd7
   } cmd_status_e;
 
   typedef struct packed {
@@ -576,9 +576,9 @@ package rcz_pkg;
     logic [31:0] local_ip;
     logic [15:0] pkey;
     logic [15:0] drr_quantum;
-    logic [6:0] tx_start_beats;
-    logic [7:0] ip_ttl;
-    logic [7:0] ip_dscp_ecn;
+    logic [6:0]  tx_start_beats;
+    logic [7:0]  ip_ttl;
+    logic [7:0]  ip_dscp_ecn;
   } global_cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -586,17 +586,17 @@ package rcz_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic [3:0] {
-    ERR_CAUSE_RETRY_EXC     = 4'd1,
-    ERR_CAUSE_RNR_EXC       = 4'd2,
-    ERR_CAUSE_REM_ACCESS    = 4'd3,
-    ERR_CAUSE_REM_INV_REQ   = 4'd4,
-    ERR_CAUSE_REM_OP        = 4'd5,
-    ERR_CAUSE_LOC_ACCESS    = 4'd6,
-    ERR_CAUSE_LOC_INV_REQ   = 4'd7,
-    ERR_CAUSE_HOST_READ     = 4'd8,
-    ERR_CAUSE_HOST_WRITE    = 4'd9,
-    ERR_CAUSE_LOC_QP_OP     = 4'd10,
-    ERR_CAUSE_BAD_RESP      = 4'd11
+    ERR_CAUSE_RETRY_EXC   = 4'd1,
+    ERR_CAUSE_RNR_EXC     = 4'd2,
+    ERR_CAUSE_REM_ACCESS  = 4'd3,
+    ERR_CAUSE_REM_INV_REQ = 4'd4,
+    ERR_CAUSE_REM_OP      = 4'd5,
+    ERR_CAUSE_LOC_ACCESS  = 4'd6,
+    ERR_CAUSE_LOC_INV_REQ = 4'd7,
+    ERR_CAUSE_HOST_READ   = 4'd8,
+    ERR_CAUSE_HOST_WRITE  = 4'd9,
+    ERR_CAUSE_LOC_QP_OP   = 4'd10,
+    ERR_CAUSE_BAD_RESP    = 4'd11
   } err_cause_e;
 
   // Datapath unit to the command engine: move the QP to ERR
@@ -607,14 +607,14 @@ package rcz_pkg;
   } qp_err_t;
 
   typedef enum logic [3:0] {
-    EV_QP_FATAL        = 4'd1,
-    EV_QP_REQ_ERR      = 4'd2,
-    EV_QP_ACCESS_ERR   = 4'd3,
-    EV_SQ_DRAINED      = 4'd4,
-    EV_SQ_DB_REFUSED   = 4'd5,
-    EV_QP_ERR          = 4'd6,
-    EV_DEVICE_FATAL    = 4'd7,
-    EV_CMD_DONE        = 4'd8
+    EV_QP_FATAL      = 4'd1,
+    EV_QP_REQ_ERR    = 4'd2,
+    EV_QP_ACCESS_ERR = 4'd3,
+    EV_SQ_DRAINED    = 4'd4,
+    EV_SQ_DB_REFUSED = 4'd5,
+    EV_QP_ERR        = 4'd6,
+    EV_DEVICE_FATAL  = 4'd7,
+    EV_CMD_DONE      = 4'd8
   } async_event_e;
 
   typedef struct packed {
@@ -623,33 +623,47 @@ package rcz_pkg;
   } async_event_t;
 
   typedef enum int {
-    CNT_TX_FRAMES        = 0,
-    CNT_TX_ABORTS        = 1,
-    CNT_RX_FRAMES        = 2,
-    CNT_RX_ICRC_DROPS    = 3,
-    CNT_RX_CSUM_DROPS    = 4,
-    CNT_RX_MAC_BAD       = 5,
-    CNT_RX_STATE_DROPS   = 6,
-    CNT_EXC_FRAMES       = 7,
-    CNT_EXC_DROPS        = 8,
-    CNT_SQ_DB_REFUSED    = 9,
-    CNT_SEQ_NAKS_SENT    = 10,
-    CNT_RNR_NAKS_SENT    = 11,
-    CNT_DUP_REQUESTS     = 12,
-    CNT_RETRANSMITS      = 13,
-    CNT_TIMEOUTS         = 14,
-    CNT_RNR_NAKS_RCVD    = 15,
-    CNT_SEQ_NAKS_RCVD    = 16,
-    CNT_STALE_EVENTS     = 17,
-    CNT_HOST_RD_ERRS     = 18,
-    CNT_HOST_WR_ERRS     = 19,
-    CNT_ACKS_SENT        = 20,
-    CNT_DUP_READS        = 21,
-    CNT_RX_BUF_DROPS     = 22,
-    CNT_TX_STALE_DROPS   = 23
+    CNT_TX_FRAMES      = 0,
+    CNT_TX_ABORTS      = 1,
+    CNT_RX_FRAMES      = 2,
+    CNT_RX_ICRC_DROPS  = 3,
+    CNT_RX_CSUM_DROPS  = 4,
+    CNT_RX_MAC_BAD     = 5,
+    CNT_RX_STATE_DROPS = 6,
+    CNT_EXC_FRAMES     = 7,
+    CNT_EXC_DROPS      = 8,
+    CNT_SQ_DB_REFUSED  = 9,
+    CNT_SEQ_NAKS_SENT  = 10,
+    CNT_RNR_NAKS_SENT  = 11,
+    CNT_DUP_REQUESTS   = 12,
+    CNT_RETRANSMITS    = 13,
+    CNT_TIMEOUTS       = 14,
+    CNT_RNR_NAKS_RCVD  = 15,
+    CNT_SEQ_NAKS_RCVD  = 16,
+    CNT_STALE_EVENTS   = 17,
+    CNT_HOST_RD_ERRS   = 18,
+    CNT_HOST_WR_ERRS   = 19,
+    CNT_ACKS_SENT      = 20,
+    CNT_DUP_READS      = 21,
+    CNT_RX_BUF_DROPS   = 22,
+    CNT_TX_STALE_DROPS = 23
   } counter_e;
 
   localparam int NUM_COUNTERS = 24;
+
+  // Exception stream reason codes, carried in tuser
+  typedef enum logic [3:0] {
+    EXC_NOT_IPV4   = 4'd1,
+    EXC_IP_HEADER  = 4'd2,
+    EXC_NOT_ROCE   = 4'd3,
+    EXC_NOT_LOCAL  = 4'd4,
+    EXC_MALFORMED  = 4'd5,
+    EXC_QP0        = 4'd6,
+    EXC_QP1        = 4'd7,
+    EXC_BTH        = 4'd8,
+    EXC_OPCODE     = 4'd9,
+    EXC_UNKNOWN_QP = 4'd10
+  } exc_reason_e;
 
   // ---------------------------------------------------------------------------
   // Doorbells
@@ -712,7 +726,7 @@ package rcz_pkg;
 
   typedef struct packed {
     data_t data;
-    logic last;
+    logic  last;
   } dma_wr_beat_t;
 
   // Write response for a payload or CQE write
@@ -744,7 +758,7 @@ package rcz_pkg;
   } tx_req_desc_t;
 
   typedef struct packed {
-    qpn_t qpn;
+    qpn_t   qpn;
     epoch_t epoch;
   } epoch_update_t;
 
@@ -759,6 +773,7 @@ package rcz_pkg;
   // One Read response packet
   typedef struct packed {
     qpn_t qpn;
+    gen_t gen;
     job_t job;
     logic [7:0] opcode;
     wire_psn_t psn;
@@ -783,11 +798,14 @@ package rcz_pkg;
   } wqe_start_entry_t;
 
   // Up to WQE_PER_START newly started WQEs of one QP, oldest first. A flush event hands
-  // over WQEs that never started so they complete with flush status.
+  // over WQEs that never started so they complete with flush status. A rebind event gives
+  // re-fetched WQEs their new pool slots and leaves the rest of their ring entries alone.
   typedef struct packed {
     qpn_t qpn;
     gen_t gen;
     logic flush;
+    wc_status_e flush_status;
+    logic rebind;
     logic [$clog2(WQE_PER_START+1)-1:0] count;
     wqe_start_entry_t [WQE_PER_START-1:0] entries;
   } wqe_start_t;

@@ -1,0 +1,30 @@
+// Simulation model of the fakeram_64x20 macro
+
+module fakeram_64x20 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [5:0] addr_in,
+    input logic [19:0] wd_in,
+    output logic [19:0] rd_out
+);
+
+  logic [19:0] memory[64];
+
+  // Write
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory[addr_in] <= wd_in;
+    end
+  end
+
+  // Read data is valid for the one cycle after a read only
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= memory[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule

@@ -1,4 +1,4 @@
-../../../rtl/rcz_pkg.sv
+-F ../../../rtl/common.f
 ../../../rtl/rcz_crc32_table_pkg.sv
 ../../../rtl/rcz_icrc.sv
 ../../../rtl/rcz_ipv4_csum.sv

@@ -1,0 +1,3 @@
+# Read DMA test settings
+
+SEEDS := 1 2 3

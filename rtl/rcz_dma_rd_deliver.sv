@@ -1,0 +1,420 @@
+// Host read reorder buffer and payload delivery
+
+module rcz_dma_rd_deliver
+  import rcz_pkg::*;
+#(
+    parameter int ORDER_DEPTH = 16,
+    parameter int OUT_DEPTH   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic issue_deliver_push_valid,
+    input logic [1:0] issue_deliver_push_client,
+    input logic [$clog2(RD_IDS)-1:0] issue_deliver_push_id,
+    input logic [6:0] issue_deliver_push_beats,
+    input logic issue_deliver_push_last,
+    input logic [RD_TAG_W-1:0] issue_deliver_push_tag,
+    input logic [5:0] issue_deliver_push_beat_index,
+    output logic [2:0] deliver_issue_order_ready,
+    output logic [2:0][$clog2(ORDER_DEPTH)-1:0] deliver_table_order_slot,
+    output logic [2:0][$clog2(ROB_BYTES/BEAT_BYTES)-1:0] deliver_table_order_position,
+    input logic table_deliver_write_valid,
+    input logic [1:0] table_deliver_write_client,
+    input logic [$clog2(ROB_BYTES/BEAT_BYTES)-1:0] table_deliver_write_position,
+    input logic table_deliver_write_error,
+    input data_t table_deliver_write_data,
+    input logic table_deliver_done_valid,
+    input logic [1:0] table_deliver_done_client,
+    input logic [$clog2(ORDER_DEPTH)-1:0] table_deliver_done_slot,
+    input logic [RD_IDS-1:0][5:0] table_deliver_received,
+    output logic deliver_issue_rob_release,
+    output logic [2:0] deliver_client_beat_valid,
+    input logic [2:0] client_deliver_beat_ready,
+    output dma_rd_beat_t [2:0] deliver_client_beat
+);
+
+  localparam int Clients = 3;
+  localparam int IdWidth = $clog2(RD_IDS);
+  localparam int RobBeats = ROB_BYTES / BEAT_BYTES;
+  localparam int SlotWidth = $clog2(RobBeats);
+  localparam int OrderWidth = $clog2(ORDER_DEPTH);
+  localparam int OrderCountWidth = $clog2(ORDER_DEPTH + 1);
+  localparam int OutCountWidth = $clog2(OUT_DEPTH + 1);
+  // One slot map region per client, and a fourth left unused so every address decodes
+  localparam int MapDepth = 4 * RobBeats;
+  localparam int BeatWidth = $bits(dma_rd_beat_t);
+
+  // Check parameters
+  if (ORDER_DEPTH < 2 || (ORDER_DEPTH & (ORDER_DEPTH - 1)) != 0) begin : g_bad_order
+    $error("ORDER_DEPTH must be a power of two of at least 2");
+  end
+  if (OUT_DEPTH < 4) begin : g_bad_out
+    $error("OUT_DEPTH below 4 cannot deliver one beat per cycle");
+  end
+
+  // Issued-order queue entry of one burst
+  typedef struct packed {
+    logic [IdWidth-1:0]  id;
+    logic [5:0]          beats_m1;
+    logic                last;
+    logic [RD_TAG_W-1:0] tag;
+    logic [5:0]          beat_index;
+  } order_entry_t;
+
+  // Issued-order queues
+  order_entry_t                                          order_entry_q      [Clients] [ORDER_DEPTH];
+  logic         [    ORDER_DEPTH-1:0]                    order_done_q       [Clients];
+  logic         [     OrderWidth-1:0]                    order_head_q       [Clients];
+  logic         [     OrderWidth-1:0]                    order_tail_q       [Clients];
+  logic         [OrderCountWidth-1:0]                    order_count_q      [Clients];
+  logic         [      SlotWidth-1:0]                    write_position_q   [Clients];
+
+  // Stage d0, the client pick
+  order_entry_t                                          head_entry         [Clients];
+  logic         [                3:0]                    head_ready;
+  logic         [                5:0]                    beat_q             [Clients];
+  logic         [      SlotWidth-1:0]                    read_position_q    [Clients];
+  logic         [  OutCountWidth-1:0]                    out_used_q         [Clients];
+  logic         [                1:0]                    pick_pointer_q;
+  logic                                                  pick_valid_d0;
+  logic         [                1:0]                    pick_client_d0;
+  logic                                                  pick_burst_end_d0;
+  logic         [                5:0]                    pick_beats_m1_d0;
+  logic                                                  pick_last_d0;
+  logic         [       RD_TAG_W-1:0]                    pick_tag_d0;
+  logic         [                5:0]                    pick_beat_index_d0;
+  logic         [                5:0]                    pick_beat_d0;
+  logic         [      SlotWidth-1:0]                    pick_position_d0;
+  logic         [        Clients-1:0]                    pop_fire;
+
+  // Stage d1, the data read
+  logic                                                  valid_d1_q;
+  logic         [                1:0]                    client_d1_q;
+  logic                                                  last_d1_q;
+  logic         [       RD_TAG_W-1:0]                    tag_d1_q;
+  logic         [                5:0]                    beat_index_d1_q;
+  logic         [        SlotWidth:0]                    map_rd_data;
+  logic                                                  error_d1;
+  logic         [        Clients-1:0]                    error_sticky_q;
+
+  // Stage d2, the output push
+  logic                                                  valid_d2_q;
+  logic         [                1:0]                    client_d2_q;
+  dma_rd_beat_t                                          beat_d2;
+  logic                                                  last_d2_q;
+  logic         [       RD_TAG_W-1:0]                    tag_d2_q;
+  logic         [                5:0]                    beat_index_d2_q;
+  logic                                                  error_d2_q;
+  data_t                                                 rob_rd_data;
+
+  // Buffer slots
+  logic         [        SlotWidth:0]                    fresh_q;
+  logic                                                  fresh_left;
+  logic         [      SlotWidth-1:0]                    write_slot;
+  logic         [      SlotWidth-1:0]                    free_pop_data;
+
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                  free_pop_valid;
+  logic                                                  free_push_ready;
+  logic         [        SlotWidth:0]                    free_count;
+  logic         [        Clients-1:0]                    out_push_ready;
+  logic         [        Clients-1:0][OutCountWidth-1:0] out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Accept bursts into the issued-order queues
+  always_comb begin
+    for (int client = 0; client < Clients; client++) begin
+      deliver_issue_order_ready[client] = order_count_q[client] != OrderCountWidth'(ORDER_DEPTH);
+      deliver_table_order_slot[client] = order_tail_q[client];
+      deliver_table_order_position[client] = write_position_q[client];
+    end
+  end
+
+  for (genvar client = 0; client < Clients; client++) begin : g_order
+    logic push;
+
+    assign push = issue_deliver_push_valid && issue_deliver_push_client == 2'(client);
+
+    always_ff @(posedge clk) begin
+      if (push) begin
+        order_entry_q[client][order_tail_q[client]] <= '{
+            id: issue_deliver_push_id,
+            beats_m1: 6'(issue_deliver_push_beats - 7'd1),
+            last: issue_deliver_push_last,
+            tag: issue_deliver_push_tag,
+            beat_index: issue_deliver_push_beat_index
+        };
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        order_tail_q[client] <= '0;
+        write_position_q[client] <= '0;
+      end else if (push) begin
+        order_tail_q[client] <= order_tail_q[client] + 1'b1;
+        write_position_q[client] <= write_position_q[client] + SlotWidth'(issue_deliver_push_beats);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        order_head_q[client] <= '0;
+      end else if (pop_fire[client]) begin
+        order_head_q[client] <= order_head_q[client] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        order_count_q[client] <= '0;
+      end else if (push != pop_fire[client]) begin
+        order_count_q[client] <= push ? order_count_q[client] + 1'b1 : order_count_q[client] - 1'b1;
+      end
+    end
+
+    // Mark bursts whose last beat has arrived
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        order_done_q[client] <= '0;
+      end else begin
+        for (int slot = 0; slot < ORDER_DEPTH; slot++) begin
+          if (push && order_tail_q[client] == OrderWidth'(slot)) begin
+            order_done_q[client][slot] <= 1'b0;
+          end else if (table_deliver_done_valid && table_deliver_done_client == 2'(client) &&
+                       table_deliver_done_slot == OrderWidth'(slot)) begin
+            order_done_q[client][slot] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    // Check the head burst for its next beat and for output space
+    assign head_entry[client] = order_entry_q[client][order_head_q[client]];
+    assign head_ready[client] = (order_count_q[client] != '0) &&
+        (order_done_q[client][order_head_q[client]] ||
+         (table_deliver_received[head_entry[client].id] > beat_q[client])) &&
+        (out_used_q[client] < OutCountWidth'(OUT_DEPTH));
+    assign pop_fire[client] = pick_valid_d0 && pick_client_d0 == 2'(client) && pick_burst_end_d0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        beat_q[client] <= '0;
+        read_position_q[client] <= '0;
+      end else if (pick_valid_d0 && pick_client_d0 == 2'(client)) begin
+        beat_q[client] <= pick_burst_end_d0 ? 6'd0 : beat_q[client] + 1'b1;
+        read_position_q[client] <= read_position_q[client] + 1'b1;
+      end
+    end
+
+    // Count beats between the pick and the consumer
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_used_q[client] <= '0;
+      end else begin
+        out_used_q[client] <= out_used_q[client] +
+            OutCountWidth'(pick_valid_d0 && pick_client_d0 == 2'(client)) -
+            OutCountWidth'(deliver_client_beat_valid[client] && client_deliver_beat_ready[client]);
+      end
+    end
+  end
+
+  // Step through the clients in a ring
+  function automatic logic [1:0] client_after(input logic [1:0] client, input int offset);
+    int sum;
+    sum = int'(client) + offset;
+    return 2'((sum >= Clients) ? sum - Clients : sum);
+  endfunction
+
+  // Pad the ready vector to the two-bit index
+  assign head_ready[3] = 1'b0;
+
+  // Pick clients in turn
+  always_comb begin
+    pick_valid_d0  = 1'b0;
+    pick_client_d0 = pick_pointer_q;
+    for (int offset = Clients - 1; offset >= 0; offset--) begin
+      if (head_ready[client_after(pick_pointer_q, offset)]) begin
+        pick_valid_d0  = 1'b1;
+        pick_client_d0 = client_after(pick_pointer_q, offset);
+      end
+    end
+  end
+
+  // Select the picked client's head burst
+  always_comb begin
+    pick_beats_m1_d0 = '0;
+    pick_last_d0 = 1'b0;
+    pick_tag_d0 = '0;
+    pick_beat_index_d0 = '0;
+    pick_beat_d0 = '0;
+    pick_position_d0 = '0;
+    for (int client = 0; client < Clients; client++) begin
+      if (pick_client_d0 == 2'(client)) begin
+        pick_beats_m1_d0 = head_entry[client].beats_m1;
+        pick_last_d0 = head_entry[client].last;
+        pick_tag_d0 = head_entry[client].tag;
+        pick_beat_index_d0 = head_entry[client].beat_index;
+        pick_beat_d0 = beat_q[client];
+        pick_position_d0 = read_position_q[client];
+      end
+    end
+  end
+
+  assign pick_burst_end_d0 = pick_beat_d0 == pick_beats_m1_d0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_pointer_q <= '0;
+    end else if (pick_valid_d0) begin
+      pick_pointer_q <= client_after(pick_client_d0, 1);
+    end
+  end
+
+  // Read the slot map of the picked beat
+  // A beat is picked a cycle after its map entry is written at the earliest, so the map read
+  // never meets the write of the same entry.
+  rcz_ram_1r1w #(
+      .WIDTH(SlotWidth + 1),
+      .DEPTH(MapDepth),
+      .HOLD (1'b0)
+  ) u_slot_map (
+      .clk    (clk),
+      .rd_en  (pick_valid_d0),
+      .rd_addr({pick_client_d0, pick_position_d0}),
+      .rd_data(map_rd_data),
+      .wr_en  (table_deliver_write_valid),
+      .wr_addr({table_deliver_write_client, table_deliver_write_position}),
+      .wr_data({table_deliver_write_error, write_slot})
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d1_q <= 1'b0;
+    end else begin
+      valid_d1_q <= pick_valid_d0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_valid_d0) begin
+      client_d1_q     <= pick_client_d0;
+      last_d1_q       <= pick_burst_end_d0 && pick_last_d0;
+      tag_d1_q        <= pick_tag_d0;
+      beat_index_d1_q <= pick_beat_index_d0 + pick_beat_d0;
+    end
+  end
+
+  // Carry an error to the end of its request
+  always_comb begin
+    error_d1 = map_rd_data[SlotWidth];
+    for (int client = 0; client < Clients; client++) begin
+      if (client_d1_q == 2'(client) && error_sticky_q[client]) begin
+        error_d1 = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_sticky_q <= '0;
+    end else if (valid_d1_q) begin
+      for (int client = 0; client < Clients; client++) begin
+        if (client_d1_q == 2'(client)) begin
+          error_sticky_q[client] <= error_d1 && !last_d1_q;
+        end
+      end
+    end
+  end
+
+  // Read the beat and free its slot
+  // A freed slot is written again no earlier than the next cycle, after this read.
+  rcz_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(RobBeats),
+      .HOLD (1'b0)
+  ) u_rob (
+      .clk    (clk),
+      .rd_en  (valid_d1_q),
+      .rd_addr(map_rd_data[SlotWidth-1:0]),
+      .rd_data(rob_rd_data),
+      .wr_en  (table_deliver_write_valid),
+      .wr_addr(write_slot),
+      .wr_data(table_deliver_write_data)
+  );
+
+  assign deliver_issue_rob_release = valid_d1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d2_q <= 1'b0;
+    end else begin
+      valid_d2_q <= valid_d1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d1_q) begin
+      client_d2_q     <= client_d1_q;
+      last_d2_q       <= last_d1_q;
+      tag_d2_q        <= tag_d1_q;
+      beat_index_d2_q <= beat_index_d1_q;
+      error_d2_q      <= error_d1;
+    end
+  end
+
+  // Hand out never-used slots first, then freed ones
+  assign fresh_left = !fresh_q[SlotWidth];
+  assign write_slot = fresh_left ? fresh_q[SlotWidth-1:0] : free_pop_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+    end else if (table_deliver_write_valid && fresh_left) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
+
+  rcz_fifo #(
+      .WIDTH(SlotWidth),
+      .DEPTH(RobBeats)
+  ) u_free_slots (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(valid_d1_q),
+      .push_ready(free_push_ready),
+      .push_data (map_rd_data[SlotWidth-1:0]),
+      .pop_valid (free_pop_valid),
+      .pop_ready (table_deliver_write_valid && !fresh_left),
+      .pop_data  (free_pop_data),
+      .count     (free_count)
+  );
+
+  // Queue beats for each consumer
+  assign beat_d2 = '{
+          data: rob_rd_data,
+          tag: tag_d2_q,
+          beat: beat_index_d2_q,
+          last: last_d2_q,
+          error: error_d2_q
+      };
+
+  for (genvar client = 0; client < Clients; client++) begin : g_out
+    rcz_fifo #(
+        .WIDTH(BeatWidth),
+        .DEPTH(OUT_DEPTH)
+    ) u_out (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(valid_d2_q && client_d2_q == 2'(client)),
+        .push_ready(out_push_ready[client]),
+        .push_data (beat_d2),
+        .pop_valid (deliver_client_beat_valid[client]),
+        .pop_ready (client_deliver_beat_ready[client]),
+        .pop_data  (deliver_client_beat[client]),
+        .count     (out_count[client])
+    );
+  end
+
+endmodule

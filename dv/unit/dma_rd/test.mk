@@ -1,3 +1,4 @@
 # Read DMA test settings
 
 SEEDS := 1 2 3
+DUT := rcz_dma_rd

@@ -1,0 +1,184 @@
+# Rochlitz-RDMA checks
+
+include tools/tools.mk
+
+BUILD_DIR ?= build
+TEST_SEEDS ?= 1
+TEST_TIMEOUT ?= 600
+MODEL_TIMEOUT ?= 300
+MODEL_CFLAGS ?= -std=c11 -O2 -mcx16
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet rtl/lint.vlt
+SLANG_LINT := slang --quiet -Werror
+
+comma := ,
+
+.PHONY: ci lint test elab formal model clean FORCE
+.DELETE_ON_ERROR:
+
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
+
+# A build is FILE_LIST:TOP or FILE_LIST:TOP:NAME=VALUE,NAME=VALUE; each unit adds its own.
+# Lint reads the bound checkers too; elaboration reads the synthesized RTL alone.
+LINT_BUILDS := \
+  rtl/rcz_check.f:rcz_qpc_slice \
+  rtl/rcz_check.f:rcz_qpc_slice:NUM_QP=64 \
+  rtl/rcz_check.f:rcz_qpc_slice:NUM_QP=4096 \
+  rtl/rcz_check.f:rcz_fifo \
+  rtl/rcz_check.f:rcz_icrc \
+  rtl/rcz_check.f:rcz_icrc:FRAME_HAS_ICRC=1 \
+  rtl/rcz_check.f:rcz_ipv4_csum \
+  rtl/rcz_check.f:rcz_dma_rd
+
+# An elaboration top is FILE_LIST:TOP
+ELAB_TOPS := \
+  rtl/rcz.f:rcz_qpc_slice \
+  rtl/rcz.f:rcz_fifo \
+  rtl/rcz.f:rcz_icrc \
+  rtl/rcz.f:rcz_ipv4_csum \
+  rtl/rcz.f:rcz_dma_rd
+
+# Check the whole design alone once its top exists
+ifneq ($(wildcard rtl/rcz_top.sv),)
+LINT_BUILDS := \
+  rtl/rcz_check.f:rcz_top \
+  rtl/rcz_check.f:rcz_top:NUM_QP=64 \
+  rtl/rcz_check.f:rcz_top:NUM_QP=4096 \
+  rtl/rcz_check.f:rcz_top:PMTU_MAX=256 \
+  rtl/rcz_check.f:rcz_top:PMTU_MAX=4096 \
+  rtl/rcz_check.f:rcz_top:WQE_INFLIGHT=4 \
+  rtl/rcz_check.f:rcz_top:WQE_INFLIGHT=64
+ELAB_TOPS := rtl/rcz.f:rcz_top
+endif
+
+# Split a build into its fields
+build_list = $(word 1,$(subst :, ,$1))
+build_top = $(word 2,$(subst :, ,$1))
+build_params = $(subst $(comma), ,$(word 3,$(subst :, ,$1)))
+build_name = $(call build_top,$1)$(subst $(comma),+,$(subst =,-,$(addprefix .,$(word 3,$(subst :, ,$1)))))
+
+# Lint one build with Verilator and slang
+define lint_rule
+lint: lint-$(call build_name,$1)
+.PHONY: lint-$(call build_name,$1)
+lint-$(call build_name,$1): $(call build_list,$1)
+	@echo "lint: $(strip $(call build_top,$1) $(call build_params,$1))"
+	$(VERILATOR_LINT) -F $(call build_list,$1) --top-module $(call build_top,$1) $(addprefix -G,$(call build_params,$1))
+	$(SLANG_LINT) -F $(call build_list,$1) --top $(call build_top,$1) $(addprefix -G ,$(call build_params,$1))
+endef
+$(foreach build,$(LINT_BUILDS),$(eval $(call lint_rule,$(build))))
+
+# Elaborate one top in synthesis
+define elab_rule
+elab: elab-$(call build_top,$1)
+.PHONY: elab-$(call build_top,$1)
+elab-$(call build_top,$1): $(call build_list,$1)
+	@echo "elab: $(call build_top,$1)"
+	$(call ELAB_CMD,$(call build_list,$1),$(call build_top,$1))
+endef
+$(foreach top,$(ELAB_TOPS),$(eval $(call elab_rule,$(top))))
+
+# Every dv/unit/NAME/tb.f (top module tb) runs under the simulator at each seed and parameter set.
+# An optional dv/unit/NAME/test.mk may set SEEDS, PARAMS (sets such as DEPTH=4,WIDTH=8, or default), ARGS (plusargs),
+# DUT (the module whose flops start from random values, seeded by the run's seed)
+# and PREPARE, a generator command run first in the test's build folder, where every run starts (HERE is the test folder).
+TESTS := $(patsubst dv/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
+TEST_RESULTS :=
+
+# Read a test folder's own settings
+define read_test
+SEEDS := $(TEST_SEEDS)
+PARAMS := default
+ARGS :=
+DUT :=
+PREPARE :=
+HERE := $(CURDIR)/dv/$1
+-include dv/$1/test.mk
+$1.seeds := $$(SEEDS)
+$1.params := $$(PARAMS)
+$1.args := $$(ARGS)
+$1.dut := $$(DUT)
+$1.prepare := $$(PREPARE)
+endef
+
+# Run a test folder's generator step
+define prepare_rule
+$(BUILD_DIR)/test/$1/prepare.result: FORCE
+	@mkdir -p $(BUILD_DIR)/test/$1
+	@cd $(BUILD_DIR)/test/$1 && \
+	if { $$(or $$($1.prepare),true); } > prepare.log 2>&1; then echo PASS; else echo FAIL; fi > prepare.result; \
+	grep -qx PASS prepare.result || echo "FAIL $1 prepare, see $(BUILD_DIR)/test/$1/prepare.log"
+endef
+
+# Run one test with one parameter set and seed; it passes on exit 0 with the word PASS and without the word FAIL in its output
+run_name = $(subst =,-,$(subst $(comma),+,$2)).$3
+define run_rule
+$(BUILD_DIR)/test/$1/$(run_name).result: $(BUILD_DIR)/test/$1/prepare.result FORCE
+	@echo "test: $1 $2 seed $3"
+	@cd $(BUILD_DIR)/test/$1 && \
+	if grep -qx PASS prepare.result; then \
+	  timeout $(TEST_TIMEOUT) $(call SIM_CMD,$(CURDIR)/dv/$1/tb.f,tb,$3,$(subst $(comma), ,$(filter-out default,$2)),$($1.args),$($1.dut)) \
+	    > $(run_name).log 2>&1; \
+	  status=$$$$?; \
+	else \
+	  echo "generator step failed" > $(run_name).log; \
+	  status=1; \
+	fi; \
+	if [ $$$$status -eq 124 ]; then echo "timed out after $(TEST_TIMEOUT) s" >> $(run_name).log; fi; \
+	if [ $$$$status -eq 0 ] && grep -qw PASS $(run_name).log && ! grep -qw FAIL $(run_name).log; then result=PASS; else result=FAIL; tail -n 20 $(run_name).log; fi; \
+	echo $$$$result > $(run_name).result; \
+	echo "$$$$result $1 $2 seed $3, exit $$$$status, log $(BUILD_DIR)/test/$1/$(run_name).log"
+TEST_RESULTS += $(BUILD_DIR)/test/$1/$(run_name).result
+endef
+
+$(foreach test,$(TESTS),$(eval $(call read_test,$(test))))
+$(foreach test,$(TESTS),$(eval $(call prepare_rule,$(test))))
+$(foreach test,$(TESTS),$(foreach set,$($(test).params),$(foreach seed,$($(test).seeds),$(eval $(call run_rule,$(test),$(set),$(seed))))))
+
+# Count the runs
+test: $(TEST_RESULTS)
+ifeq ($(TESTS),)
+	@echo "test: no testbench found"
+	@echo "0 passed, 0 failed"
+	@false
+else
+	@cat $(TEST_RESULTS) | awk '/^PASS$$/ { passed++ } /^FAIL$$/ { failed++ } \
+	  END { printf "%d passed, %d failed\n", passed, failed; exit failed > 0 }'
+endif
+
+# Prove every property file; an undecided proof fails
+PROOFS := $(patsubst formal/%.sby,%,$(wildcard formal/*.sby))
+formal: $(addprefix formal-,$(PROOFS))
+ifeq ($(PROOFS),)
+	@echo "formal: no proof found"
+	@false
+endif
+formal-%: formal/%.sby FORCE
+	@echo "formal: $*"
+	@mkdir -p $(BUILD_DIR)/formal
+	@cd formal && sby -f -d $(abspath $(BUILD_DIR))/formal/$* $*.sby > $(abspath $(BUILD_DIR))/formal/$*.log 2>&1; \
+	status=$$?; \
+	tail -n 3 $(abspath $(BUILD_DIR))/formal/$*.log; \
+	[ $$status -eq 0 ] && grep -q 'DONE (PASS' $(abspath $(BUILD_DIR))/formal/$*.log
+
+# Check every Murphi model
+MODELS := $(patsubst model/%.m,%,$(wildcard model/*.m))
+model: $(addprefix model-,$(MODELS))
+ifeq ($(MODELS),)
+	@echo "model: no model found"
+	@false
+endif
+model-%: model/%.m FORCE
+	@echo "model: $*"
+	@mkdir -p $(BUILD_DIR)/model
+	rumur --output $(BUILD_DIR)/model/$*.c $<
+	$(CC) $(MODEL_CFLAGS) -o $(BUILD_DIR)/model/$* $(BUILD_DIR)/model/$*.c -lpthread
+	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*
+
+clean:
+	rm -rf $(addprefix $(BUILD_DIR)/,test formal model)
+
+FORCE:

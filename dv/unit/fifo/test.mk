@@ -1,0 +1,2 @@
+# FIFO test settings
+DUT := rcz_fifo

@@ -1,0 +1,8 @@
+check/rcz_fifo_chk.sv
+check/rcz_fifo_bind.sv
+check/rcz_qpc_slice_chk.sv
+check/rcz_qpc_slice_bind.sv
+check/rcz_icrc_chk.sv
+check/rcz_icrc_bind.sv
+check/rcz_dma_rd_chk.sv
+check/rcz_dma_rd_bind.sv

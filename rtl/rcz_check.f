@@ -1,0 +1,2 @@
+-F rcz.f
+-F check.f

@@ -1,0 +1,987 @@
+Rochlitz-RDMA architecture
+==========================
+
+Rochlitz-RDMA is a RoCEv2 reliable-connection transport engine. It sits between a host AXI4
+fabric and an Ethernet MAC, keeps the context of up to 4,096 queue pairs (1,024 in the default
+build) in banked RAM, and moves one 512-bit beat per cycle on each stream at 400 MHz. The
+Rochlitz-RDMA interface specification defines everything you see at the ports and registers.
+This document explains how the engine is built inside: which unit owns which state, what passes
+between the units, and how per-QP order survives when several units work on one QP at once.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Unit
+     - Job
+     - State it owns
+   * - rcz_csr
+     - AXI4-Lite slave, global registers and counters, command mailbox, SQ and RQ doorbells,
+       async event FIFO
+     - registers, event FIFO
+   * - rcz_qpc
+     - command engine, QP state machine, QPN free list, generation numbers, init sweep
+     - TX header table, RX state table, free list
+   * - rcz_sq_sched
+     - SQ producer indices, active list with deficit round robin, WQE fetch, segmentation into
+       packets, PSN and SSN assignment, transmit limits, rewinds, pool slot freeing
+     - SQ slice, WQE pool, active list, visit FIFO
+   * - rcz_tx_build
+     - arbitration of four descriptor queues, Ethernet, IPv4, UDP, BTH, RETH and AETH headers,
+       IPv4 checksum, payload alignment, ICRC, underrun abort
+     - send epoch table
+   * - rcz_rx
+     - store-and-forward receive buffer, ICRC and IPv4 checksum check, header parse,
+       classification, exception stream, receive drain
+     - receive buffer, disposition table
+   * - rcz_retx
+     - retransmission tracker: WQE ring, packet window, ACK, NAK and Read response processing,
+       go-back-N, ACK timeout and RNR timer, retry counters, send completions, send flush
+     - tracker slice, timer table
+   * - rcz_resp
+     - responder: PSN checks, duplicates, NAKs, RQ WQE cache, memory-key and bounds checks, MSN
+       and credits, coalesced ACKs, receive completions, receive flush
+     - responder slice, MR table
+   * - rcz_rresp
+     - read-response engine: read jobs, write fence, segmentation of responses, duplicate replay
+     - job FIFO
+   * - rcz_dma_rd
+     - AXI4 read master with 16 IDs and a 16 KiB reorder buffer (ROB), five read clients
+     - ROB
+   * - rcz_dma_wr
+     - AXI4 write master with one write ID, in-order payload and CQE writes, byte alignment,
+       write-response counters
+     - write queue
+   * - rcz_cq
+     - send and receive completion rings per QP, CQE format, phase bit
+     - CQ slice
+   * - rcz_top
+     - wiring, reset synchronizer, parameter checks, bound assertion checkers
+     - none
+
+Storage goes through four wrappers: rcz_ram_sp (single-port RAM), rcz_ram_1r1w (one read and
+one write port), rcz_fifo and rcz_reset_sync. Any array larger than 4,096 bits sits behind a RAM
+wrapper.
+
+Block diagram
+-------------
+
+The diagram shows the main flows. The table in `Events between units`_ lists every connection.
+
+::
+
+                                          AXI4-Lite
+                                              |
+                               +-----------------------------+
+                               | rcz_csr        rcz_qpc      |--> context to every slice owner
+                               | registers,     commands,    |<-- QP errors
+                               | doorbells      QP states    |
+                               +-----------------------------+
+                                  | SQ doorbells     | RQ doorbells
+                                  v                  |
+   AXI4   +------------+  WQEs  +--------------+     |     requests      +--------------+
+   read <>| rcz_dma_rd |------->| rcz_sq_sched |-----|------------------>|              |
+          |            |        +--------------+     |                   |              |
+          | 16 IDs,    |    WQE    |        ^        |                   |              |
+          | 16 KiB ROB |    start  |        | rewind,|                   |              |
+          |            |           v        | progress                   | rcz_tx_build |--> MAC
+          |            |        +--------------+     v      ACK, NAK     |              |  transmit
+          |            |        |   rcz_retx   |  +----------+---------->|              |
+          |            |        +--------------+  | rcz_resp |           |              |
+          |            | RQ WQEs   ^     |     +->|          |  read     |              |
+          |            |-----------|-----|-----+  +----------+  resp. +->|              |
+          |            |           |     |         ^  |    |          |  |              |
+          |            | payload   |     |         |  |    v          |  +--------------+
+          |            |-----------|-----|---------|--|-------------------------->^
+          +------------+           |     | send    |  |  +-----------+  |
+                                   |     v         |  |  | rcz_rresp |--+
+   AXI4   +------------+  CQEs     | +--------+    |  |  +-----------+
+   write<>| rcz_dma_wr |<----------|-| rcz_cq |<---|--+ recv
+          +------------+           | +--------+    |
+                ^                  |               |
+                |       responses  |               | requests
+                |         +--------|---------------|-------------------------+
+                +---------| rcz_rx   buffer, checks, classify, drain          |<-- MAC receive
+            payload writes|                                                   |--> exception
+                          +---------------------------------------------------+
+
+Clock, reset and parameters
+---------------------------
+
+The engine runs on one clock (``clk``, 400 MHz, 2,500 ps) with one active-low asynchronous reset
+(``rst_n``). Only rcz_top synchronizes the reset, and the units receive the synchronized copy.
+While reset is asserted no port accepts a transfer.
+
+After reset an init sweep writes each context row and fills the QPN free list, which takes
+about NUM_QP cycles. During the sweep STATUS.INIT_BUSY is set, register reads work, writes to
+SQ_DOORBELL, RQ_DOORBELL and CMD_CTRL answer SLVERR, the receive stream holds tready low, and the
+DMA ports stay idle. Context RAMs have no reset, and the sweep is what makes their contents
+known.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 22 44
+
+   * - Parameter
+     - Default
+     - Range
+     - Notes
+   * - NUM_QP
+     - 1,024
+     - 64 to 4,096
+     - QP0 and QP1 are never allocated
+   * - PMTU_MAX
+     - 4,096
+     - 256 to 4,096
+     - each QP's PMTU attribute must not exceed it
+   * - WQE_INFLIGHT
+     - 16
+     - 4 to 64
+     - tracker ring depth per QP
+   * - PSN_W
+     - 24
+     - 5 in proofs
+     - every PSN compare is modular in this width
+   * - WINDOW_PKTS
+     - 64
+     - fixed
+     - unacknowledged packets per QP (8 at PSN_W 5)
+   * - POOL_SLOTS
+     - 256
+     - fixed
+     - SQ WQE pool, 128 bytes per slot
+   * - NUM_MR
+     - 1,024
+     - fixed
+     - memory-region table entries
+
+Event structs between units are sized for the top of each range (12-bit QPN, 16-bit WQE index),
+and their layout does not change with the parameters.
+
+Context slices
+--------------
+
+Per-QP state is split by owner into slices. Each dynamic field has one writer, the owner's
+read-modify-write (RMW) pipeline. Another unit changes it only by sending an event that the
+owner applies in its own pipeline. The command engine copies into each slice the static
+attributes its owner needs. A datapath operation is then one row read and one row write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 26 20
+
+   * - Slice
+     - Owner
+     - Rate to sustain
+     - Row width (approx.)
+   * - SQ slice
+     - rcz_sq_sched
+     - 1 op per cycle in bursts, 0.5 sustained
+     - 350 bits
+   * - tracker slice (ring and state)
+     - rcz_retx
+     - 0.75 op per cycle
+     - 800 bits at WQE_INFLIGHT 16
+   * - timer table
+     - rcz_retx
+     - NUM_QP entries per 1,024 cycles plus updates
+     - 36 bits per QP
+   * - responder slice
+     - rcz_resp
+     - 0.5 op per cycle
+     - 550 bits
+   * - CQ slice
+     - rcz_cq
+     - 0.5 op per cycle
+     - 170 bits
+   * - TX header table
+     - rcz_qpc, read by rcz_tx_build
+     - 1 read per packet
+     - 140 bits
+   * - RX state table
+     - rcz_qpc, read by rcz_rx
+     - 1 read per packet
+     - 8 bits
+
+The slice primitive
+~~~~~~~~~~~~~~~~~~~
+
+Every slice owner instantiates rcz_qpc_slice. It splits the rows into banks on the low QPN bits,
+each bank a single-port RAM, and runs an operation through four stages at a fixed latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Action
+   * - s0
+     - accept the op, compare its QPN with the ops in s1 to s3 and with the write-back buffers,
+       and read the RAM only if nothing matches
+   * - s1
+     - take the RAM data, or the newest copy of the row from a later stage or a buffer
+   * - s2
+     - present the row to the owner, whose modify logic returns the new row in the same cycle
+   * - s3
+     - write the row back, or park it in the bank's write-back buffer if a read holds the port
+
+The row reaches the owner two cycles after the op is accepted, whatever its source. The owner sees
+its ops in issue order and needs no tags for them. An op that follows an op on the same QP takes
+that op's result straight from the modify output. Back-to-back ops on one QP therefore issue every
+cycle without a stall.
+
+A bank port serves, in order of priority, an op read, a write-back and a drain of the bank's
+write-back buffer (two entries by default). A write-back that loses the port to a read goes into
+the buffer, which later reads search like the pipeline stages. The buffer drains in any cycle in
+which the port has no read and no write-back, such as when an op is served by forwarding. Only s0
+can stall, and only for an op that needs a RAM read while its bank's buffer is full. The slice also
+performs the init sweep of its rows after reset.
+
+An op that misses forwarding and writes back uses its bank's port twice, so a bank sustains one
+such op per two cycles. A slice reaches its full rate only when the QPs in use spread over the
+banks. QPNs come from
+the free list in order, which spreads them in normal use.
+
+Generations and stale events
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each slice row carries an 8-bit generation. An event between units carries the generation of the
+row that produced it. Create and Modify to RST give the QP a new generation in all slices. An
+event from before a reset, or from a destroyed QP whose QPN was reused, is then stale.
+
+A stale event loses its effect on the context, but everything it holds is still released, and
+CNT_STALE_EVENTS counts it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Stale item
+     - What is still done
+   * - received frame
+     - a drop disposition is written for its arrival tag
+   * - request descriptor
+     - its payload beats are read out of the ROB and discarded
+   * - WQE or rewind
+     - its pool slots are freed
+   * - read job
+     - it is retired and its job slot freed
+
+Nothing waits for stale events, and none can touch the new context.
+
+Command engine
+--------------
+
+rcz_qpc runs one command at a time, because commands carry no throughput target. The commands
+and their registers are listed under "Commands" in the Rochlitz-RDMA interface specification.
+
+A command writes the attributes into the slices through the context broadcast (``qp_cfg_t``)
+and writes the state last, so no datapath unit sees a half-configured QP. Create and Modify to
+RST use a row reset, which sets the new generation, clears the dynamic fields and writes the
+attributes and state together. Datapath units do not write the state field. They send an error
+event (QPN, generation, cause) to the command engine, which moves the QP to ERR and broadcasts
+the new state.
+
+On a change into ERR or RST the command engine records the newest receive arrival tag and
+carries it in the broadcast. The flush completions of the QP and the completion of the command
+itself wait for two things:
+
+* the receive drain has passed the recorded tag, and
+* every host write queued up to then has received its write response.
+
+The second condition uses the same write-fence counters as the read-response engine. Together
+they make sure that no payload write lands in a buffer that software already got back with a
+flush or reset completion.
+
+Transitions follow "RDMA: Queue Pair", section "QP state machine".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - From
+     - To
+     - Notes
+   * - RST
+     - INIT
+     - Modify writes the attributes
+   * - INIT
+     - INIT, RTR
+     -
+   * - RTR
+     - RTS
+     -
+   * - RTS
+     - RTS, SQD
+     - in SQD a started WQE finishes and no new one starts
+   * - SQD
+     - RTS, SQD
+     - the tracker raises EV_SQ_DRAINED once nothing is in flight
+   * - any state
+     - RST, ERR
+     - completes after the drain tag and write fence above
+   * - any state
+     - SQEr
+     - refused, because an RC send error moves the QP to ERR
+
+Modify to RST also releases the QP's pool slots (see `WQE pool`_). SQ doorbells are refused
+outside RTS and SQD. The producer index stays put, CNT_SQ_DB_REFUSED counts the refusal and
+EV_SQ_DB_REFUSED reports it. RQ doorbells are accepted in every state except RST. Destroy is
+accepted only in RST and puts the QPN at the tail of the free list, so a QPN is reused as late as
+possible.
+
+Transmit path
+-------------
+
+An SQ WQE is 128 bytes: a 64-byte control segment (opcode, flags, length, remote address, rkey,
+local address) and a 64-byte inline segment. A Send or Write with the inline flag carries up to
+64 bytes of payload in the WQE and needs no payload read. A WQE has one scatter/gather entry.
+
+Active list and deficit round robin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler keeps an active list of QPNs, a FIFO in RAM that holds each QP at most once. A QP
+is active while it has posted or partly sent WQEs and no limit blocks it. Deficit round robin
+pops one QP per visit and grants it up to DRR_QUANTUM bytes (4,096 after reset). A QP that still
+has work after its visit returns to the tail of the list. The list and the visit FIFO bypass
+their RAM when empty, which the one-QP 64-byte figure needs.
+
+A visit may issue one fetch of up to 16 consecutive WQEs into free pool slots. The fetch index
+advances when the fetch is issued, which lets several fetches of one QP be in flight. A QP holds at
+most POOL_SLOTS/2 fetched but unstarted WQEs and fetches only WQEs it could start under its
+current limits. The visit enters the visit FIFO only if the QP's next WQE is in the pool or on
+its way. Otherwise the QP leaves the list and waits for a free slot.
+
+WQE pool
+~~~~~~~~
+
+The pool holds 256 WQEs of 128 bytes. A WQE stays in its slot after it starts, because the
+tracker reads a Read's local address from it and a rewind re-enters the WQE without reading the
+host SQ again. Each slot is in one of four states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 44
+
+   * - State
+     - Meaning
+     - Leaves the state when
+   * - FREE
+     - unused
+     - a fetch is issued into it (to FETCHING)
+   * - FETCHING
+     - the host read is in flight
+     - the data returns (to FILLED), or its QP is reset or blocks (to CANCELLED)
+   * - FILLED
+     - holds a WQE
+     - the scheduler frees it (to FREE)
+   * - CANCELLED
+     - its QP let go while the read was in flight
+     - the read returns, its data is discarded and the slot is freed (to FREE)
+
+Each slot is freed once. In normal operation the scheduler frees slots in SQ order, and only for
+WQEs that are both completed (as tracker progress reports) and behind the QP's send position.
+Three other cases release slots:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Slots released
+   * - blocking on LSN or SQD
+     - the fetched but unstarted WQEs, and the fetch index rolls back
+   * - RNR wait
+     - every WQE from the NAKed one onward, started or not, and the fetch index rolls back to
+       the NAKed WQE
+   * - Modify to RST
+     - every slot of the QP
+
+In each case FILLED slots become FREE and FETCHING slots become CANCELLED. An ACK timeout keeps
+the slots, because the retry count bounds the wait.
+
+Segmenter
+~~~~~~~~~
+
+The segmenter serves the rewind queue first and the visit FIFO second, in order. It resumes a QP
+from the position in its SQ slice (current WQE and byte offset) rather than from the batch a visit
+fetched. The WQEs of a QP thus leave in SQ order whichever visit sends them. It waits until the
+WQE's slot is FILLED and then emits packets. For each packet it assigns the PSN, updates the SQ
+slice, sends a descriptor to the builder and, for a payload that is not inline, issues a payload
+read. A Read WQE consumes as many PSNs as it has response packets. A visit ends when its quantum is
+spent or a limit blocks the QP.
+
+The SQ slice keeps the index of the newest WQE ever started. Only a WQE past that index gets a
+new SSN and goes to the tracker in a WQE started event, which carries up to four WQEs of one QP.
+A WQE re-entered by a rewind keeps its SSN and its ring entry.
+
+When tracker progress overtakes the send position (an ACK covers packets the segmenter has not
+yet re-sent), the send position jumps forward to the oldest unacknowledged PSN and its packet
+offset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 42 28
+
+   * - Limit
+     - Blocks
+     - Released by
+   * - ring full (WQE_INFLIGHT WQEs in flight)
+     - starting a new WQE
+     - tracker progress
+   * - window (64 unacknowledged PSNs)
+     - any new packet. A Read counts its whole response range and may start whenever the window
+       is not full
+     - tracker progress
+   * - LSN
+     - starting a Send whose SSN is past LSN, unless nothing is unacknowledged (one credit probe)
+     - progress with a new LSN
+   * - max_rd_atomic Reads outstanding
+     - starting a Read
+     - tracker progress
+   * - RNR wait
+     - the whole QP
+     - the rewind after the RNR timer
+   * - SQD
+     - starting a new WQE
+     - Modify to RTS
+
+Only Sends consume receive WQEs, so only Sends are gated at LSN, as the end-to-end flow control
+part of "RDMA Service Types: Reliable and Unreliable" describes. LSN is MSN plus the decoded AETH
+credit count. The credit probe keeps a QP that learned of zero credits from waiting forever once
+the peer posts receives.
+
+Rewinds and the send epoch
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rewind from the tracker names a WQE, its pool slot, a PSN and a packet offset. The segmenter
+re-enters the WQE at that offset. A Write or Send resumes with a middle or last opcode, and a
+Read with a new Read request whose address and length are advanced by the offset.
+
+Each rewind increments the QP's 4-bit send epoch and sends the new value to the builder's epoch
+table. Request descriptors carry the epoch, and the builder drops those of an older epoch,
+reading out and discarding their payload beats (CNT_TX_STALE_DROPS). A row reset also moves the
+epoch on, and descriptors from before a reset are dropped in the same way.
+
+Until the QP catches up with the send position it had when the rewind arrived, every packet it
+sends goes through the retransmit descriptor queue, and its stale new-request descriptors are
+dropped by epoch. Per-QP PSN order therefore holds across the two queues. Payload reads of
+re-sent packets use the retransmit read client, which keeps issue priority in the read DMA.
+
+Transmit builder
+~~~~~~~~~~~~~~~~
+
+The builder serves four descriptor queues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Queue
+     - Filled by
+     - Priority
+   * - ACK and NAK
+     - rcz_resp
+     - first
+   * - retransmit
+     - rcz_sq_sched
+     - second, but only once its head frame can start (start threshold met, or inline)
+   * - new request
+     - rcz_sq_sched
+     - round robin with read responses
+   * - read response
+     - rcz_rresp
+     - round robin with new requests
+
+While the retransmit head waits for its payload, the builder keeps serving new requests and read
+responses. Their frames drain the ROB, the retransmit read finds space in the end, and a
+full ROB cannot deadlock the retransmission.
+
+A frame with a host payload starts once its first TX_START beats (8 after reset), or the whole
+payload if shorter, are in the ROB. If the host then stalls and a beat is missing when due, the
+builder ends the frame at once with tuser set, so the MAC sends it with a bad FCS. It counts the
+abort in CNT_TX_ABORTS and discards the rest of that payload as it arrives. The peer does not
+accept the aborted frame, and go-back-N recovers it like a lost packet.
+
+After an aborted frame the builder doubles its working start threshold, up to the whole payload,
+and a re-sent packet waits for its whole payload before it starts, so a retry cannot abort again.
+After 64 frames without an underrun the threshold steps back toward TX_START. A host slower than
+one beat per cycle therefore costs latency but still lets large frames through.
+
+For each frame the builder reads the TX header table (destination MAC, IPv4 address, UDP source
+port, destination QPN), builds the headers, computes the IPv4 checksum, shifts the payload behind
+the headers with one byte rotator that also removes the host address offset, pads to four bytes
+and appends the ICRC over the masked fields. The ICRC and the checksum adder tree are split over
+two stages. When the last frame of a read job has been sent, the builder reports it to rcz_rresp.
+
+Receive path
+------------
+
+rcz_rx writes every frame into a 16 KiB store-and-forward buffer and checks the ICRC and the IPv4
+checksum as the frame arrives. mac_rx_tready falls only while the buffer is full. A frame's header
+is released for processing only after its last beat has been checked. A bad ICRC, a bad checksum
+or a frame the MAC marked bad is dropped and counted (CNT_RX_ICRC_DROPS, CNT_RX_CSUM_DROPS,
+CNT_RX_MAC_BAD). This one check serves both the responder and the requester side.
+
+Every released frame gets a 16-bit arrival tag, and classification reads the RX state table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Frame
+     - Goes to
+   * - RC request (Send, Write, Read request) for a QP in RTR, RTS or SQD
+     - rcz_resp
+   * - RC response (ACK, NAK, Read response) for a QP in RTS or SQD
+     - rcz_retx
+   * - any frame for a QP in RST, INIT or ERR, or a response for a QP in RTR
+     - dropped, CNT_RX_STATE_DROPS
+   * - QP0, QP1, a QPN not allocated or at least NUM_QP, a non-RC opcode, a frame that is not
+       IPv4 and UDP port 4791, or one not addressed to LOCAL_IP
+     - exception stream
+
+The unit that takes a frame writes its disposition into the disposition table, indexed by tag.
+rcz_rx writes the dispositions of the frames it drops or sends to the exception stream itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Disposition
+     - Drain action
+   * - DISP_WRITE
+     - write the payload to the given host address
+   * - DISP_NO_PAYLOAD
+     - release the frame (ACK, NAK, Read request, duplicate)
+   * - DISP_DROP
+     - discard the frame, including a stale one
+
+Frames that classification sent to the exception stream are copied there by the drain in their
+turn. The receive drain executes dispositions in arrival order. It publishes the drain tag, the tag
+up to which every frame's payload writes have entered the host write queue. The drain tag advances
+when the write-queue entry is reserved, not when the write finishes, and it is the commit point of
+the receive side. An ACK, a receive completion, a read job or a send completion that depends on a
+frame carries that frame's tag and is held until the drain has passed it. No completion, ACK or
+Read can therefore overtake the data it covers.
+
+The exception stream has a FIFO of one maximum frame. A frame that does not fit is dropped and
+counted (CNT_EXC_DROPS). Firmware cannot stall the receive path this way.
+
+Responder
+---------
+
+The responder does one responder-slice op per request. PSN checks are modular against the
+expected PSN (ePSN).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - PSN
+     - Action
+   * - equal to ePSN
+     - execute and advance ePSN
+   * - in the half of the PSN space behind ePSN
+     - duplicate. A Send or Write is not executed again and only sets ACK-pending. A Read is
+       executed again from its own RETH as a new read job, and responses of the first job are not
+       cancelled
+   * - any other value
+     - out of sequence. The first one of a gap sends one PSN sequence error NAK and sets a flag
+       that silences further NAKs until ePSN arrives
+
+Sends consume the RQ WQE at the head of a two-entry cache in the responder slice. RQ WQE fetches
+refill it on doorbells and after each consumption. Fetch returns are ops in the responder
+pipeline like any other, and the cache has one writer. An empty RQ gives an RNR NAK carrying
+min_rnr_timer and sets the same silence flag, so a gap or an RNR wait draws one NAK. A Send whose
+WQE is posted but not yet fetched stalls new request ops, but not fetch returns, until the WQE
+arrives. This limits back-to-back small Sends on one QP.
+
+Writes and Read requests check the rkey against the MR table: valid, key tag, PD, access right,
+and bounds over the whole message. A Write keeps its host address cursor in the slice. Middle
+and last packets land at the right place, including those re-sent after go-back-N.
+
+MSN advances when a message completes. The credit count is the number of free RQ WQEs, encoded
+with the AETH credit table. ACKs are coalesced. An accepted or duplicate Send or Write sets an
+ACK-pending flag and queues the QPN once, and the ACK generator later reads the newest ePSN, MSN
+and credits. An accepted Read request sets no ACK-pending, because its responses carry their own
+AETH. While a QP has read jobs outstanding, its ACKs and NAKs are held so that they cannot leave
+ahead of read responses with lower PSNs. A read job stays outstanding until the builder has sent
+its last response frame.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 30 26
+
+   * - Responder error
+     - NAK
+     - QP
+   * - out of sequence
+     - PSN sequence error, once per gap
+     - unchanged
+   * - no RQ WQE
+     - RNR with min_rnr_timer
+     - unchanged
+   * - unsupported opcode, bad opcode sequence, length error, too many Reads
+     - invalid request
+     - ERR
+   * - rkey, PD, access or bounds failure
+     - remote access error
+     - ERR
+   * - host write error on a payload
+     - none, the ACK may have left
+     - ERR, with EV_QP_FATAL
+
+In ERR the responder completes the posted receive WQEs with flush status.
+
+Retransmission tracker
+----------------------
+
+The tracker ring of a QP is one slice row with WQE_INFLIGHT entries of first PSN, pool slot and
+opcode, and one op sees all WQEs in flight. The last PSN of an entry is the next entry's first
+PSN minus one, or the QP's next PSN for the newest entry. The window compares of all entries are
+split over two stages. The tracker issues one op per cycle for different QPs and holds a same-QP
+follower for one cycle, which gives one ACK per two cycles on one QP.
+
+ACK and NAK processing
+~~~~~~~~~~~~~~~~~~~~~~
+
+An ACK or NAK is processed in one op. WQEs whose last PSN it covers complete in SSN order. A Read
+WQE completes only when its last response packet has been written, that is, when the drain has
+passed that packet's tag. A Read response is checked against the expected response PSN of the
+oldest outstanding Read, and its payload goes to the Read's local address (from the pool slot)
+plus the offset. The AETH updates LSN. A ghost ACK, behind the oldest unacknowledged PSN, only
+updates LSN.
+
+Go-back-N
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 34 26
+
+   * - Trigger
+     - Rewinds to
+     - Counter
+   * - PSN sequence error NAK for PSN p (everything before p completes)
+     - p
+     - retry
+   * - Read response past the expected response PSN
+     - the expected response PSN
+     - retry
+   * - ACK that passes a Read whose responses are missing
+     - the expected response PSN
+     - retry
+   * - ACK timeout
+     - the oldest unacknowledged PSN
+     - retry
+   * - RNR NAK
+     - the NAKed PSN, after the RNR timer
+     - RNR retry
+
+The tracker finds the ring entry that contains the target PSN and sends a rewind with the WQE
+index, slot, PSN and packet offset to the scheduler. Forward progress reloads both counters. An
+RNR retry count of 7 means unlimited. A counter that reaches zero completes the WQE with
+WC_RETRY_EXC_ERR or WC_RNR_RETRY_EXC_ERR and moves the QP to ERR. A remote access, invalid
+request or remote operational NAK completes the WQE with its error status and moves the QP to
+ERR.
+
+A rewind sets a rewind-pending flag in the tracker slice. The flag clears when the PSN it
+rewound to is acknowledged or answered, or when the timer fires. While it is set, further
+out-of-sequence Read responses, ACKs that pass the Read and sequence NAKs for the same PSN are
+dropped without another rewind or retry count. A single lost Read response therefore costs one
+duplicate Read request.
+
+RNR wait
+~~~~~~~~
+
+An RNR NAK puts the QP into RNR wait. The timer table is armed in RNR mode with the NAK's timer
+value, and the scheduler releases the pool slots of all WQEs from the NAKed one onward, started
+or not, and rolls the fetch index back to the NAKed WQE. While the QP waits, sequence NAKs for the
+waiting PSN are ignored, and only the RNR timer releases it.
+
+When the timer expires, the tracker sends a rewind. The scheduler fetches the WQEs again from the
+host SQ and binds them again to their tracker entries, which keep their SSN, first PSN and
+opcode. You must therefore not change a posted WQE before its CQE has been written.
+
+Timer scan
+~~~~~~~~~~
+
+The timer table holds, per QP, an armed flag, a mode (ACK timeout or RNR wait) and a deadline in
+scan ticks. Several QPs share a row. The scan visits every QP once per 1,024 cycles, which is one
+tick (2.56 us), and uses at most half of the table's read bandwidth. Timeouts are rounded up to
+whole ticks, and a timeout code of 0 disables the ACK timer. An expired entry queues a timer
+event for the tracker pipeline and counts CNT_TIMEOUTS.
+
+Flush
+~~~~~
+
+In ERR the tracker completes every ring entry with WC_WR_FLUSH_ERR in SSN order. The scheduler
+then hands each remaining fetched or posted WQE to the tracker in flush events, and those
+complete at once. All send flush completions thus leave from one source in SSN order.
+
+Read-response engine
+--------------------
+
+rcz_rresp takes read jobs in order. A job first waits until the drain has passed its tag and then
+for the write fence, so a Read sees every earlier Write of the same QP. It then issues payload
+reads through the response read client and emits response descriptors (first, middle, last or
+only, with an AETH on first, last and only). When the builder reports the job's last frame sent,
+the engine reports the job done to the responder, which then releases the held ACKs of that QP.
+
+The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A
+waiter records the issued count when its condition begins and waits until the response count
+reaches it. The command engine uses the same fence for changes into ERR and RST.
+
+Host DMA
+--------
+
+rcz_dma_rd serves five clients.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Client
+     - Requested by
+     - Data goes to
+   * - SQ WQE
+     - rcz_sq_sched
+     - the WQE's pool slot, tagged, no ROB space
+   * - RQ WQE
+     - rcz_resp
+     - an op of the responder pipeline, tagged, no ROB space
+   * - request payload
+     - rcz_sq_sched
+     - rcz_tx_build through the ROB
+   * - retransmit payload
+     - rcz_sq_sched
+     - rcz_tx_build through the ROB, issued ahead of other payload reads
+   * - response payload
+     - rcz_rresp
+     - rcz_tx_build through the ROB
+
+Bursts are INCR, at most 64 beats, and never cross a 4 KiB boundary. Each outstanding burst has
+its own ARID, 16 in all. The ROB is allocated per 64-byte beat when a read is issued and freed
+per beat as the builder reads it out, and it delivers data in issue order per client. An error
+response marks the data. The consumer completes the WQE with an error and moves the QP to ERR,
+and a packet with bad payload is not sent.
+
+rcz_dma_wr takes payload writes from the receive drain and CQE writes from rcz_cq into one
+in-order queue and issues them on AWID 0, aligning bytes with WSTRB. Because the fabric keeps
+same-ID writes in order, as a PCIe bridge does with posted writes, a CQE is never visible before
+its payload. The ACK for a Write leaves once its payload is in this queue, not after the write
+response. A later payload write error therefore cannot be reported to the peer. It moves the QP to
+ERR with EV_QP_FATAL instead. A CQE write error sets STATUS.FATAL.
+
+Completions
+-----------
+
+rcz_cq keeps a send and a receive completion ring per QP, each as deep as its work queue. One
+CQE per WQE cannot overflow a ring as long as software reuses a WQE slot only after reading its
+CQE. Completions arrive from rcz_retx (send side) and rcz_resp (receive side), each with the tag
+of the frame it depends on, and rcz_cq holds each one until the drain has passed that tag. A CQE
+is 32 bytes, written in one beat, and carries the WQE index, QPN, opcode, status, byte count and
+a phase bit. Its layout is given under "Host memory formats" in the Rochlitz-RDMA interface
+specification.
+
+Events between units
+--------------------
+
+Every event is a packed struct from rcz_pkg. Events carry the producer's generation where they
+can meet a reset QP. Unless the table says otherwise, a transfer is a valid and ready handshake,
+and the producer holds the struct stable while valid is high and ready is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 22 36
+
+   * - Struct
+     - Producer
+     - Consumer
+     - Handshake and notes
+   * - cmd_req_t
+     - rcz_csr
+     - rcz_qpc
+     - valid and ready, one command at a time
+   * - cmd_rsp_t
+     - rcz_qpc
+     - rcz_csr
+     - valid, once per command
+   * - qp_cfg_t
+     - rcz_qpc
+     - every slice owner
+     - valid and ready per owner. The command engine waits for all owners before the next step
+   * - rx_state_t
+     - rcz_qpc (RX state table)
+     - rcz_rx
+     - table read port, fixed latency
+   * - tx_hdr_t
+     - rcz_qpc (TX header table)
+     - rcz_tx_build
+     - table read port, fixed latency
+   * - global_cfg_t
+     - rcz_csr
+     - all units
+     - level, register contents
+   * - qp_err_t
+     - rcz_sq_sched, rcz_retx, rcz_resp, rcz_rresp
+     - rcz_qpc
+     - valid and ready through one arbiter
+   * - async_event_t
+     - rcz_qpc, rcz_sq_sched, rcz_retx
+     - rcz_csr
+     - valid and ready into the event FIFO, which drops and counts on overflow
+   * - doorbell_t
+     - rcz_csr
+     - rcz_sq_sched (SQ), rcz_resp (RQ)
+     - valid and ready
+   * - dma_rd_req_t
+     - each read client
+     - rcz_dma_rd
+     - valid and ready per client (rd_client_e)
+   * - dma_rd_beat_t
+     - rcz_dma_rd
+     - each read client
+     - valid and ready per client. Payload in issue order, WQE beats tagged
+   * - dma_wr_req_t, dma_wr_beat_t
+     - rcz_rx (drain), rcz_cq
+     - rcz_dma_wr
+     - valid and ready, request before its beats
+   * - dma_wr_status_t
+     - rcz_dma_wr
+     - rcz_qpc (payload error, handled as a QP error), rcz_csr (CQE error)
+     - valid and ready, one per write
+   * - tx_req_desc_t
+     - rcz_sq_sched
+     - rcz_tx_build
+     - valid and ready, new-request and retransmit queues
+   * - epoch_update_t
+     - rcz_sq_sched
+     - rcz_tx_build
+     - valid, written into the epoch table before any descriptor of the new epoch
+   * - tx_ack_desc_t
+     - rcz_resp
+     - rcz_tx_build
+     - valid and ready, ACK and NAK queue
+   * - tx_rsp_desc_t
+     - rcz_rresp
+     - rcz_tx_build
+     - valid and ready, read-response queue. The builder returns the job number of a sent last
+       frame
+   * - wqe_start_t
+     - rcz_sq_sched
+     - rcz_retx
+     - valid and ready, up to four WQEs of one QP, or flush entries
+   * - rewind_t
+     - rcz_retx
+     - rcz_sq_sched
+     - valid and ready into the rewind queue
+   * - progress_t
+     - rcz_retx
+     - rcz_sq_sched
+     - valid and ready. Completed WQEs, oldest incomplete WQE, oldest unacknowledged PSN and
+       offset, LSN, RNR wait
+   * - rx_req_hdr_t
+     - rcz_rx
+     - rcz_resp
+     - valid and ready, in arrival order
+   * - rx_rsp_hdr_t
+     - rcz_rx
+     - rcz_retx
+     - valid and ready, in arrival order
+   * - disposition_t
+     - rcz_resp, rcz_retx, rcz_rx
+     - rcz_rx (disposition table)
+     - valid and ready, one per released tag
+   * - read_job_t
+     - rcz_resp
+     - rcz_rresp
+     - valid and ready into the job FIFO
+   * - read_job_done_t
+     - rcz_rresp
+     - rcz_resp
+     - valid and ready, after the builder reports the job's last frame sent
+   * - completion_t
+     - rcz_retx (send), rcz_resp (receive)
+     - rcz_cq
+     - valid and ready, held in rcz_cq until the drain passes its tag
+
+Budgets
+-------
+
+The figures below were recomputed from the rates above. All are measured at the stream ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Figure
+     - Target
+     - Budget
+   * - 4 KiB Writes, PMTU 4,096, 64 QPs, 400-cycle host read latency
+     - 237 payload bits per cycle
+     - A beat holds ROB space from issue to read-out, about 400 + 8 + 30 = 440 cycles, so the
+       16 KiB ROB (131,072 bits) carries about 298 bits per cycle. With the threshold raised to a
+       whole 64-beat payload it is about 494 cycles and 265 bits per cycle. No ROB space is
+       reserved for retransmission, because that would miss the figure
+   * - 64-byte Writes, 256 QPs
+     - 1 packet per 4 cycles per direction
+     - A Write Only frame is 138 bytes (3 beats) and an ACK 62 bytes (1 beat), so 4 beats per
+       packet fill the transmit port. Measured with inline WQEs, at least 16 posted per QP per
+       doorbell. A 2 KiB fetch lasts 64 cycles, so a 400-cycle latency needs about 7 fetches in
+       flight and about 116 pool slots. Non-inline Writes need one payload read per packet and
+       are bounded by the 16 read IDs to about one packet per 25 cycles
+   * - 64-byte Writes, one QP
+     - 1 packet per 4 cycles
+     - 16 WQEs in flight at 4 cycles each allow a 64-cycle loopback round trip with a 2-cycle link
+       each way. This is the tightest figure. Its cycle-by-cycle budget is under "Performance"
+       in the Rochlitz-RDMA interface specification
+   * - sequence NAK to first re-sent packet
+     - 64 cycles plus one host read latency (464)
+     - About 25 cycles through receive, tracker, rewind, segmenter and builder, the 400-cycle
+       read and the 8-beat threshold give about 433 cycles, measured in the five-packet Write
+       case with no other QP sending. Inline WQEs need no read. Under full load the read may also
+       wait up to one frame time (about 124 cycles at line rate) for ROB space
+   * - ACK and NAK processing
+     - one per two cycles
+     - one op per cycle across QPs, one per two cycles on one QP, 0.75 op per cycle with WQE
+       started events included
+   * - timer scan
+     - every QP each 1,024 cycles
+     - NUM_QP / 1,024 entries per cycle (4 at 4,096 QPs) on half of the read port
+   * - clock
+     - 400 MHz in ASAP7
+     - A 32-bit add takes about 1.1 ns of the 2.5 ns period. Byte rotators, the 512-bit CRC, the
+       checksum adder tree and the tracker's window compares are each split over two stages
+
+Limits
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Area
+     - Limit
+   * - network
+     - IPv4 only, no VLAN tags and no IP options (such frames go to the exception stream), one
+       global PKey
+   * - transport
+     - RC only. No immediate data, invalidate, atomics or SRQ
+   * - work requests
+     - one scatter/gather entry per WQE, inline payload up to 64 bytes
+   * - completions
+     - one send and one receive CQ per QP, no shared CQs
+   * - memory
+     - one contiguous host address range per memory region, no address translation
+   * - ACK timeout
+     - a QP whose peer is dead keeps its pool slots through up to retry_cnt + 1 ACK timeouts
+       before it moves to ERR
+   * - small Sends on one QP
+     - a Send whose RQ WQE is posted but not fetched waits for the fetch
+   * - congestion control
+     - none. Congestion control and pacing come later as a separate block

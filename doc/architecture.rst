@@ -394,14 +394,18 @@ Three other cases release slots:
      - Slots released
    * - blocking on LSN or SQD
      - the fetched but unstarted WQEs, and the fetch index rolls back
-   * - RNR wait
-     - every WQE from the NAKed one onward, started or not, and the fetch index rolls back to
-       the NAKed WQE
+   * - RNR wait, or a rewind after an ACK timeout
+     - every WQE from the rewind point onward, started or not, and the fetch index rolls back
+       to that WQE
    * - Modify to RST
      - every slot of the QP
 
-In each case FILLED slots become FREE and FETCHING slots become CANCELLED. An ACK timeout keeps
-the slots, because the retry count bounds the wait.
+In each case FILLED slots become FREE and FETCHING slots become CANCELLED. When the QP is sent
+again, the released WQEs are fetched again from the host SQ, and a WQE started event with the
+rebind flag gives their tracker entries the new slots. The entries keep their SSN, first PSN and
+opcode. A Read response that arrives while its entry has no slot is dropped, because the re-sent
+Read request brings it again. A dead peer therefore holds no pool slots while it waits, and
+software must leave a posted WQE unchanged until its CQE arrives.
 
 Segmenter
 ~~~~~~~~~
@@ -466,9 +470,9 @@ table. Request descriptors carry the epoch, and the builder drops those of an ol
 reading out and discarding their payload beats (CNT_TX_STALE_DROPS). A row reset also moves the
 epoch on, and descriptors from before a reset are dropped in the same way.
 
-Until the QP catches up with the send position it had when the rewind arrived, every packet it
-sends goes through the retransmit descriptor queue, and its stale new-request descriptors are
-dropped by epoch. Per-QP PSN order therefore holds across the two queues. Payload reads of
+Until the QP catches up with the send position it had when the rewind arrived, and for as long
+as any of its descriptors still waits in the retransmit queue, every packet it sends goes through
+the retransmit descriptor queue. Its stale new-request descriptors are dropped by epoch. Per-QP PSN order therefore holds across the two queues. Payload reads of
 re-sent packets use the retransmit read client, which keeps issue priority in the read DMA.
 
 Transmit builder
@@ -978,9 +982,6 @@ Limits
      - one send and one receive CQ per QP, no shared CQs
    * - memory
      - one contiguous host address range per memory region, no address translation
-   * - ACK timeout
-     - a QP whose peer is dead keeps its pool slots through up to retry_cnt + 1 ACK timeouts
-       before it moves to ERR
    * - small Sends on one QP
      - a Send whose RQ WQE is posted but not fetched waits for the fetch
    * - congestion control

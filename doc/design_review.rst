@@ -185,9 +185,9 @@ Second review
      - high
      - Entering RNR wait releases the slots of every WQE from the NAKed one onward, started or
        not, and rolls the fetch index back. The rewind after the RNR timer fetches them again
-       and binds them to their tracker entries, which keep SSN, first PSN and opcode. An ACK
-       timeout keeps its slots for at most retry_cnt retries (7 at most), which is listed as a
-       limit.
+       and binds them to their tracker entries, which keep SSN, first PSN and opcode. A rewind
+       after an ACK timeout releases slots the same way, so a dead peer holds none while it
+       waits.
      - planned: top-level test rnr_pool_hold (16 QPs to empty RQs while others keep full rate,
        receives posted later, each Send completes once)
    * - 17

@@ -1660,10 +1660,12 @@ describes one contiguous local buffer.
 
 The engine checks a WQE when it starts it. A WQE with an unknown opcode, or a Read on a QP
 whose ``max_rd_atomic`` is 0, completes with ``LOC_QP_OP_ERR``. A WQE longer than
-2\ :sup:`31` bytes, or an inline WQE longer than 64 bytes, completes with ``LOC_LEN_ERR``.
+2\ :sup:`31` bytes or than 2\ :sup:`22` packets at the QP's PMTU (1 GiB at PMTU 256), or an
+inline WQE longer than 64 bytes, completes with ``LOC_LEN_ERR``. The packet limit keeps every
+outstanding PSN range within a quarter of the PSN space, so modular compares stay exact.
 Either moves the QP to ERR with a ``QP_ERR`` event.
 
-The engine may read a posted WQE more than once, and reads it again after an RNR NAK. You
+The engine may read a posted WQE more than once, and reads it again after an RNR NAK or an ACK timeout. You
 must not change a posted WQE before its CQE.
 
 Receive queue WQE
@@ -3079,11 +3081,9 @@ The engine is an RC subset. These are the specification's limits:
 * No congestion control. ECN marks, FECN and BECN are ignored and sent as 0.
 * No address translation. A memory region is one contiguous host range, and local addresses
   in WQEs are host addresses.
-* Messages of at most 2\ :sup:`31` bytes.
+* Messages of at most 2\ :sup:`31` bytes and 2\ :sup:`22` packets.
 * A peer that returns the invalid credit code (for example one with a shared receive queue)
   gets Sends one at a time through the credit probe.
-* A dead peer holds its QP's WQE pool slots until the retries run out, at most
-  (``retry_cnt`` + 1) local ACK timeouts.
 * A Send whose receive WQE is posted but not yet fetched stalls the QP's responder until the
   fetch returns, so back-to-back small Sends on one QP are slower than Writes.
 * Host errors are never reported to the peer.

@@ -31,7 +31,10 @@ LINT_BUILDS := \
   rtl/rcz_check.f:rcz_icrc \
   rtl/rcz_check.f:rcz_icrc:FRAME_HAS_ICRC=1 \
   rtl/rcz_check.f:rcz_ipv4_csum \
-  rtl/rcz_check.f:rcz_dma_rd
+  rtl/rcz_check.f:rcz_dma_rd \
+  rtl/rcz_check.f:rcz_tx_build \
+  rtl/rcz_check.f:rcz_tx_build:NUM_QP=64 \
+  rtl/rcz_check.f:rcz_tx_build:NUM_QP=4096
 
 # An elaboration top is FILE_LIST:TOP
 ELAB_TOPS := \
@@ -39,7 +42,8 @@ ELAB_TOPS := \
   rtl/rcz.f:rcz_fifo \
   rtl/rcz.f:rcz_icrc \
   rtl/rcz.f:rcz_ipv4_csum \
-  rtl/rcz.f:rcz_dma_rd
+  rtl/rcz.f:rcz_dma_rd \
+  rtl/rcz.f:rcz_tx_build
 
 # Check the whole design alone once its top exists
 ifneq ($(wildcard rtl/rcz_top.sv),)

@@ -6,3 +6,5 @@ check/rcz_icrc_chk.sv
 check/rcz_icrc_bind.sv
 check/rcz_dma_rd_chk.sv
 check/rcz_dma_rd_bind.sv
+check/rcz_tx_build_chk.sv
+check/rcz_tx_build_bind.sv

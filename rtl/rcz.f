@@ -1,8 +1,16 @@
 -F common.f
 rcz_crc32_table_pkg.sv
+rcz_tx_pkg.sv
 rcz_icrc.sv
 rcz_ipv4_csum.sv
 rcz_dma_rd_split.sv
 rcz_dma_rd_issue.sv
 rcz_dma_rd_deliver.sv
 rcz_dma_rd.sv
+rcz_tx_epoch.sv
+rcz_tx_arbiter.sv
+rcz_tx_payload.sv
+rcz_tx_sequencer.sv
+rcz_tx_former.sv
+rcz_tx_output.sv
+rcz_tx_build.sv

@@ -1,0 +1,265 @@
+// Transmit builder assertions
+
+module rcz_tx_build_chk
+  import rcz_pkg::*;
+  import rcz_tx_pkg::*;
+(
+    input logic                                              clk,
+    // verilator lint_off SYNCASYNCNET
+    // The reset only disables the properties and clears the trackers.
+    input logic                                              rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic                                              ack_valid,
+    input logic                                              ack_ready,
+    input tx_ack_desc_t                                      ack_desc,
+    input logic                                              retx_valid,
+    input logic                                              retx_ready,
+    input tx_req_desc_t                                      retx_desc,
+    input logic                                              req_valid,
+    input logic                                              req_ready,
+    input tx_req_desc_t                                      req_desc,
+    input logic                                              rsp_valid,
+    input logic                                              rsp_ready,
+    input tx_rsp_desc_t                                      rsp_desc,
+    input logic                                              epoch_valid,
+    input logic                                              init_busy,
+    input logic         [PAY_CLIENTS-1:0]                    beat_valid,
+    input logic         [PAY_CLIENTS-1:0]                    beat_ready,
+    input logic         [PAY_CLIENTS-1:0][READY_BEATS_W-1:0] ready_beats,
+    input logic                                              tvalid,
+    input logic                                              tready,
+    input data_t                                             tdata,
+    input keep_t                                             tkeep,
+    input logic                                              tlast,
+    input logic                                              tuser,
+    input logic                                              icrc_ready,
+    input logic                                              queue_push,
+    input logic                                              queue_push_ready,
+    input logic                                              result_push,
+    input logic                                              result_push_ready,
+    input logic         [PAY_CLIENTS-1:0]                    seq_pop,
+    input logic         [PAY_CLIENTS-1:0]                    discard_pop,
+    input logic         [PAY_CLIENTS-1:0]                    skid_valid,
+    input logic         [PAY_CLIENTS-1:0]                    skid_last,
+    input logic         [PAY_CLIENTS-1:0][  SRC_BEATS_W-1:0] discard_beats,
+    input logic                                              discard_add,
+    input pay_client_e                                       discard_client,
+    input logic         [SRC_BEATS_W-1:0]                    pops_left,
+    input logic                                              pre_step,
+    input logic                                              checksum_valid,
+    input logic                                              checksum_stage_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only some fields of the beat controls are checked.
+    input tx_beat_t                                          head,
+    input tx_beat_t                                          checksum_stage_beat,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                              grant_valid,
+    input logic         [   TX_PORTS-1:0]                    grant,
+    input logic                                              raised,
+    input logic                                              stale
+);
+
+  localparam int PsnLane = 51;
+
+  logic inside_frame;
+  logic transfer;
+  logic spill;
+  logic frame_start;
+  logic [WIRE_PSN_W-1:0] frame_psn;
+  logic [(1<<QPN_W)-1:0] seen;
+  logic [WIRE_PSN_W-1:0] last_psn[1<<QPN_W];
+  epoch_t last_epoch[1<<QPN_W];
+
+  assign transfer = rst_n && tvalid && tready;
+  assign spill = head.icrc_pos < (LANE_W + 1)'(ICRC_POS_BIAS);
+  assign frame_start = transfer && !inside_frame;
+  assign frame_psn = {tdata[8*PsnLane+:8], tdata[8*(PsnLane+1)+:8], tdata[8*(PsnLane+2)+:8]};
+
+  // Track frame boundaries on the MAC port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inside_frame <= 1'b0;
+    end else if (transfer) begin
+      inside_frame <= !tlast;
+    end
+  end
+
+  // Check request PSN order per QP within one send epoch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen <= '0;
+    end else if (frame_start && head.request && !(tlast && tuser)) begin
+      seen[head.qpn] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_start && head.request && !(tlast && tuser)) begin
+      if (seen[head.qpn] && last_epoch[head.qpn] == head.epoch) begin
+        assert (psn_lt(psn_t'(last_psn[head.qpn]), psn_t'(frame_psn)))
+        else
+          $error(
+              "QP %0d sent PSN %0h after %0h in one epoch", head.qpn, frame_psn, last_psn[head.qpn]
+          );
+      end
+      last_epoch[head.qpn] <= head.epoch;
+      last_psn[head.qpn]   <= frame_psn;
+    end
+  end
+
+  // Check the MAC stream
+  assert_tvalid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tvalid))
+  else $error("mac_tx_tvalid is unknown");
+
+  assert_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> !$isunknown(
+      {tkeep, tlast, tuser}
+  ))
+  else $error("mac_tx controls are unknown on a valid beat");
+
+  assert_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+      {tdata, tkeep, tlast, tuser}
+  ))
+  else $error("mac_tx beat changed while waiting for tready");
+
+  assert_no_gap_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |=> tvalid)
+  else $error("mac_tx_tvalid dropped inside a frame");
+
+  assert_keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tvalid |-> tkeep[0] && ((tkeep & (tkeep + 1'b1)) == '0))
+  else $error("mac_tx_tkeep is not contiguous from byte 0");
+
+  assert_inner_beat_full :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tlast |-> &tkeep)
+  else $error("mac_tx beat before the last one is partial");
+
+  assert_abort_on_last :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && tuser |-> tlast && &tkeep)
+  else $error("mac_tx_tuser set on a beat that does not end the frame with every byte");
+
+  assert_minimum_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tvalid && !inside_frame && tlast && !tuser |-> tkeep[MIN_FRAME_BYTES-1])
+  else $error("mac_tx frame shorter than %0d bytes", MIN_FRAME_BYTES);
+
+  // Check the output queue and the ICRC results
+  assert_icrc_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) tvalid && head.icrc_here |-> icrc_ready)
+  else $error("ICRC not ready when its beat reached the MAC port");
+
+  assert_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_push_ready)
+  else $error("output queue pushed while full");
+
+  assert_result_room :
+  assert property (@(posedge clk) disable iff (!rst_n) result_push |-> result_push_ready)
+  else $error("ICRC result queue pushed while full");
+
+  assert_checksum_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   checksum_valid |-> checksum_stage_valid && checksum_stage_beat.first &&
+                   !checksum_stage_beat.aborted)
+  else $error("IPv4 checksum arrived without the first beat of its frame");
+
+  // Check payload beats against the frame lengths
+  for (genvar client = 0; client < PAY_CLIENTS; client++) begin : g_client
+    assert_pop_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) seq_pop[client] |-> skid_valid[client])
+    else $error("payload client %0d popped while empty", client);
+
+    assert_frame_last :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     seq_pop[client] && !pre_step |-> skid_last[client] == (pops_left == 1))
+    else $error("payload client %0d last flag disagrees with the frame length", client);
+
+    assert_discard_last :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     discard_pop[client] |-> skid_last[client] == (discard_beats[client] == 1))
+    else $error("payload client %0d last flag disagrees with the discard count", client);
+
+    assert_discard_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     discard_add && discard_client == pay_client_e'(client) |->
+                     discard_beats[client] == '0)
+    else $error("payload client %0d got a second discard", client);
+
+    assert_ready_beats_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+        {beat_valid[client], beat_ready[client], ready_beats[client]}
+    ))
+    else $error("payload client %0d handshake is unknown", client);
+
+    // The read DMA shows a beat whenever it counts one ready
+    assert_ready_beats_shown :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ready_beats[client] != '0 |-> beat_valid[client])
+    else $error("payload client %0d counts ready beats but shows none", client);
+  end
+
+  assert_pre_step_source :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_step |-> |(seq_pop & skid_valid))
+  else $error("early payload start without a buffered beat");
+
+  // Check selection
+  assert_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant) && grant_valid == |grant)
+  else $error("more than one descriptor queue granted");
+
+  assert_no_update_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_valid |-> !init_busy)
+  else $error("epoch update during the initial sweep");
+
+  // Check the descriptor sources hold their offers
+  assert_ack_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ack_valid && !ack_ready |=> ack_valid && $stable(
+      ack_desc
+  ))
+  else $error("ACK descriptor withdrawn or changed");
+
+  assert_retx_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retx_valid && !retx_ready |=> retx_valid && $stable(
+      retx_desc
+  ))
+  else $error("retransmit descriptor withdrawn or changed");
+
+  assert_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   req_valid && !req_ready |=> req_valid && $stable(
+      req_desc
+  ))
+  else $error("request descriptor withdrawn or changed");
+
+  assert_rsp_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp_desc
+  ))
+  else $error("response descriptor withdrawn or changed");
+
+  // Cover corners
+  cover_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) transfer && tlast && tuser);
+
+  cover_raised :
+  cover property (@(posedge clk) disable iff (!rst_n) raised);
+
+  cover_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) stale);
+
+  cover_spill_beat :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  transfer && tlast && !tuser && head.icrc_here && spill);
+
+  cover_early_start :
+  cover property (@(posedge clk) disable iff (!rst_n) pre_step);
+
+  cover_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) transfer && tlast ##1 transfer);
+
+endmodule

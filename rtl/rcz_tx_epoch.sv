@@ -1,0 +1,94 @@
+// Transmit send epoch table
+
+module rcz_tx_epoch
+  import rcz_pkg::*;
+#(
+    parameter int NUM_QP = NUM_QP_DEFAULT
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          sched_build_epoch_valid,
+    input  epoch_update_t sched_build_epoch,
+    input  logic          seq_epoch_check,
+    input  qpn_t          seq_epoch_qpn,
+    input  epoch_t        seq_epoch_epoch,
+    output logic          epoch_stale,
+    output logic          epoch_busy
+);
+
+  localparam int AddrW = $clog2(NUM_QP);
+
+  logic          [AddrW-1:0] sweep_q;
+  logic                      busy_q;
+  logic                      write;
+  logic          [AddrW-1:0] write_addr;
+  epoch_t                    write_data;
+  epoch_t                    table_epoch;
+  logic                      check_q;
+  qpn_t                      check_qpn_q;
+  epoch_t                    check_epoch_q;
+  logic                      update_q;
+  epoch_update_t             update_data_q;
+  epoch_t                    current;
+
+  // Clear every row after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q  <= 1'b1;
+      sweep_q <= '0;
+    end else if (busy_q) begin
+      busy_q  <= sweep_q != AddrW'(NUM_QP - 1);
+      sweep_q <= sweep_q + 1'b1;
+    end
+  end
+
+  assign epoch_busy = busy_q;
+
+  // Write updates, which never arrive during the sweep
+  assign write = busy_q || sched_build_epoch_valid;
+  assign write_addr = busy_q ? sweep_q : AddrW'(sched_build_epoch.qpn);
+  assign write_data = busy_q ? '0 : sched_build_epoch.epoch;
+
+  rcz_ram_1r1w #(
+      .WIDTH(EPOCH_W),
+      .DEPTH(NUM_QP),
+      .HOLD (1'b0)
+  ) u_table (
+      .clk    (clk),
+      .rd_en  (seq_epoch_check),
+      .rd_addr(AddrW'(seq_epoch_qpn)),
+      .rd_data(table_epoch),
+      .wr_en  (write),
+      .wr_addr(write_addr),
+      .wr_data(write_data)
+  );
+
+  // Compare in the next cycle, taking an update of the read cycle from its register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q  <= 1'b0;
+      update_q <= 1'b0;
+    end else begin
+      check_q  <= seq_epoch_check;
+      update_q <= sched_build_epoch_valid && !busy_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_epoch_check) begin
+      check_qpn_q   <= seq_epoch_qpn;
+      check_epoch_q <= seq_epoch_epoch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_build_epoch_valid) begin
+      update_data_q <= sched_build_epoch;
+    end
+  end
+
+  assign current = (update_q && update_data_q.qpn == check_qpn_q) ? update_data_q.epoch :
+      table_epoch;
+  assign epoch_stale = check_q && current != check_epoch_q;
+
+endmodule

@@ -1,0 +1,85 @@
+// Transmit payload skid buffers and discard
+
+module rcz_tx_payload
+  import rcz_pkg::*;
+  import rcz_tx_pkg::*;
+#(
+    parameter int SKID_BEATS = 2
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                epoch_pay_busy,
+    input  logic         [PAY_CLIENTS-1:0]      dma_build_beat_valid,
+    output logic         [PAY_CLIENTS-1:0]      build_dma_beat_ready,
+    input  dma_rd_beat_t [PAY_CLIENTS-1:0]      dma_build_beat,
+    input  logic         [PAY_CLIENTS-1:0]      seq_pay_pop,
+    input  logic                                seq_pay_discard_valid,
+    input  pay_client_e                         seq_pay_discard_client,
+    input  logic         [SRC_BEATS_W-1:0]      seq_pay_discard_beats,
+    output logic         [PAY_CLIENTS-1:0]      pay_seq_valid,
+    output data_t        [PAY_CLIENTS-1:0]      pay_seq_data,
+    output logic         [PAY_CLIENTS-1:0]      pay_seq_error,
+    output logic         [PAY_CLIENTS-1:0]      pay_seq_last,
+    output logic         [PAY_CLIENTS-1:0]      pay_arb_idle,
+    output logic         [PAY_CLIENTS-1:0][1:0] pay_arb_held,
+    output logic         [PAY_CLIENTS-1:0]      pay_discard_pop
+);
+
+  localparam int SkidW = DATA_W + 2;
+  localparam int CountW = $clog2(SKID_BEATS + 1);
+  // A discard never exceeds one payload, because a client with beats to discard starts no frame
+  localparam int DiscardW = SRC_BEATS_W;
+
+  if (SKID_BEATS < 2) begin : g_bad_skid
+    $error("SKID_BEATS below 2 cannot hold the two beats an early payload start needs");
+  end
+
+  logic [PAY_CLIENTS-1:0][CountW-1:0] skid_count;
+  logic [PAY_CLIENTS-1:0][DiscardW-1:0] discard_q;
+  logic [PAY_CLIENTS-1:0] pop;
+  logic [PAY_CLIENTS-1:0] push_ready;
+
+  for (genvar client = 0; client < PAY_CLIENTS; client++) begin : g_client
+    logic add;
+
+    // Buffer beats ahead of their frame, none while the builder starts up
+    assign build_dma_beat_ready[client] = push_ready[client] && !epoch_pay_busy;
+
+    rcz_fifo #(
+        .WIDTH(SkidW),
+        .DEPTH(SKID_BEATS)
+    ) u_skid (
+        .clk(clk),
+        .rst_n(rst_n),
+        .push_valid(dma_build_beat_valid[client] && !epoch_pay_busy),
+        .push_ready(push_ready[client]),
+        .push_data({
+          dma_build_beat[client].data, dma_build_beat[client].error, dma_build_beat[client].last
+        }),
+        .pop_valid(pay_seq_valid[client]),
+        .pop_ready(pop[client]),
+        .pop_data({pay_seq_data[client], pay_seq_error[client], pay_seq_last[client]}),
+        .count(skid_count[client])
+    );
+
+    // Drop beats of stale and aborted frames as they arrive
+    assign pay_discard_pop[client] = discard_q[client] != '0 && pay_seq_valid[client] &&
+        !seq_pay_pop[client];
+    assign pop[client] = seq_pay_pop[client] || pay_discard_pop[client];
+    assign add = seq_pay_discard_valid && seq_pay_discard_client == pay_client_e'(client);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        discard_q[client] <= '0;
+      end else if (add || pay_discard_pop[client]) begin
+        discard_q[client] <= discard_q[client] + (add ? seq_pay_discard_beats : '0) -
+            DiscardW'(pay_discard_pop[client]);
+      end
+    end
+
+    assign pay_arb_idle[client] = discard_q[client] == '0;
+    assign pay_arb_held[client] = (skid_count[client] >= CountW'(2)) ? 2'd2 :
+        2'(skid_count[client]);
+  end
+
+endmodule

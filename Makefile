@@ -34,7 +34,14 @@ LINT_BUILDS := \
   rtl/rcz_check.f:rcz_dma_rd \
   rtl/rcz_check.f:rcz_tx_build \
   rtl/rcz_check.f:rcz_tx_build:NUM_QP=64 \
-  rtl/rcz_check.f:rcz_tx_build:NUM_QP=4096
+  rtl/rcz_check.f:rcz_tx_build:NUM_QP=4096 \
+  rtl/rcz_check.f:rcz_dma_wr \
+  rtl/rcz_check.f:rcz_cq \
+  rtl/rcz_check.f:rcz_cq:NUM_QP=64 \
+  rtl/rcz_check.f:rcz_cq:NUM_QP=4096 \
+  rtl/rcz_check.f:rcz_rresp \
+  rtl/rcz_check.f:rcz_rresp:NUM_QP=64 \
+  rtl/rcz_check.f:rcz_rresp:NUM_QP=4096
 
 # An elaboration top is FILE_LIST:TOP
 ELAB_TOPS := \
@@ -43,7 +50,10 @@ ELAB_TOPS := \
   rtl/rcz.f:rcz_icrc \
   rtl/rcz.f:rcz_ipv4_csum \
   rtl/rcz.f:rcz_dma_rd \
-  rtl/rcz.f:rcz_tx_build
+  rtl/rcz.f:rcz_tx_build \
+  rtl/rcz.f:rcz_dma_wr \
+  rtl/rcz.f:rcz_cq \
+  rtl/rcz.f:rcz_rresp
 
 # Check the whole design alone once its top exists
 ifneq ($(wildcard rtl/rcz_top.sv),)

@@ -8,3 +8,9 @@ check/rcz_dma_rd_chk.sv
 check/rcz_dma_rd_bind.sv
 check/rcz_tx_build_chk.sv
 check/rcz_tx_build_bind.sv
+check/rcz_dma_wr_chk.sv
+check/rcz_dma_wr_bind.sv
+check/rcz_cq_chk.sv
+check/rcz_cq_bind.sv
+check/rcz_rresp_chk.sv
+check/rcz_rresp_bind.sv

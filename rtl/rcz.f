@@ -14,3 +14,6 @@ rcz_tx_sequencer.sv
 rcz_tx_former.sv
 rcz_tx_output.sv
 rcz_tx_build.sv
+rcz_dma_wr.sv
+rcz_cq.sv
+rcz_rresp.sv

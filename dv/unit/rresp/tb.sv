@@ -1,0 +1,713 @@
+// Read response engine unit testbench
+
+module tb
+  import rcz_pkg::*;
+#(
+    parameter int NUM_QP = 64,
+    parameter int JOBS = 400,
+    // Checked response descriptors per 100 cycles for back-to-back one-packet Reads
+    parameter int RATE_MIN_PERCENT = 90
+);
+
+  localparam int Qps = 4;
+  localparam int FirstQpn = 2;
+  localparam int CountW = 16;
+  localparam int WatchdogCycles = 5000;
+  localparam int MaxErrors = 20;
+
+  // One job the test offered, with what it must produce
+  typedef struct {
+    read_job_t         job;
+    logic [4:0]        credit;
+    tx_rsp_desc_t      descs[$];
+    dma_rd_req_t       reads[$];
+    int                desc_next;
+    int                read_next;
+    bit                slot_known;
+    job_t              slot;
+    bit                stop_allowed;
+    bit                reported;
+    bit                tag_passed_seen;
+    logic [CountW-1:0] issued_at_pass;
+  } exp_job_t;
+
+  typedef struct {
+    longint due;
+    job_t   slot;
+    qpn_t   qpn;
+    gen_t   gen;
+  } report_t;
+
+  logic                        clk;
+  logic                        rst_n;
+  logic                        rresp_qpc_init_done;
+  logic                        resp_rresp_job_valid;
+  logic                        rresp_resp_job_ready;
+  read_job_t                   resp_rresp_job;
+  logic           [       4:0] resp_rresp_job_credit;
+  tag_t                        rx_rresp_drain_next;
+  tag_t                        rx_rresp_arrival_next;
+  logic           [CountW-1:0] dma_wr_fence_issued;
+  logic           [CountW-1:0] dma_wr_fence_responded;
+  logic                        qpc_rresp_cfg_valid;
+  logic                        rresp_qpc_cfg_ready;
+  qp_cfg_t                     qpc_rresp_cfg;
+  logic                        rresp_dma_rd_req_valid;
+  logic                        dma_rd_rresp_req_ready;
+  dma_rd_req_t                 rresp_dma_rd_req;
+  logic                        rresp_build_rsp_valid;
+  logic                        build_rresp_rsp_ready;
+  tx_rsp_desc_t                rresp_build_rsp;
+  logic                        build_rresp_done_valid;
+  qpn_t                        build_rresp_done_qpn;
+  gen_t                        build_rresp_done_gen;
+  job_t                        build_rresp_done_job;
+  logic                        build_rresp_error_valid;
+  qpn_t                        build_rresp_error_qpn;
+  gen_t                        build_rresp_error_gen;
+  logic                        rresp_resp_done_valid;
+  logic                        resp_rresp_done_ready;
+  read_job_done_t              rresp_resp_done;
+  logic                        rresp_qpc_err_valid;
+  logic                        qpc_rresp_err_ready;
+  qp_err_t                     rresp_qpc_err;
+
+  rcz_rresp #(
+      .NUM_QP(NUM_QP)
+  ) dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .rresp_qpc_init_done    (rresp_qpc_init_done),
+      .resp_rresp_job_valid   (resp_rresp_job_valid),
+      .rresp_resp_job_ready   (rresp_resp_job_ready),
+      .resp_rresp_job         (resp_rresp_job),
+      .resp_rresp_job_credit  (resp_rresp_job_credit),
+      .rx_rresp_drain_next    (rx_rresp_drain_next),
+      .rx_rresp_arrival_next  (rx_rresp_arrival_next),
+      .dma_wr_fence_issued    (dma_wr_fence_issued),
+      .dma_wr_fence_responded (dma_wr_fence_responded),
+      .qpc_rresp_cfg_valid    (qpc_rresp_cfg_valid),
+      .rresp_qpc_cfg_ready    (rresp_qpc_cfg_ready),
+      .qpc_rresp_cfg          (qpc_rresp_cfg),
+      .rresp_dma_rd_req_valid (rresp_dma_rd_req_valid),
+      .dma_rd_rresp_req_ready (dma_rd_rresp_req_ready),
+      .rresp_dma_rd_req       (rresp_dma_rd_req),
+      .rresp_build_rsp_valid  (rresp_build_rsp_valid),
+      .build_rresp_rsp_ready  (build_rresp_rsp_ready),
+      .rresp_build_rsp        (rresp_build_rsp),
+      .build_rresp_done_valid (build_rresp_done_valid),
+      .build_rresp_done_qpn   (build_rresp_done_qpn),
+      .build_rresp_done_gen   (build_rresp_done_gen),
+      .build_rresp_done_job   (build_rresp_done_job),
+      .build_rresp_error_valid(build_rresp_error_valid),
+      .build_rresp_error_qpn  (build_rresp_error_qpn),
+      .build_rresp_error_gen  (build_rresp_error_gen),
+      .rresp_resp_done_valid  (rresp_resp_done_valid),
+      .resp_rresp_done_ready  (resp_rresp_done_ready),
+      .rresp_resp_done        (rresp_resp_done),
+      .rresp_qpc_err_valid    (rresp_qpc_err_valid),
+      .qpc_rresp_err_ready    (qpc_rresp_err_ready),
+      .rresp_qpc_err          (rresp_qpc_err)
+  );
+
+  // Knobs
+  int             job_percent;
+  int             build_percent;
+  int             read_percent;
+  int             done_percent;
+  int             drain_percent;
+  int             write_percent;
+  int             respond_percent;
+  int             report_min;
+  int             report_max;
+  int             jobs_left;
+  int             max_length;
+  int             fixed_length;
+  int             qps_used;
+  bit             drain_frozen;
+  bit             fence_frozen;
+
+  // Model
+  gen_t           qp_gen          [Qps];
+  exp_job_t       jobs            [int];
+  int             jobs_offered;
+  int             jobs_retired;
+  int             desc_job;
+  int             read_job;
+  report_t        reports         [  $];
+  longint         report_last_due;
+  qp_err_t        errors_expected [  $];
+  qp_err_t        error_reports   [  $];
+  int             errors;
+  longint         cycle;
+  longint         last_progress;
+  longint         window_first;
+  longint         window_last;
+  longint         window_descs;
+  int             stops_seen;
+
+  // Sampled at the rising edge
+  bit             s_job_fire;
+  bit             s_rsp_fire;
+  tx_rsp_desc_t   s_rsp;
+  bit             s_read_fire;
+  dma_rd_req_t    s_read;
+  bit             s_done_fire;
+  read_job_done_t s_done;
+  bit             s_err_fire;
+  qp_err_t        s_err;
+  bit             s_cfg_fire;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+    if (errors >= MaxErrors) begin
+      $display("FAIL rresp: stopped after %0d errors", errors);
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Expected packets of a job
+  // -------------------------------------------------------------------------
+
+  function automatic int pmtu_bytes(input pmtu_e pmtu);
+    return 256 << (int'(pmtu) - 1);
+  endfunction
+
+  task automatic plan_job(inout exp_job_t entry);
+    int           size;
+    int           packets;
+    longint       offset;
+    int           length;
+    tx_rsp_desc_t desc;
+    dma_rd_req_t  read;
+    size = pmtu_bytes(entry.job.pmtu);
+    packets = entry.job.length == 0 ? 1 : (int'(entry.job.length) + size - 1) / size;
+    for (int packet = 0; packet < packets; packet++) begin
+      offset = longint'(packet) * size;
+      length = int'(entry.job.length) - int'(offset);
+      if (length > size) length = size;
+      desc = '0;
+      desc.qpn = entry.job.qpn;
+      desc.gen = entry.job.gen;
+      if (packets == 1) desc.opcode = OP_READ_RESP_ONLY;
+      else if (packet == 0) desc.opcode = OP_READ_RESP_FIRST;
+      else if (packet == packets - 1) desc.opcode = OP_READ_RESP_LAST;
+      else desc.opcode = OP_READ_RESP_MIDDLE;
+      desc.psn = entry.job.first_psn + wire_psn_t'(packet);
+      desc.syndrome = {3'b000, entry.credit};
+      desc.msn = entry.job.msn;
+      desc.payload_length = pkt_len_t'(length);
+      desc.payload_offset = 6'(entry.job.host_addr + 64'(offset));
+      desc.job_last = packet == packets - 1;
+      entry.descs.push_back(desc);
+      if (length > 0) begin
+        read.addr = entry.job.host_addr + 64'(offset);
+        read.length = pkt_len_t'(length);
+        read.tag = '0;
+        entry.reads.push_back(read);
+      end
+    end
+  endtask
+
+  task automatic offer_job(input int index, input int length, input pmtu_e pmtu, input bit stale);
+    exp_job_t entry;
+    entry.job.qpn = qpn_t'(FirstQpn + index);
+    entry.job.gen = stale ? qp_gen[index] - 8'd1 : qp_gen[index];
+    entry.job.tag = rx_rresp_arrival_next;
+    rx_rresp_arrival_next = rx_rresp_arrival_next + 1'b1;
+    entry.job.first_psn = wire_psn_t'($urandom);
+    if ($urandom_range(0, 9) == 0) entry.job.first_psn = 24'hFFFFFF - 24'($urandom_range(0, 3));
+    entry.job.host_addr = {1'b0, 31'($urandom), 32'($urandom)};
+    if ($urandom_range(0, 3) == 0)
+      entry.job.host_addr[12:0] = 13'h1FFF - 13'($urandom_range(0, 80));
+    entry.job.length = len_t'(length);
+    entry.job.pmtu = pmtu;
+    entry.job.msn = msn_t'($urandom);
+    entry.credit = 5'($urandom);
+    entry.desc_next = 0;
+    entry.read_next = 0;
+    entry.slot_known = 1'b0;
+    entry.slot = '0;
+    entry.stop_allowed = stale;
+    entry.reported = 1'b0;
+    entry.tag_passed_seen = 1'b0;
+    entry.issued_at_pass = '0;
+    plan_job(entry);
+    jobs[jobs_offered] = entry;
+    resp_rresp_job = entry.job;
+    resp_rresp_job_credit = entry.credit;
+    resp_rresp_job_valid = 1'b1;
+    jobs_offered++;
+  endtask
+
+  task automatic offer_random_job();
+    int    length;
+    int    pick;
+    pmtu_e pmtu;
+    pick = $urandom_range(0, 99);
+    if (fixed_length >= 0) length = fixed_length;
+    else if (pick < 10) length = 0;
+    else if (pick < 50) length = $urandom_range(1, 256);
+    else if (pick < 85) length = $urandom_range(257, 8192);
+    else length = $urandom_range(8193, max_length);
+    pmtu = fixed_length >= 0 ? PMTU_1024 : pmtu_e'($urandom_range(1, 5));
+    offer_job($urandom_range(0, qps_used - 1), length, pmtu, 1'b0);
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Checks of what leaves
+  // -------------------------------------------------------------------------
+
+  // A job's responses may start only after its tag passed and the writes before it answered
+  task automatic check_release(input int index);
+    if (!jobs[index].tag_passed_seen) begin
+      fail($sformatf("job %0d responds before the drain passed its tag", index));
+    end else if (CountW'(dma_wr_fence_responded - jobs[index].issued_at_pass) >= 16'h8000) begin
+      fail($sformatf("job %0d responds before its write fence", index));
+    end
+  endtask
+
+  // Descriptors come in job order; a stopped or stale job leaves a prefix of its packets
+  task automatic check_rsp();
+    int           index;
+    tx_rsp_desc_t expected;
+    index = desc_job;
+    forever begin
+      if (!jobs.exists(index)) begin
+        fail("response descriptor with no job");
+        return;
+      end
+      if (jobs[index].desc_next < jobs[index].descs.size()) begin
+        expected = jobs[index].descs[jobs[index].desc_next];
+        expected.job = s_rsp.job;
+        if (s_rsp == expected || !jobs[index].stop_allowed) break;
+      end
+      index++;
+    end
+    if (jobs[index].desc_next == 0) begin
+      check_release(index);
+      jobs[index].slot_known = 1'b1;
+      jobs[index].slot = s_rsp.job;
+    end else if (s_rsp.job != jobs[index].slot) begin
+      fail($sformatf("job %0d changed its job number", index));
+    end
+    if (s_rsp != expected) begin
+      fail($sformatf(
+           "job %0d packet %0d: op %h psn %h len %0d off %0d last %0b syn %h msn %h, expected op %h psn %h len %0d off %0d last %0b syn %h msn %h",
+           index,
+           jobs[index].desc_next,
+           s_rsp.opcode,
+           s_rsp.psn,
+           s_rsp.payload_length,
+           s_rsp.payload_offset,
+           s_rsp.job_last,
+           s_rsp.syndrome,
+           s_rsp.msn,
+           expected.opcode,
+           expected.psn,
+           expected.payload_length,
+           expected.payload_offset,
+           expected.job_last,
+           expected.syndrome,
+           expected.msn
+           ));
+    end
+    jobs[index].desc_next++;
+    desc_job = index;
+    if (s_rsp.job_last) begin
+      longint due;
+      due = cycle + longint'($urandom_range(report_min, report_max));
+      if (due < report_last_due) due = report_last_due;
+      report_last_due = due;
+      reports.push_back(report_t'{due: due, slot: s_rsp.job, qpn: s_rsp.qpn, gen: s_rsp.gen});
+      desc_job = index + 1;
+    end
+    if (window_descs == 0) window_first = cycle;
+    window_last = cycle;
+    window_descs++;
+    last_progress = cycle;
+  endtask
+
+  task automatic check_read();
+    int index;
+    index = read_job;
+    forever begin
+      if (!jobs.exists(index)) begin
+        fail("payload read with no job");
+        return;
+      end
+      if (jobs[index].read_next < jobs[index].reads.size()) begin
+        if ((jobs[index].reads[jobs[index].read_next].addr == s_read.addr &&
+             jobs[index].reads[jobs[index].read_next].length == s_read.length) ||
+            !jobs[index].stop_allowed) begin
+          break;
+        end
+      end
+      index++;
+    end
+    if (s_read.addr != jobs[index].reads[jobs[index].read_next].addr ||
+        s_read.length != jobs[index].reads[jobs[index].read_next].length) begin
+      fail($sformatf(
+           "job %0d read %0d: %h length %0d, expected %h length %0d",
+           index,
+           jobs[index].read_next,
+           s_read.addr,
+           s_read.length,
+           jobs[index].reads[jobs[index].read_next].addr,
+           jobs[index].reads[jobs[index].read_next].length
+           ));
+    end
+    jobs[index].read_next++;
+    read_job = index;
+  endtask
+
+  // Jobs retire in order; a job with all its packets out waits for the builder's report
+  task automatic check_done();
+    exp_job_t entry;
+    if (!jobs.exists(jobs_retired)) begin
+      fail("job done with no job outstanding");
+      return;
+    end
+    entry = jobs[jobs_retired];
+    if (s_done.qpn != entry.job.qpn || s_done.gen != entry.job.gen) begin
+      fail($sformatf(
+           "job %0d done for qpn %0d gen %0d, expected qpn %0d gen %0d",
+           jobs_retired,
+           s_done.qpn,
+           s_done.gen,
+           entry.job.qpn,
+           entry.job.gen
+           ));
+    end
+    if (entry.desc_next == entry.descs.size() && !entry.reported) begin
+      fail($sformatf("job %0d done before the builder reported it", jobs_retired));
+    end
+    if (entry.desc_next != entry.descs.size()) begin
+      if (!entry.stop_allowed) fail($sformatf("job %0d done with packets missing", jobs_retired));
+      stops_seen++;
+    end
+    jobs_retired++;
+    last_progress = cycle;
+  endtask
+
+  // -------------------------------------------------------------------------
+  // Per-cycle model
+  // -------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    s_job_fire = resp_rresp_job_valid && rresp_resp_job_ready;
+    s_rsp_fire = rresp_build_rsp_valid && build_rresp_rsp_ready;
+    s_rsp = rresp_build_rsp;
+    s_read_fire = rresp_dma_rd_req_valid && dma_rd_rresp_req_ready;
+    s_read = rresp_dma_rd_req;
+    s_done_fire = rresp_resp_done_valid && resp_rresp_done_ready;
+    s_done = rresp_resp_done;
+    s_err_fire = rresp_qpc_err_valid && qpc_rresp_err_ready;
+    s_err = rresp_qpc_err;
+    s_cfg_fire = qpc_rresp_cfg_valid && rresp_qpc_cfg_ready;
+  end
+
+  always @(negedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      if (s_cfg_fire) qpc_rresp_cfg_valid = 1'b0;
+      if (s_rsp_fire) check_rsp();
+      if (s_read_fire) check_read();
+      if (s_done_fire) check_done();
+      if (s_err_fire) begin
+        if (errors_expected.size() == 0) fail("QP error with none expected");
+        else if (s_err != errors_expected.pop_front()) fail("QP error mismatch");
+      end
+
+      // Jobs
+      if (s_job_fire) resp_rresp_job_valid = 1'b0;
+      if (!resp_rresp_job_valid && jobs_left > 0 && $urandom_range(0, 99) < job_percent) begin
+        offer_random_job();
+        jobs_left--;
+      end
+
+      // Builder: takes descriptors, reports sent jobs after a delay
+      build_rresp_done_valid  = 1'b0;
+      build_rresp_error_valid = 1'b0;
+      if (error_reports.size() != 0) begin
+        qp_err_t report;
+        report = error_reports.pop_front();
+        build_rresp_error_valid = 1'b1;
+        build_rresp_error_qpn = report.qpn;
+        build_rresp_error_gen = report.gen;
+      end
+      if (reports.size() != 0 && reports[0].due <= cycle) begin
+        report_t report;
+        report = reports.pop_front();
+        build_rresp_done_valid = 1'b1;
+        build_rresp_done_job = report.slot;
+        build_rresp_done_qpn = report.qpn;
+        build_rresp_done_gen = report.gen;
+        for (int index = jobs_retired; index < jobs_offered; index++) begin
+          if (jobs[index].slot_known && jobs[index].slot == report.slot &&
+              jobs[index].desc_next == jobs[index].descs.size() && !jobs[index].reported) begin
+            jobs[index].reported = 1'b1;
+            break;
+          end
+        end
+      end
+      build_rresp_rsp_ready = $urandom_range(0, 99) < build_percent;
+      dma_rd_rresp_req_ready = $urandom_range(0, 99) < read_percent;
+      resp_rresp_done_ready = $urandom_range(0, 99) < done_percent;
+      qpc_rresp_err_ready = $urandom_range(0, 1);
+
+      // Drain and write fence
+      if (!drain_frozen && rx_rresp_drain_next != rx_rresp_arrival_next && $urandom_range(
+              0, 99
+          ) < drain_percent) begin
+        rx_rresp_drain_next = rx_rresp_drain_next + 1'b1;
+      end
+      // A frozen fence always has a write outstanding
+      if ($urandom_range(
+              0, 99
+          ) < write_percent ||
+              (fence_frozen && dma_wr_fence_responded == dma_wr_fence_issued)) begin
+        dma_wr_fence_issued = dma_wr_fence_issued + 1'b1;
+      end
+      if (!fence_frozen && dma_wr_fence_responded != dma_wr_fence_issued && $urandom_range(
+              0, 99
+          ) < respond_percent) begin
+        dma_wr_fence_responded = dma_wr_fence_responded + 1'b1;
+      end
+      for (int index = jobs_retired; index < jobs_offered; index++) begin
+        if (!jobs[index].tag_passed_seen && tag_passed(
+                jobs[index].job.tag, rx_rresp_drain_next, rx_rresp_arrival_next
+            )) begin
+          jobs[index].tag_passed_seen = 1'b1;
+          jobs[index].issued_at_pass  = dma_wr_fence_issued;
+        end
+      end
+    end
+    if (cycle - last_progress > WatchdogCycles) begin
+      $display("FAIL rresp: no progress for %0d cycles", WatchdogCycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Phases
+  // -------------------------------------------------------------------------
+
+  task automatic send_cfg(input cfg_kind_e kind, input int index, input qp_state_e state);
+    qp_cfg_t cfg;
+    cfg = '0;
+    cfg.kind = kind;
+    cfg.qpn = qpn_t'(FirstQpn + index);
+    cfg.gen = qp_gen[index];
+    cfg.state = state;
+    @(negedge clk);
+    qpc_rresp_cfg = cfg;
+    qpc_rresp_cfg_valid = 1'b1;
+    wait (!qpc_rresp_cfg_valid);
+  endtask
+
+  // Create a QP and bring it to RTS
+  task automatic open_qp(input int index);
+    qp_gen[index] = qp_gen[index] + 8'd1;
+    send_cfg(CFG_ROW_RESET, index, QPS_RST);
+    send_cfg(CFG_STATE, index, QPS_INIT);
+    send_cfg(CFG_STATE, index, QPS_RTR);
+    send_cfg(CFG_STATE, index, QPS_RTS);
+  endtask
+
+  task automatic wait_idle(input string name);
+    wait (jobs_left == 0 && !resp_rresp_job_valid);
+    wait (jobs_retired == jobs_offered && reports.size() == 0 && errors_expected.size() == 0);
+    repeat (10) @(negedge clk);
+    $display("%s: %0d jobs retired, %0d descriptors, %0d stopped", name, jobs_retired,
+             window_descs, stops_seen);
+  endtask
+
+  task automatic offer_one(input int index, input int length, input pmtu_e pmtu, input bit stale);
+    @(negedge clk);
+    offer_job(index, length, pmtu, stale);
+    wait (!resp_rresp_job_valid);
+  endtask
+
+  initial begin
+    int stop_job;
+    errors = 0;
+    cycle = 0;
+    last_progress = 0;
+    jobs_offered = 0;
+    jobs_retired = 0;
+    desc_job = 0;
+    read_job = 0;
+    report_last_due = 0;
+    window_descs = 0;
+    stops_seen = 0;
+    jobs_left = 0;
+    qps_used = Qps;
+    max_length = 20000;
+    fixed_length = -1;
+    drain_frozen = 1'b0;
+    fence_frozen = 1'b0;
+    resp_rresp_job_valid = 1'b0;
+    resp_rresp_job = '0;
+    resp_rresp_job_credit = '0;
+    rx_rresp_drain_next = 16'hFFF8;
+    rx_rresp_arrival_next = 16'hFFF8;
+    dma_wr_fence_issued = 16'hFFF0;
+    dma_wr_fence_responded = 16'hFFF0;
+    qpc_rresp_cfg_valid = 1'b0;
+    qpc_rresp_cfg = '0;
+    build_rresp_rsp_ready = 1'b0;
+    build_rresp_done_valid = 1'b0;
+    build_rresp_done_qpn = '0;
+    build_rresp_done_gen = '0;
+    build_rresp_done_job = '0;
+    build_rresp_error_valid = 1'b0;
+    build_rresp_error_qpn = '0;
+    build_rresp_error_gen = '0;
+    dma_rd_rresp_req_ready = 1'b0;
+    resp_rresp_done_ready = 1'b0;
+    qpc_rresp_err_ready = 1'b0;
+    job_percent = 50;
+    build_percent = 70;
+    read_percent = 70;
+    done_percent = 70;
+    drain_percent = 50;
+    write_percent = 30;
+    respond_percent = 40;
+    report_min = 2;
+    report_max = 40;
+    foreach (qp_gen[index]) qp_gen[index] = 8'(index * 40);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    wait (rresp_qpc_init_done);
+    last_progress = cycle;
+    foreach (qp_gen[index]) open_qp(index);
+    $display("setup: %0d QPs in RTS at cycle %0d", Qps, cycle);
+
+    // Hold jobs on the drain, then on the write fence
+    drain_frozen = 1'b1;
+    fence_frozen = 1'b1;
+    for (int job = 0; job < 3; job++) offer_one(job, 1000, PMTU_512, 1'b0);
+    repeat (200) @(negedge clk);
+    if (window_descs != 0) fail("responses left before the drain passed the Reads");
+    drain_frozen = 1'b0;
+    repeat (200) @(negedge clk);
+    if (window_descs != 0) fail("responses left before the write fence");
+    $display("held: no response before the drain and the write fence");
+    last_progress = cycle;
+    fence_frozen  = 1'b0;
+    wait_idle("held");
+
+    // Random jobs with backpressure everywhere
+    jobs_left = JOBS;
+    wait_idle("random");
+
+    // Stop a long job in mid-stream with a change into ERR
+    build_percent = 5;
+    offer_one(1, 64 * 256, PMTU_256, 1'b0);
+    stop_job = jobs_offered - 1;
+    jobs[stop_job].stop_allowed = 1'b1;
+    offer_one(1, 512, PMTU_256, 1'b0);
+    jobs[jobs_offered-1].stop_allowed = 1'b1;
+    offer_one(2, 300, PMTU_256, 1'b0);
+    wait (jobs[stop_job].desc_next >= 3);
+    send_cfg(CFG_STATE, 1, QPS_ERR);
+    build_percent = 70;
+    wait_idle("stop on ERR");
+    if (stops_seen < 2) fail("jobs of the QP in ERR were not stopped");
+
+    // A row reset retires the old generation's jobs without responses
+    stops_seen = 0;
+    qp_gen[1]  = qp_gen[1] + 8'd1;
+    send_cfg(CFG_ROW_RESET, 1, QPS_RST);
+    offer_one(1, 700, PMTU_256, 1'b1);
+    send_cfg(CFG_STATE, 1, QPS_RTR);
+    offer_one(1, 700, PMTU_256, 1'b1);
+    offer_one(1, 700, PMTU_256, 1'b0);
+    wait_idle("row reset");
+    if (stops_seen != 2)
+      fail($sformatf("%0d stale jobs retired without responses, expected 2", stops_seen));
+
+    // A change into ERR in the cycle a waiting job is judged, and in the cycle after
+    stops_seen = 0;
+    for (int variant = 0; variant < 2; variant++) begin
+      fence_frozen = 1'b1;
+      offer_one(0, 300, PMTU_256, 1'b0);
+      jobs[jobs_offered-1].stop_allowed = 1'b1;
+      repeat (50) @(negedge clk);
+      if (jobs[jobs_offered-1].desc_next != 0) fail("job passed a frozen write fence");
+      if (variant == 0) begin
+        @(negedge clk);
+        qpc_rresp_cfg = '{
+            kind: CFG_STATE,
+            qpn: qpn_t'(FirstQpn),
+            gen: qp_gen[0],
+            state: QPS_ERR,
+            default: '0
+        };
+        qpc_rresp_cfg_valid = 1'b1;
+        dma_wr_fence_responded = dma_wr_fence_issued;
+        wait (!qpc_rresp_cfg_valid);
+      end else begin
+        send_cfg(CFG_STATE, 0, QPS_ERR);
+        dma_wr_fence_responded = dma_wr_fence_issued;
+      end
+      fence_frozen = 1'b0;
+      wait_idle($sformatf("judged with a change, variant %0d", variant));
+      open_qp(0);
+    end
+    if (stops_seen != 2)
+      fail($sformatf("%0d jobs stopped by a change in the judging cycle", stops_seen));
+
+    // Payload read errors from the builder become one QP error per run
+    for (int report = 0; report < 3; report++) begin
+      error_reports.push_back(qp_err_t
+'{qpn: qpn_t'(FirstQpn + 3), gen: qp_gen[3], cause: ERR_CAUSE_HOST_READ});
+    end
+    error_reports.push_back(qp_err_t
+'{qpn: qpn_t'(FirstQpn + 2), gen: qp_gen[2], cause: ERR_CAUSE_HOST_READ});
+    errors_expected.push_back(qp_err_t
+'{qpn: qpn_t'(FirstQpn + 3), gen: qp_gen[3], cause: ERR_CAUSE_HOST_READ});
+    errors_expected.push_back(qp_err_t
+'{qpn: qpn_t'(FirstQpn + 2), gen: qp_gen[2], cause: ERR_CAUSE_HOST_READ});
+    wait_idle("read errors");
+
+    // Back-to-back one-packet Reads with nothing holding them
+    build_percent = 100;
+    read_percent = 100;
+    done_percent = 100;
+    drain_percent = 100;
+    write_percent = 0;
+    respond_percent = 100;
+    report_min = 20;
+    report_max = 20;
+    job_percent = 100;
+    window_descs = 0;
+    fixed_length = 64;
+    jobs_left = 200;
+    wait_idle("small reads");
+    $display("small reads: %0d descriptors in %0d cycles, %0.3f per cycle", window_descs,
+             window_last - window_first + 1,
+             real'(window_descs) / real'(window_last - window_first + 1));
+    if (window_descs * 100 < (window_last - window_first + 1) * RATE_MIN_PERCENT) begin
+      fail("small reads below the rate target");
+    end
+
+    if (errors == 0) begin
+      $display("PASS rresp: %0d jobs in %0d cycles", jobs_retired, cycle);
+      $finish;
+    end else begin
+      $display("FAIL rresp: %0d errors", errors);
+      $fatal(1, "errors");
+    end
+  end
+
+endmodule

@@ -1,0 +1,42 @@
+// Read response engine checker binding
+
+bind rcz_rresp rcz_rresp_chk #(
+    .WRITE_COUNT_W(WRITE_COUNT_W)
+) u_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .resp_rresp_job_valid  (resp_rresp_job_valid),
+    .rresp_resp_job_ready  (rresp_resp_job_ready),
+    .resp_rresp_job        (resp_rresp_job),
+    .qpc_rresp_cfg_valid   (qpc_rresp_cfg_valid),
+    .rresp_qpc_cfg_ready   (rresp_qpc_cfg_ready),
+    .qpc_rresp_cfg         (qpc_rresp_cfg),
+    .rresp_dma_rd_req_valid(rresp_dma_rd_req_valid),
+    .dma_rd_rresp_req_ready(dma_rd_rresp_req_ready),
+    .rresp_dma_rd_req      (rresp_dma_rd_req),
+    .rresp_build_rsp_valid (rresp_build_rsp_valid),
+    .build_rresp_rsp_ready (build_rresp_rsp_ready),
+    .rresp_build_rsp       (rresp_build_rsp),
+    .build_rresp_done_valid(build_rresp_done_valid),
+    .build_rresp_done_qpn  (build_rresp_done_qpn),
+    .build_rresp_done_gen  (build_rresp_done_gen),
+    .build_rresp_done_job  (build_rresp_done_job),
+    .rresp_resp_done_valid (rresp_resp_done_valid),
+    .resp_rresp_done_ready (resp_rresp_done_ready),
+    .rresp_resp_done       (rresp_resp_done),
+    .rresp_qpc_err_valid   (rresp_qpc_err_valid),
+    .qpc_rresp_err_ready   (qpc_rresp_err_ready),
+    .rresp_qpc_err         (rresp_qpc_err),
+    .fence_advance         (fence_advance),
+    .fence_distance        (fence_distance),
+    .seg_emit              (seg_emit),
+    .seg_last              (seg_last),
+    .seg_slot              (seg_slot_q),
+    .seg_load              (seg_load),
+    .slots_full            (slots_full),
+    .alloc_ptr             (alloc_ptr_q),
+    .retire_ptr            (retire_ptr_q),
+    .slot_qpn              (slot_qpn_q),
+    .slot_gen              (slot_gen_q),
+    .slot_done             (slot_done_q)
+);

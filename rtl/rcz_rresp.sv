@@ -1,0 +1,489 @@
+// Read response engine
+
+module rcz_rresp
+  import rcz_pkg::*;
+#(
+    parameter int NUM_QP = NUM_QP_DEFAULT,
+    parameter int JOB_DEPTH = 8,
+    parameter int OUT_DEPTH = 4,
+    parameter int WRITE_COUNT_W = 16
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    output logic                               rresp_qpc_init_done,
+    input  logic                               resp_rresp_job_valid,
+    output logic                               rresp_resp_job_ready,
+    input  read_job_t                          resp_rresp_job,
+    input  logic           [              4:0] resp_rresp_job_credit,
+    input  tag_t                               rx_rresp_drain_next,
+    input  tag_t                               rx_rresp_arrival_next,
+    input  logic           [WRITE_COUNT_W-1:0] dma_wr_fence_issued,
+    input  logic           [WRITE_COUNT_W-1:0] dma_wr_fence_responded,
+    input  logic                               qpc_rresp_cfg_valid,
+    output logic                               rresp_qpc_cfg_ready,
+    // Jobs stop on the generation and the state alone
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  qp_cfg_t                            qpc_rresp_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                               rresp_dma_rd_req_valid,
+    input  logic                               dma_rd_rresp_req_ready,
+    output dma_rd_req_t                        rresp_dma_rd_req,
+    output logic                               rresp_build_rsp_valid,
+    input  logic                               build_rresp_rsp_ready,
+    output tx_rsp_desc_t                       rresp_build_rsp,
+    input  logic                               build_rresp_done_valid,
+    // The job number alone finds the entry; the checker compares the rest
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  qpn_t                               build_rresp_done_qpn,
+    input  gen_t                               build_rresp_done_gen,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  job_t                               build_rresp_done_job,
+    input  logic                               build_rresp_error_valid,
+    input  qpn_t                               build_rresp_error_qpn,
+    input  gen_t                               build_rresp_error_gen,
+    output logic                               rresp_resp_done_valid,
+    input  logic                               resp_rresp_done_ready,
+    output read_job_done_t                     rresp_resp_done,
+    output logic                               rresp_qpc_err_valid,
+    input  logic                               qpc_rresp_err_ready,
+    output qp_err_t                            rresp_qpc_err
+);
+
+  localparam int QpAddrW = $clog2(NUM_QP);
+  localparam int Slots = 1 << JOB_W;
+  localparam int LowW = PKT_LEN_W;
+
+  typedef logic [QpAddrW-1:0] qp_addr_t;
+  typedef logic [JOB_W:0] slot_ptr_t;
+
+  // Queued job with the credit code its responses carry
+  typedef struct packed {
+    read_job_t  job;
+    logic [4:0] credit;
+  } job_entry_t;
+
+  // Per-QP view of the context: generation and whether responses may still go out
+  typedef struct packed {
+    gen_t gen;
+    logic live;
+  } qp_view_t;
+
+  // Intake and init sweep
+  logic                                   accept_en_q;
+  logic                                   init_done_q;
+  qp_addr_t                               init_addr_q;
+  logic                                   job_push_ready;
+  logic                                   job_pop_valid;
+  logic                                   job_pop_ready;
+  job_entry_t                             job_head;
+
+  // Tag stage
+  logic                                   tag_valid_q;
+  job_entry_t                             tag_job_q;
+  logic                                   tag_passed_now;
+  logic                                   tag_advance;
+
+  // Fence stage
+  logic                                   fence_valid_q;
+  job_entry_t                             fence_job_q;
+  logic         [      WRITE_COUNT_W-1:0] fence_target_q;
+  logic         [      WRITE_COUNT_W-1:0] fence_distance;
+  logic                                   fence_reached;
+  logic                                   fence_advance;
+  logic                                   fence_live;
+
+  // Context view table
+  logic                                   cfg_fire;
+  qp_view_t                               cfg_view;
+  logic                                   view_wr_en;
+  qp_addr_t                               view_wr_addr;
+  qp_view_t                               view_wr_data;
+  qp_addr_t                               view_rd_addr;
+  qp_view_t                               view_rd_data;
+  logic                                   view_wr_valid_q;
+  qp_addr_t                               view_wr_addr_q;
+  qp_view_t                               view_wr_data_q;
+
+  // Segmenter
+  logic                                   seg_valid_q;
+  job_entry_t                             seg_job_q;
+  job_t                                   seg_slot_q;
+  logic                                   seg_live_q;
+  logic                                   seg_first_q;
+  logic         [        ADDR_W-LowW-1:0] seg_addr_high_q;
+  logic         [               LowW-1:0] seg_addr_low_q;
+  len_t                                   seg_remaining_q;
+  wire_psn_t                              seg_psn_q;
+  logic         [                 LowW:0] pmtu_bytes;
+  logic         [                 LowW:0] addr_low_sum;
+  logic                                   seg_last;
+  pkt_len_t                               seg_length;
+  logic                                   seg_stop;
+  logic                                   seg_emit;
+  logic                                   seg_finish;
+  logic                                   seg_load;
+  logic         [                    7:0] seg_opcode;
+  addr_t                                  seg_addr;
+  logic                                   desc_push_ready;
+  logic                                   read_push_ready;
+  tx_rsp_desc_t                           desc_push_data;
+  dma_rd_req_t                            read_push_data;
+
+  // Job slots
+  slot_ptr_t                              alloc_ptr_q;
+  slot_ptr_t                              retire_ptr_q;
+  logic                                   slots_full;
+  logic         [              Slots-1:0] slot_done_q;
+  qpn_t                                   slot_qpn_q       [Slots];
+  gen_t                                   slot_gen_q       [Slots];
+  job_t                                   retire_slot;
+  logic                                   retire_fire;
+
+  // Error reports
+  logic                                   err_push;
+  logic                                   err_push_ready;
+  logic                                   err_last_valid_q;
+  qpn_t                                   err_last_qpn_q;
+  gen_t                                   err_last_gen_q;
+
+  // Occupancy and room that flow control does not need
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [$clog2(JOB_DEPTH+1)-1:0] job_count;
+  logic         [$clog2(OUT_DEPTH+1)-1:0] desc_count;
+  logic         [$clog2(OUT_DEPTH+1)-1:0] read_count;
+  logic         [                    1:0] err_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Check parameters
+  if (NUM_QP < 2 || (NUM_QP & (NUM_QP - 1)) != 0 || NUM_QP > (1 << QPN_W)) begin : g_bad_qp
+    $error("NUM_QP must be a power of two within the QPN width");
+  end
+
+  // Bytes of one response packet
+  function automatic logic [LowW:0] pmtu_size(input pmtu_e pmtu);
+    case (pmtu)
+      PMTU_512:  return (LowW + 1)'(512);
+      PMTU_1024: return (LowW + 1)'(1024);
+      PMTU_2048: return (LowW + 1)'(2048);
+      PMTU_4096: return (LowW + 1)'(4096);
+      default:   return (LowW + 1)'(256);
+    endcase
+  endfunction
+
+  // Responses go out in RTR, RTS and SQD
+  function automatic logic state_live(input qp_state_e state);
+    return state == QPS_RTR || state == QPS_RTS || state == QPS_SQD;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_en_q <= 1'b0;
+    end else begin
+      accept_en_q <= 1'b1;
+    end
+  end
+
+  // Clear the context view once after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      init_addr_q <= '0;
+    end else if (!init_done_q) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (init_addr_q == qp_addr_t'(NUM_QP - 1)) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign rresp_qpc_init_done  = init_done_q;
+
+  // Queue jobs in arrival order
+  assign rresp_resp_job_ready = accept_en_q && init_done_q && job_push_ready;
+
+  rcz_fifo #(
+      .WIDTH($bits(job_entry_t)),
+      .DEPTH(JOB_DEPTH)
+  ) u_job_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(resp_rresp_job_valid && rresp_resp_job_ready),
+      .push_ready(job_push_ready),
+      .push_data (job_entry_t'{job: resp_rresp_job, credit: resp_rresp_job_credit}),
+      .pop_valid (job_pop_valid),
+      .pop_ready (job_pop_ready),
+      .pop_data  (job_head),
+      .count     (job_count)
+  );
+
+  // Wait for the drain to pass the job's tag
+  assign tag_passed_now = tag_passed(tag_job_q.job.tag, rx_rresp_drain_next, rx_rresp_arrival_next);
+  assign tag_advance = tag_valid_q && tag_passed_now && (!fence_valid_q || fence_advance);
+  assign job_pop_ready = job_pop_valid && (!tag_valid_q || tag_advance);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= 1'b0;
+    end else if (job_pop_ready) begin
+      tag_valid_q <= 1'b1;
+    end else if (tag_advance) begin
+      tag_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_pop_ready) begin
+      tag_job_q <= job_head;
+    end
+  end
+
+  // Then wait until every host write queued by then has its response
+  assign fence_distance = dma_wr_fence_responded - fence_target_q;
+  assign fence_reached = !fence_distance[WRITE_COUNT_W-1];
+  assign fence_advance = fence_valid_q && fence_reached && (!seg_valid_q || seg_finish) &&
+      !slots_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_valid_q <= 1'b0;
+    end else if (tag_advance) begin
+      fence_valid_q <= 1'b1;
+    end else if (fence_advance) begin
+      fence_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_advance) begin
+      fence_job_q <= tag_job_q;
+      fence_target_q <= dma_wr_fence_issued;
+    end
+  end
+
+  // Track each QP's generation and state from the context broadcast
+  assign rresp_qpc_cfg_ready = accept_en_q && init_done_q;
+  assign cfg_fire = qpc_rresp_cfg_valid && rresp_qpc_cfg_ready;
+  assign cfg_view = '{gen: qpc_rresp_cfg.gen, live: state_live(qpc_rresp_cfg.state)};
+  assign view_wr_en = cfg_fire || !init_done_q;
+  assign view_wr_addr = init_done_q ? qp_addr_t'(qpc_rresp_cfg.qpn) : init_addr_q;
+  assign view_wr_data = init_done_q ? cfg_view : '0;
+  assign view_rd_addr = qp_addr_t'(tag_advance ? tag_job_q.job.qpn : fence_job_q.job.qpn);
+
+  rcz_ram_1r1w #(
+      .WIDTH($bits(qp_view_t)),
+      .DEPTH(NUM_QP)
+  ) u_view (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(view_rd_addr),
+      .rd_data(view_rd_data),
+      .wr_en  (view_wr_en),
+      .wr_addr(view_wr_addr),
+      .wr_data(view_wr_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_wr_valid_q <= 1'b0;
+    end else begin
+      view_wr_valid_q <= view_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (view_wr_en) begin
+      view_wr_addr_q <= view_wr_addr;
+      view_wr_data_q <= view_wr_data;
+    end
+  end
+
+  // Judge the fence-stage job against the newest view, forwarding the write of the last
+  // cycle (the RAM returns old data for it) and the broadcast of this cycle
+  always_comb begin
+    if (cfg_fire && qp_addr_t'(qpc_rresp_cfg.qpn) == qp_addr_t'(fence_job_q.job.qpn)) begin
+      fence_live = cfg_view.live && cfg_view.gen == fence_job_q.job.gen;
+    end else if (view_wr_valid_q && view_wr_addr_q == qp_addr_t'(fence_job_q.job.qpn)) begin
+      fence_live = view_wr_data_q.live && view_wr_data_q.gen == fence_job_q.job.gen;
+    end else begin
+      fence_live = view_rd_data.live && view_rd_data.gen == fence_job_q.job.gen;
+    end
+  end
+
+  // Segment the job into response packets, one per cycle
+  assign pmtu_bytes = pmtu_size(seg_job_q.job.pmtu);
+  assign seg_last = seg_remaining_q[LEN_W-1:LowW] == '0 &&
+      (LowW + 1)'(seg_remaining_q[LowW-1:0]) <= pmtu_bytes;
+  assign seg_length = seg_last ? pkt_len_t'(seg_remaining_q) : pkt_len_t'(pmtu_bytes);
+  assign seg_addr = {seg_addr_high_q, seg_addr_low_q};
+  assign seg_stop = cfg_fire && qpc_rresp_cfg.qpn == seg_job_q.job.qpn &&
+      !(cfg_view.live && cfg_view.gen == seg_job_q.job.gen);
+  assign seg_emit = seg_valid_q && seg_live_q && !seg_stop && desc_push_ready && read_push_ready;
+  assign seg_finish = seg_valid_q && ((seg_emit && seg_last) || !seg_live_q || seg_stop);
+  assign seg_load = fence_advance;
+
+  always_comb begin
+    if (seg_first_q && seg_last) seg_opcode = OP_READ_RESP_ONLY;
+    else if (seg_first_q) seg_opcode = OP_READ_RESP_FIRST;
+    else if (seg_last) seg_opcode = OP_READ_RESP_LAST;
+    else seg_opcode = OP_READ_RESP_MIDDLE;
+  end
+
+  assign addr_low_sum = (LowW + 1)'(seg_addr_low_q) + pmtu_bytes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seg_valid_q <= 1'b0;
+    end else if (seg_load) begin
+      seg_valid_q <= 1'b1;
+    end else if (seg_finish) begin
+      seg_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_load) begin
+      seg_job_q <= fence_job_q;
+      seg_slot_q <= alloc_ptr_q[JOB_W-1:0];
+      seg_live_q <= fence_live;
+      seg_first_q <= 1'b1;
+      seg_addr_high_q <= fence_job_q.job.host_addr[ADDR_W-1:LowW];
+      seg_addr_low_q <= fence_job_q.job.host_addr[LowW-1:0];
+      seg_remaining_q <= fence_job_q.job.length;
+      seg_psn_q <= fence_job_q.job.first_psn;
+    end else if (seg_emit) begin
+      seg_first_q <= 1'b0;
+      seg_addr_low_q <= addr_low_sum[LowW-1:0];
+      if (addr_low_sum[LowW]) begin
+        seg_addr_high_q <= seg_addr_high_q + 1'b1;
+      end
+      seg_remaining_q <= seg_remaining_q - len_t'(pmtu_bytes);
+      seg_psn_q <= seg_psn_q + 1'b1;
+    end
+  end
+
+  assign desc_push_data = '{
+          qpn: seg_job_q.job.qpn,
+          gen: seg_job_q.job.gen,
+          job: seg_slot_q,
+          opcode: seg_opcode,
+          psn: seg_psn_q,
+          syndrome: {AETH_ACK, seg_job_q.credit},
+          msn: seg_job_q.job.msn,
+          payload_length: seg_length,
+          payload_offset: seg_addr[5:0],
+          job_last: seg_last
+      };
+
+  assign read_push_data = '{addr: seg_addr, length: seg_length, tag: RD_TAG_W'(seg_slot_q)};
+
+  rcz_fifo #(
+      .WIDTH($bits(tx_rsp_desc_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_desc_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(seg_emit),
+      .push_ready(desc_push_ready),
+      .push_data (desc_push_data),
+      .pop_valid (rresp_build_rsp_valid),
+      .pop_ready (build_rresp_rsp_ready),
+      .pop_data  (rresp_build_rsp),
+      .count     (desc_count)
+  );
+
+  rcz_fifo #(
+      .WIDTH($bits(dma_rd_req_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_read_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(seg_emit && seg_length != '0),
+      .push_ready(read_push_ready),
+      .push_data (read_push_data),
+      .pop_valid (rresp_dma_rd_req_valid),
+      .pop_ready (dma_rd_rresp_req_ready),
+      .pop_data  (rresp_dma_rd_req),
+      .count     (read_count)
+  );
+
+  // Job slots: allocated in order, done by the builder's report or by a stop, retired in order
+  assign slots_full = (alloc_ptr_q ^ retire_ptr_q) == {1'b1, JOB_W'(0)};
+  assign retire_slot = retire_ptr_q[JOB_W-1:0];
+  assign rresp_resp_done_valid = slot_done_q[retire_slot];
+  assign rresp_resp_done = '{qpn: slot_qpn_q[retire_slot], gen: slot_gen_q[retire_slot]};
+  assign retire_fire = rresp_resp_done_valid && resp_rresp_done_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_ptr_q  <= '0;
+      retire_ptr_q <= '0;
+    end else begin
+      if (seg_load) begin
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      end
+      if (retire_fire) begin
+        retire_ptr_q <= retire_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_done_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (build_rresp_done_valid && build_rresp_done_job == job_t'(slot)) begin
+          slot_done_q[slot] <= 1'b1;
+        end else if (seg_finish && !(seg_emit && seg_last) && seg_slot_q == job_t'(slot)) begin
+          slot_done_q[slot] <= 1'b1;
+        end else if (retire_fire && retire_slot == job_t'(slot)) begin
+          slot_done_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_load) begin
+      slot_qpn_q[alloc_ptr_q[JOB_W-1:0]] <= fence_job_q.job.qpn;
+      slot_gen_q[alloc_ptr_q[JOB_W-1:0]] <= fence_job_q.job.gen;
+    end
+  end
+
+  // Report payload read errors as QP errors, once per run of reports for one QP
+  assign err_push = build_rresp_error_valid && !(err_last_valid_q &&
+      err_last_qpn_q == build_rresp_error_qpn && err_last_gen_q == build_rresp_error_gen);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_last_valid_q <= 1'b0;
+    end else if (err_push && err_push_ready) begin
+      err_last_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (err_push && err_push_ready) begin
+      err_last_qpn_q <= build_rresp_error_qpn;
+      err_last_gen_q <= build_rresp_error_gen;
+    end
+  end
+
+  rcz_fifo #(
+      .WIDTH($bits(qp_err_t)),
+      .DEPTH(2)
+  ) u_err_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(err_push),
+      .push_ready(err_push_ready),
+      .push_data(qp_err_t
+'{qpn: build_rresp_error_qpn, gen: build_rresp_error_gen, cause: ERR_CAUSE_HOST_READ}
+      ),
+      .pop_valid(rresp_qpc_err_valid),
+      .pop_ready(qpc_rresp_err_ready),
+      .pop_data(rresp_qpc_err),
+      .count(err_count)
+  );
+
+endmodule

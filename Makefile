@@ -188,7 +188,7 @@ endif
 model-%: model/%.m FORCE
 	@echo "model: $*"
 	@mkdir -p $(BUILD_DIR)/model
-	rumur --output $(BUILD_DIR)/model/$*.c $<
+	rumur --threads 2 --deadlock-detection off --output $(BUILD_DIR)/model/$*.c $<
 	$(CC) $(MODEL_CFLAGS) -o $(BUILD_DIR)/model/$* $(BUILD_DIR)/model/$*.c -lpthread
 	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*
 

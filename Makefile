@@ -41,7 +41,10 @@ LINT_BUILDS := \
   rtl/rcz_check.f:rcz_cq:NUM_QP=4096 \
   rtl/rcz_check.f:rcz_rresp \
   rtl/rcz_check.f:rcz_rresp:NUM_QP=64 \
-  rtl/rcz_check.f:rcz_rresp:NUM_QP=4096
+  rtl/rcz_check.f:rcz_rresp:NUM_QP=4096 \
+  rtl/rcz_check.f:rcz_rx \
+  rtl/rcz_check.f:rcz_rx:NUM_QP=64 \
+  rtl/rcz_check.f:rcz_rx:NUM_QP=4096
 
 # An elaboration top is FILE_LIST:TOP
 ELAB_TOPS := \
@@ -53,7 +56,8 @@ ELAB_TOPS := \
   rtl/rcz.f:rcz_tx_build \
   rtl/rcz.f:rcz_dma_wr \
   rtl/rcz.f:rcz_cq \
-  rtl/rcz.f:rcz_rresp
+  rtl/rcz.f:rcz_rresp \
+  rtl/rcz.f:rcz_rx
 
 # Check the whole design alone once its top exists
 ifneq ($(wildcard rtl/rcz_top.sv),)

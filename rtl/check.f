@@ -14,3 +14,5 @@ check/rcz_cq_chk.sv
 check/rcz_cq_bind.sv
 check/rcz_rresp_chk.sv
 check/rcz_rresp_bind.sv
+check/rcz_rx_chk.sv
+check/rcz_rx_bind.sv

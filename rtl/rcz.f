@@ -1,6 +1,7 @@
 -F common.f
 rcz_crc32_table_pkg.sv
 rcz_tx_pkg.sv
+rcz_rx_pkg.sv
 rcz_icrc.sv
 rcz_ipv4_csum.sv
 rcz_dma_rd_split.sv
@@ -17,3 +18,9 @@ rcz_tx_build.sv
 rcz_dma_wr.sv
 rcz_cq.sv
 rcz_rresp.sv
+rcz_rx_ingress.sv
+rcz_rx_classify.sv
+rcz_rx_exc.sv
+rcz_rx_disp.sv
+rcz_rx_drain.sv
+rcz_rx.sv

@@ -9,6 +9,8 @@ package rcz_crc32_table_pkg;
   localparam int CRC32_BEAT_W = 8 * CRC32_BEAT_BYTES;
   localparam int CRC32_UNDO_COARSE_STEPS = 9;
   localparam int CRC32_UNDO_FINE_STEPS = 8;
+  localparam int CRC32_UNDO_COARSE_DEPTH = 16;
+  localparam int CRC32_UNDO_FINE_DEPTH = 8;
 
   typedef logic [CRC32_W-1:0][CRC32_W-1:0] crc32_matrix_t;
 
@@ -181,7 +183,16 @@ package rcz_crc32_table_pkg;
   };
 
   // Remove 8 * index trailing zero bytes
-  localparam crc32_matrix_t [CRC32_UNDO_COARSE_STEPS-1:0] CRC32_UNDO_COARSE_TAPS = {
+  // Entries from CRC32_UNDO_COARSE_STEPS up are zero and never selected. They fill the
+  // table to a power of two, so no index value reads past its end.
+  localparam crc32_matrix_t [CRC32_UNDO_COARSE_DEPTH-1:0] CRC32_UNDO_COARSE_TAPS = {
+    {CRC32_W{32'h00000000}},
+    {CRC32_W{32'h00000000}},
+    {CRC32_W{32'h00000000}},
+    {CRC32_W{32'h00000000}},
+    {CRC32_W{32'h00000000}},
+    {CRC32_W{32'h00000000}},
+    {CRC32_W{32'h00000000}},
     {
       32'h24b44f35,
       32'hb6ee68af,
@@ -491,7 +502,7 @@ package rcz_crc32_table_pkg;
   };
 
   // Remove index trailing zero bytes
-  localparam crc32_matrix_t [CRC32_UNDO_FINE_STEPS-1:0] CRC32_UNDO_FINE_TAPS = {
+  localparam crc32_matrix_t [CRC32_UNDO_FINE_DEPTH-1:0] CRC32_UNDO_FINE_TAPS = {
     {
       32'h9e50ff64,
       32'h517880d6,

@@ -2,36 +2,39 @@
 
 module rcz_dma_rd
   import rcz_pkg::*;
+  import rcz_tx_pkg::PAY_CLIENTS;
+  import rcz_tx_pkg::READY_BEATS_W;
 #(
     // Payload bursts stop at 32 beats, so buffer space freed by the consumer is reused sooner.
     // A 64-beat burst waits for 4 KiB of free space, which costs about 7% of the payload rate.
     parameter int PAYLOAD_BURST_BEATS = 32,
     parameter int WQE_OUT_DEPTH = 2
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic         [RD_CLIENTS-1:0] client_dma_rd_req_valid,
-    output logic         [RD_CLIENTS-1:0] dma_rd_client_req_ready,
-    input  dma_rd_req_t  [RD_CLIENTS-1:0] client_dma_rd_req,
-    output logic         [RD_CLIENTS-1:0] dma_rd_client_beat_valid,
-    input  logic         [RD_CLIENTS-1:0] client_dma_rd_beat_ready,
-    output dma_rd_beat_t [RD_CLIENTS-1:0] dma_rd_client_beat,
-    output logic                          m_axi_arvalid,
-    input  logic                          m_axi_arready,
-    output logic         [    ADDR_W-1:0] m_axi_araddr,
-    output logic         [           3:0] m_axi_arid,
-    output logic         [           7:0] m_axi_arlen,
-    output logic         [           2:0] m_axi_arsize,
-    output logic         [           1:0] m_axi_arburst,
-    output logic         [           3:0] m_axi_arcache,
-    output logic         [           2:0] m_axi_arprot,
-    input  logic                          m_axi_rvalid,
-    output logic                          m_axi_rready,
-    input  data_t                         m_axi_rdata,
-    input  logic         [           3:0] m_axi_rid,
-    input  logic         [           1:0] m_axi_rresp,
-    input  logic                          m_axi_rlast,
-    output logic                          dma_rd_csr_error
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic         [ RD_CLIENTS-1:0]                    client_dma_rd_req_valid,
+    output logic         [ RD_CLIENTS-1:0]                    dma_rd_client_req_ready,
+    input  dma_rd_req_t  [ RD_CLIENTS-1:0]                    client_dma_rd_req,
+    output logic         [ RD_CLIENTS-1:0]                    dma_rd_client_beat_valid,
+    input  logic         [ RD_CLIENTS-1:0]                    client_dma_rd_beat_ready,
+    output dma_rd_beat_t [ RD_CLIENTS-1:0]                    dma_rd_client_beat,
+    output logic         [PAY_CLIENTS-1:0][READY_BEATS_W-1:0] dma_rd_client_ready_beats,
+    output logic                                              m_axi_arvalid,
+    input  logic                                              m_axi_arready,
+    output logic         [     ADDR_W-1:0]                    m_axi_araddr,
+    output logic         [            3:0]                    m_axi_arid,
+    output logic         [            7:0]                    m_axi_arlen,
+    output logic         [            2:0]                    m_axi_arsize,
+    output logic         [            1:0]                    m_axi_arburst,
+    output logic         [            3:0]                    m_axi_arcache,
+    output logic         [            2:0]                    m_axi_arprot,
+    input  logic                                              m_axi_rvalid,
+    output logic                                              m_axi_rready,
+    input  data_t                                             m_axi_rdata,
+    input  logic         [            3:0]                    m_axi_rid,
+    input  logic         [            1:0]                    m_axi_rresp,
+    input  logic                                              m_axi_rlast,
+    output logic                                              dma_rd_csr_error
 );
 
   localparam int OffsetWidth = $clog2(BEAT_BYTES);
@@ -47,6 +50,9 @@ module rcz_dma_rd
   localparam int BeatWidth = $bits(dma_rd_beat_t);
 
   // Check parameters
+  if (PAY_CLIENTS != RD_CLIENTS - int'(RD_CLIENT_REQ_PAY)) begin : g_bad_payload_clients
+    $error("the ready beat counts cover the payload clients only");
+  end
   if (PAYLOAD_BURST_BEATS < 2 || PAYLOAD_BURST_BEATS > 64) begin : g_bad_burst
     $error("PAYLOAD_BURST_BEATS must be a power of two from 2 to 64");
   end
@@ -437,7 +443,8 @@ module rcz_dma_rd
       .deliver_issue_rob_release    (deliver_issue_rob_release),
       .deliver_client_beat_valid    (payload_out_valid),
       .client_deliver_beat_ready    (payload_out_ready),
-      .deliver_client_beat          (payload_out_beat)
+      .deliver_client_beat          (payload_out_beat),
+      .deliver_client_ready_beats   (dma_rd_client_ready_beats)
   );
 
   // Connect the client beat ports

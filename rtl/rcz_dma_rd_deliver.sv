@@ -2,6 +2,7 @@
 
 module rcz_dma_rd_deliver
   import rcz_pkg::*;
+  import rcz_tx_pkg::READY_BEATS_W;
 #(
     parameter int ORDER_DEPTH = 16,
     parameter int OUT_DEPTH   = 4
@@ -30,7 +31,8 @@ module rcz_dma_rd_deliver
     output logic deliver_issue_rob_release,
     output logic [2:0] deliver_client_beat_valid,
     input logic [2:0] client_deliver_beat_ready,
-    output dma_rd_beat_t [2:0] deliver_client_beat
+    output dma_rd_beat_t [2:0] deliver_client_beat,
+    output logic [2:0][READY_BEATS_W-1:0] deliver_client_ready_beats
 );
 
   localparam int Clients = 3;
@@ -43,6 +45,10 @@ module rcz_dma_rd_deliver
   // One slot map region per client, and a fourth left unused so every address decodes
   localparam int MapDepth = 4 * RobBeats;
   localparam int BeatWidth = $bits(dma_rd_beat_t);
+  localparam int CountedWidth = SlotWidth + 1;
+  localparam int ReadyBeatsMax = (1 << READY_BEATS_W) - 1;
+  // Cycles from a pick to its beat at the consumer port
+  localparam int PickLatency = 3;
 
   // Check parameters
   if (ORDER_DEPTH < 2 || (ORDER_DEPTH & (ORDER_DEPTH - 1)) != 0) begin : g_bad_order
@@ -72,6 +78,9 @@ module rcz_dma_rd_deliver
   // Stage d0, the client pick
   order_entry_t                                          head_entry         [Clients];
   logic         [                3:0]                    head_ready;
+  logic         [                3:0]                    pick_urgent;
+  logic         [                3:0]                    pick_candidate;
+  logic         [        Clients-1:0]                    drawn_q;
   logic         [                5:0]                    beat_q             [Clients];
   logic         [      SlotWidth-1:0]                    read_position_q    [Clients];
   logic         [  OutCountWidth-1:0]                    out_used_q         [Clients];
@@ -120,6 +129,7 @@ module rcz_dma_rd_deliver
   logic         [        SlotWidth:0]                    free_count;
   logic         [        Clients-1:0]                    out_push_ready;
   logic         [        Clients-1:0][OutCountWidth-1:0] out_count;
+  logic         [        Clients-1:0][ CountedWidth-1:0] ready_counted;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Accept bursts into the issued-order queues
@@ -230,12 +240,26 @@ module rcz_dma_rd_deliver
   // Pad the ready vector to the two-bit index
   assign head_ready[3] = 1'b0;
 
+  // Serve a client whose consumer took a beat last cycle first
+  // A drained client that misses its pick leaves a gap at its port three cycles later, which
+  // would break the ready count it has shown.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drawn_q <= '0;
+    end else begin
+      drawn_q <= deliver_client_beat_valid & client_deliver_beat_ready;
+    end
+  end
+
+  assign pick_urgent = head_ready & {1'b0, drawn_q};
+  assign pick_candidate = (pick_urgent != '0) ? pick_urgent : head_ready;
+
   // Pick clients in turn
   always_comb begin
     pick_valid_d0  = 1'b0;
     pick_client_d0 = pick_pointer_q;
     for (int offset = Clients - 1; offset >= 0; offset--) begin
-      if (head_ready[client_after(pick_pointer_q, offset)]) begin
+      if (pick_candidate[client_after(pick_pointer_q, offset)]) begin
         pick_valid_d0  = 1'b1;
         pick_client_d0 = client_after(pick_pointer_q, offset);
       end
@@ -415,6 +439,123 @@ module rcz_dma_rd_deliver
         .pop_data  (deliver_client_beat[client]),
         .count     (out_count[client])
     );
+  end
+
+  // Count the beats each consumer can take on consecutive cycles
+  // A boundary walks the issued-order queue, one burst per cycle, and counts each beat once it
+  // has arrived with every beat before it. The pick sees an arrival in the same cycle as the
+  // boundary, and the boundary passes a burst no later than the pick, so the count always
+  // covers the beats picked but not yet taken.
+  for (genvar client = 0; client < Clients; client++) begin : g_ready
+    logic                     push;
+    logic                     pick;
+    logic                     take;
+    logic [   OrderWidth-1:0] bound_slot_q;
+    logic                     bound_valid_q;
+    logic [      IdWidth-1:0] bound_id_q;
+    logic [              6:0] bound_beats_q;
+    logic [              5:0] bound_counted_q;
+    logic                     bound_done;
+    logic [              6:0] bound_arrived;
+    logic [              6:0] bound_gain;
+    logic [   OrderWidth-1:0] next_slot;
+    logic                     next_stored;
+    logic [ CountedWidth-1:0] counted_q;
+    logic [ CountedWidth-1:0] counted_next;
+    logic [READY_BEATS_W-1:0] counted_capped;
+    logic [OutCountWidth-1:0] out_next;
+    logic                     own_d2_next;
+    logic [OutCountWidth-1:0] used_kept;
+    logic [READY_BEATS_W-1:0] shown_without_pick;
+    logic [READY_BEATS_W-1:0] shown_with_pick;
+    logic                     primed_without_pick;
+    logic                     primed_with_pick;
+    logic [READY_BEATS_W-1:0] ready_beats_q;
+
+    assign push = issue_deliver_push_valid && issue_deliver_push_client == 2'(client);
+    assign pick = pick_valid_d0 && pick_client_d0 == 2'(client);
+    assign take = deliver_client_beat_valid[client] && client_deliver_beat_ready[client];
+
+    // Take arrivals of the boundary burst
+    // The received count of an ID is read only while its burst is open, because a finished
+    // burst frees its ID for reuse.
+    assign bound_done = bound_valid_q && order_done_q[client][bound_slot_q];
+    assign bound_arrived = bound_done ? bound_beats_q : 7'(table_deliver_received[bound_id_q]);
+    assign bound_gain = bound_valid_q ? bound_arrived - 7'(bound_counted_q) : '0;
+
+    // Move to the next burst once every beat has arrived
+    assign next_slot = bound_slot_q + 1'b1;
+    assign next_stored = next_slot != order_tail_q[client];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bound_slot_q <= '0;
+        bound_valid_q <= 1'b0;
+        bound_counted_q <= '0;
+      end else if (bound_done) begin
+        bound_slot_q <= next_slot;
+        bound_valid_q <= next_stored || push;
+        bound_counted_q <= '0;
+      end else if (bound_valid_q) begin
+        bound_counted_q <= 6'(bound_arrived);
+      end else if (push) begin
+        bound_valid_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bound_done && next_stored) begin
+        bound_id_q <= order_entry_q[client][next_slot].id;
+        bound_beats_q <= 7'(order_entry_q[client][next_slot].beats_m1) + 7'd1;
+      end else if ((bound_done || !bound_valid_q) && push) begin
+        bound_id_q <= issue_deliver_push_id;
+        bound_beats_q <= issue_deliver_push_beats;
+      end
+    end
+
+    // Keep counted beats not yet taken
+    assign counted_next = counted_q + CountedWidth'(bound_gain) - CountedWidth'(take);
+    assign counted_capped = (counted_next > CountedWidth'(ReadyBeatsMax)) ?
+        READY_BEATS_W'(ReadyBeatsMax) : READY_BEATS_W'(counted_next);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counted_q <= '0;
+      end else begin
+        counted_q <= counted_next;
+      end
+    end
+
+    // Show counted beats behind the output only while picks can keep up with the consumer
+    // A beat picked now reaches the port after PickLatency cycles. With fewer beats between the
+    // pick and the consumer, or exactly that many while the consumer is idle and another
+    // drained client may take the pick, only beats already on their way are shown.
+    assign out_next = out_count[client] +
+        OutCountWidth'(valid_d2_q && client_d2_q == 2'(client)) - OutCountWidth'(take);
+    assign own_d2_next = valid_d1_q && client_d1_q == 2'(client);
+    assign used_kept = out_used_q[client] - OutCountWidth'(take);
+
+    assign shown_without_pick = READY_BEATS_W'(out_next) +
+        READY_BEATS_W'(own_d2_next && out_next != '0);
+    assign shown_with_pick = shown_without_pick +
+        READY_BEATS_W'(32'(out_next) + 32'(own_d2_next) >= PickLatency - 1);
+    assign primed_without_pick = 32'(used_kept) > PickLatency ||
+        (32'(used_kept) == PickLatency && take);
+    assign primed_with_pick = 32'(used_kept) >= PickLatency ||
+        (32'(used_kept) == PickLatency - 1 && take);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ready_beats_q <= '0;
+      end else if (pick) begin
+        ready_beats_q <= primed_with_pick ? counted_capped : shown_with_pick;
+      end else begin
+        ready_beats_q <= primed_without_pick ? counted_capped : shown_without_pick;
+      end
+    end
+
+    assign deliver_client_ready_beats[client] = ready_beats_q;
+    assign ready_counted[client] = counted_q;
   end
 
 endmodule

@@ -68,9 +68,13 @@ module rcz_icrc
     return ones;
   endfunction
 
-  // Check table width
+  // Check table width and depth
   if (DATA_W != rcz_crc32_table_pkg::CRC32_BEAT_W) begin : g_width_error
     $error("rcz_icrc: DATA_W differs from the beat width of the CRC tables");
+  end
+  if (CRC32_UNDO_COARSE_DEPTH != (1 << UNDO_COARSE_W) ||
+      CRC32_UNDO_FINE_DEPTH != (1 << UNDO_FINE_W)) begin : g_depth_error
+    $error("rcz_icrc: an undo table does not cover every value of its index");
   end
 
   localparam logic [DATA_W-1:0] FIRST_ONES = expand_bytes(first_beat_ones());

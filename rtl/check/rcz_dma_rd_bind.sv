@@ -9,6 +9,7 @@ bind rcz_dma_rd rcz_dma_rd_chk u_chk (
     .dma_rd_client_beat_valid(dma_rd_client_beat_valid),
     .client_dma_rd_beat_ready(client_dma_rd_beat_ready),
     .dma_rd_client_beat      (dma_rd_client_beat),
+    .ready_beats             (dma_rd_client_ready_beats),
     .m_axi_arvalid           (m_axi_arvalid),
     .m_axi_arready           (m_axi_arready),
     .m_axi_araddr            (m_axi_araddr),
@@ -41,5 +42,6 @@ bind rcz_dma_rd rcz_dma_rd_chk u_chk (
     .out_push_client         (u_deliver.client_d2_q),
     .out_push_ready          (u_deliver.out_push_ready),
     .out_count               (u_deliver.out_count),
-    .out_used                (u_deliver.out_used_q)
+    .out_used                (u_deliver.out_used_q),
+    .counted                 (u_deliver.ready_counted)
 );

@@ -2,48 +2,52 @@
 
 module rcz_dma_rd_chk
   import rcz_pkg::*;
+  import rcz_tx_pkg::PAY_CLIENTS;
+  import rcz_tx_pkg::READY_BEATS_W;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic         [RD_CLIENTS-1:0]      client_dma_rd_req_valid,
-    input logic         [RD_CLIENTS-1:0]      dma_rd_client_req_ready,
-    input dma_rd_req_t  [RD_CLIENTS-1:0]      client_dma_rd_req,
-    input logic         [RD_CLIENTS-1:0]      dma_rd_client_beat_valid,
-    input logic         [RD_CLIENTS-1:0]      client_dma_rd_beat_ready,
-    input dma_rd_beat_t [RD_CLIENTS-1:0]      dma_rd_client_beat,
-    input logic                               m_axi_arvalid,
-    input logic                               m_axi_arready,
-    input logic         [    ADDR_W-1:0]      m_axi_araddr,
-    input logic         [           3:0]      m_axi_arid,
-    input logic         [           7:0]      m_axi_arlen,
-    input logic         [           2:0]      m_axi_arsize,
-    input logic         [           1:0]      m_axi_arburst,
-    input logic                               m_axi_rvalid,
-    input logic                               m_axi_rready,
-    input logic         [           3:0]      m_axi_rid,
-    input logic                               m_axi_rlast,
-    input logic                               grant_valid,
-    input rd_client_e                         grant_client,
-    input logic         [           3:0]      grant_id,
-    input logic         [    RD_IDS-1:0]      id_free,
-    input logic                               owner_valid,
-    input rd_client_e                         owner,
-    input logic         [           8:0]      rob_free,
-    input logic                               r_fire,
-    input logic                               r_end,
-    input logic                               r_last,
-    input logic         [           3:0]      r_id,
-    input logic                               rob_write,
-    input logic         [           8:0]      fresh,
-    input logic         [           8:0]      free_count,
-    input logic                               free_pop_valid,
-    input logic                               free_push_ready,
-    input logic                               rob_release,
-    input logic                               out_push_valid,
-    input logic         [           1:0]      out_push_client,
-    input logic         [           2:0]      out_push_ready,
-    input logic         [           2:0][2:0] out_count,
-    input logic         [           2:0]      out_used                [3]
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic         [ RD_CLIENTS-1:0]                    client_dma_rd_req_valid,
+    input logic         [ RD_CLIENTS-1:0]                    dma_rd_client_req_ready,
+    input dma_rd_req_t  [ RD_CLIENTS-1:0]                    client_dma_rd_req,
+    input logic         [ RD_CLIENTS-1:0]                    dma_rd_client_beat_valid,
+    input logic         [ RD_CLIENTS-1:0]                    client_dma_rd_beat_ready,
+    input dma_rd_beat_t [ RD_CLIENTS-1:0]                    dma_rd_client_beat,
+    input logic         [PAY_CLIENTS-1:0][READY_BEATS_W-1:0] ready_beats,
+    input logic                                              m_axi_arvalid,
+    input logic                                              m_axi_arready,
+    input logic         [     ADDR_W-1:0]                    m_axi_araddr,
+    input logic         [            3:0]                    m_axi_arid,
+    input logic         [            7:0]                    m_axi_arlen,
+    input logic         [            2:0]                    m_axi_arsize,
+    input logic         [            1:0]                    m_axi_arburst,
+    input logic                                              m_axi_rvalid,
+    input logic                                              m_axi_rready,
+    input logic         [            3:0]                    m_axi_rid,
+    input logic                                              m_axi_rlast,
+    input logic                                              grant_valid,
+    input rd_client_e                                        grant_client,
+    input logic         [            3:0]                    grant_id,
+    input logic         [     RD_IDS-1:0]                    id_free,
+    input logic                                              owner_valid,
+    input rd_client_e                                        owner,
+    input logic         [            8:0]                    rob_free,
+    input logic                                              r_fire,
+    input logic                                              r_end,
+    input logic                                              r_last,
+    input logic         [            3:0]                    r_id,
+    input logic                                              rob_write,
+    input logic         [            8:0]                    fresh,
+    input logic         [            8:0]                    free_count,
+    input logic                                              free_pop_valid,
+    input logic                                              free_push_ready,
+    input logic                                              rob_release,
+    input logic                                              out_push_valid,
+    input logic         [            1:0]                    out_push_client,
+    input logic         [            2:0]                    out_push_ready,
+    input logic         [            2:0][              2:0] out_count,
+    input logic         [            2:0]                    out_used                [3],
+    input logic         [            2:0][              8:0] counted
 );
 
   // The reset is read as a level by disable iff, not as a clocked input
@@ -163,6 +167,63 @@ module rcz_dma_rd_chk
           dma_rd_client_beat_valid[client] && $stable(
         dma_rd_client_beat[client]
     ));
+  end
+
+  // Ready beat counts
+  logic [PAY_CLIENTS-1:0] take;
+  logic [PAY_CLIENTS-1:0] take_q;
+  logic [PAY_CLIENTS-1:0][15:0] owed_q;
+
+  assign take = dma_rd_client_beat_valid[RD_CLIENTS-1:RD_CLIENT_REQ_PAY] &
+      client_dma_rd_beat_ready[RD_CLIENTS-1:RD_CLIENT_REQ_PAY];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q <= '0;
+    end else begin
+      take_q <= take;
+    end
+  end
+
+  // Count requested beats not yet taken per payload client
+  for (genvar pay = 0; pay < PAY_CLIENTS; pay++) begin : g_ready
+    localparam int Client = pay + int'(RD_CLIENT_REQ_PAY);
+
+    logic [15:0] request_lines;
+    logic        request_fire;
+
+    assign request_lines = (16'(client_dma_rd_req[Client].addr[5:0]) +
+        16'(client_dma_rd_req[Client].length) + 16'd63) >> 6;
+    assign request_fire = client_dma_rd_req_valid[Client] && dma_rd_client_req_ready[Client];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_q[pay] <= '0;
+      end else begin
+        owed_q[pay] <= owed_q[pay] + (request_fire ? request_lines : 16'd0) - 16'(take[pay]);
+      end
+    end
+
+    ready_known_a :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ready_beats[pay]));
+
+    ready_shown_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ready_beats[pay] != '0 |-> dma_rd_client_beat_valid[Client]);
+
+    ready_owed_a :
+    assert property (@(posedge clk) disable iff (!rst_n) 16'(ready_beats[pay]) <= owed_q[pay]);
+
+    // A take uses one counted beat, unless another client was drained in the cycle before
+    ready_kept_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      take[pay] && (take_q & ~(PAY_CLIENTS'(1) << pay)) == '0 |=>
+          8'(ready_beats[pay]) + 8'd1 >= 8'($past(
+        ready_beats[pay]
+    )));
+
+    ready_counted_a :
+    assert property (@(posedge clk) disable iff (!rst_n) counted[pay] >= 9'(out_used[pay]));
   end
 
   /* verilator lint_on SYNCASYNCNET */

@@ -10,6 +10,10 @@ BEAT_BYTES = 64
 BEAT_W = 8 * BEAT_BYTES
 COARSE_STEPS = 9
 FINE_STEPS = 8
+# Tables are stored at a power-of-two depth, so every value of the select index has an entry.
+# Entries from the step count up are zero matrices that the ICRC unit never selects.
+COARSE_DEPTH = 1 << (COARSE_STEPS - 1).bit_length()
+FINE_DEPTH = 1 << (FINE_STEPS - 1).bit_length()
 MASK = (1 << CRC_W) - 1
 PART_W = 256
 
@@ -95,11 +99,14 @@ def width_name(width):
     return "CRC32_BEAT_W" if width == BEAT_W else "CRC32_W"
 
 
-def table_of_steps(name, count_name, count, step_bytes):
+def table_of_steps(name, depth_name, count, depth, step_bytes):
     lines = [
-        f"  localparam crc32_matrix_t [{count_name}-1:0] {name} = {{"
+        f"  localparam crc32_matrix_t [{depth_name}-1:0] {name} = {{"
     ]
-    for index in reversed(range(count)):
+    for index in reversed(range(depth)):
+        if index >= count:
+            lines.append("    {CRC32_W{32'h00000000}},")
+            continue
         taps = rows(undo_columns(index * step_bytes))
         lines.append("    {")
         for output in reversed(range(CRC_W)):
@@ -129,6 +136,8 @@ def main():
         "  localparam int CRC32_BEAT_W = 8 * CRC32_BEAT_BYTES;",
         f"  localparam int CRC32_UNDO_COARSE_STEPS = {COARSE_STEPS};",
         f"  localparam int CRC32_UNDO_FINE_STEPS = {FINE_STEPS};",
+        f"  localparam int CRC32_UNDO_COARSE_DEPTH = {COARSE_DEPTH};",
+        f"  localparam int CRC32_UNDO_FINE_DEPTH = {FINE_DEPTH};",
         "",
         "  typedef logic [CRC32_W-1:0][CRC32_W-1:0] crc32_matrix_t;",
         "",
@@ -137,10 +146,19 @@ def main():
     lines += packed("CRC32_BEAT_TAPS", BEAT_W, rows(beat_columns()))
     lines += ["", "  // Advance a register over one beat of zeros"]
     lines += packed("CRC32_FOLD_TAPS", CRC_W, rows(fold_columns()))
-    lines += ["", "  // Remove 8 * index trailing zero bytes"]
-    lines += table_of_steps("CRC32_UNDO_COARSE_TAPS", "CRC32_UNDO_COARSE_STEPS", COARSE_STEPS, 8)
+    lines += [
+        "",
+        "  // Remove 8 * index trailing zero bytes",
+        "  // Entries from CRC32_UNDO_COARSE_STEPS up are zero and never selected. They fill the",
+        "  // table to a power of two, so no index value reads past its end.",
+    ]
+    lines += table_of_steps(
+        "CRC32_UNDO_COARSE_TAPS", "CRC32_UNDO_COARSE_DEPTH", COARSE_STEPS, COARSE_DEPTH, 8
+    )
     lines += ["", "  // Remove index trailing zero bytes"]
-    lines += table_of_steps("CRC32_UNDO_FINE_TAPS", "CRC32_UNDO_FINE_STEPS", FINE_STEPS, 1)
+    lines += table_of_steps(
+        "CRC32_UNDO_FINE_TAPS", "CRC32_UNDO_FINE_DEPTH", FINE_STEPS, FINE_DEPTH, 1
+    )
     lines += ["", "endpackage", ""]
 
     args.output.write_text("\n".join(lines))

@@ -1,4 +1,5 @@
 -F ../../../rtl/common.f
+../../../rtl/rcz_tx_pkg.sv
 ../../../rtl/rcz_dma_rd_split.sv
 ../../../rtl/rcz_dma_rd_issue.sv
 ../../../rtl/rcz_dma_rd_deliver.sv

@@ -2,6 +2,7 @@
 
 module tb
   import rcz_pkg::*;
+  import rcz_tx_pkg::READY_BEATS_W;
 #(
     parameter int PAYLOAD_BURST_BEATS = 32,
     // Checked payload rate of the aligned 4 KiB run, in bits per cycle
@@ -15,6 +16,9 @@ module tb
   localparam int FixedLatency = 400;
   localparam int WatchdogCycles = 20000;
   localparam int MaxErrors = 20;
+  localparam int PayClients = 3;
+  localparam int ReadyBeatsMax = (1 << READY_BEATS_W) - 1;
+  localparam int SettleCycles = 30;
 
   // Traffic patterns
   typedef enum int {
@@ -30,7 +34,8 @@ module tb
   typedef enum int {
     CONSUME_ALWAYS = 0,
     CONSUME_RANDOM = 1,
-    CONSUME_STALLS = 2
+    CONSUME_STALLS = 2,
+    CONSUME_NEVER  = 3
   } consume_e;
 
   // One burst the memory model owes
@@ -61,58 +66,60 @@ module tb
     logic [63:0] seen;
   } wqe_exp_t;
 
-  logic                       clk;
-  logic                       rst_n;
-  logic         [Clients-1:0] client_dma_rd_req_valid;
-  logic         [Clients-1:0] dma_rd_client_req_ready;
-  dma_rd_req_t  [Clients-1:0] client_dma_rd_req;
-  logic         [Clients-1:0] dma_rd_client_beat_valid;
-  logic         [Clients-1:0] client_dma_rd_beat_ready;
-  dma_rd_beat_t [Clients-1:0] dma_rd_client_beat;
-  logic                       m_axi_arvalid;
-  logic                       m_axi_arready;
-  logic         [ ADDR_W-1:0] m_axi_araddr;
-  logic         [        3:0] m_axi_arid;
-  logic         [        7:0] m_axi_arlen;
-  logic         [        2:0] m_axi_arsize;
-  logic         [        1:0] m_axi_arburst;
-  logic         [        3:0] m_axi_arcache;
-  logic         [        2:0] m_axi_arprot;
-  logic                       m_axi_rvalid;
-  logic                       m_axi_rready;
-  data_t                      m_axi_rdata;
-  logic         [        3:0] m_axi_rid;
-  logic         [        1:0] m_axi_rresp;
-  logic                       m_axi_rlast;
-  logic                       dma_rd_csr_error;
+  logic                                             clk;
+  logic                                             rst_n;
+  logic         [   Clients-1:0]                    client_dma_rd_req_valid;
+  logic         [   Clients-1:0]                    dma_rd_client_req_ready;
+  dma_rd_req_t  [   Clients-1:0]                    client_dma_rd_req;
+  logic         [   Clients-1:0]                    dma_rd_client_beat_valid;
+  logic         [   Clients-1:0]                    client_dma_rd_beat_ready;
+  dma_rd_beat_t [   Clients-1:0]                    dma_rd_client_beat;
+  logic         [PayClients-1:0][READY_BEATS_W-1:0] ready_beats;
+  logic                                             m_axi_arvalid;
+  logic                                             m_axi_arready;
+  logic         [    ADDR_W-1:0]                    m_axi_araddr;
+  logic         [           3:0]                    m_axi_arid;
+  logic         [           7:0]                    m_axi_arlen;
+  logic         [           2:0]                    m_axi_arsize;
+  logic         [           1:0]                    m_axi_arburst;
+  logic         [           3:0]                    m_axi_arcache;
+  logic         [           2:0]                    m_axi_arprot;
+  logic                                             m_axi_rvalid;
+  logic                                             m_axi_rready;
+  data_t                                            m_axi_rdata;
+  logic         [           3:0]                    m_axi_rid;
+  logic         [           1:0]                    m_axi_rresp;
+  logic                                             m_axi_rlast;
+  logic                                             dma_rd_csr_error;
 
   rcz_dma_rd #(
       .PAYLOAD_BURST_BEATS(PAYLOAD_BURST_BEATS)
   ) dut (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .client_dma_rd_req_valid (client_dma_rd_req_valid),
-      .dma_rd_client_req_ready (dma_rd_client_req_ready),
-      .client_dma_rd_req       (client_dma_rd_req),
-      .dma_rd_client_beat_valid(dma_rd_client_beat_valid),
-      .client_dma_rd_beat_ready(client_dma_rd_beat_ready),
-      .dma_rd_client_beat      (dma_rd_client_beat),
-      .m_axi_arvalid           (m_axi_arvalid),
-      .m_axi_arready           (m_axi_arready),
-      .m_axi_araddr            (m_axi_araddr),
-      .m_axi_arid              (m_axi_arid),
-      .m_axi_arlen             (m_axi_arlen),
-      .m_axi_arsize            (m_axi_arsize),
-      .m_axi_arburst           (m_axi_arburst),
-      .m_axi_arcache           (m_axi_arcache),
-      .m_axi_arprot            (m_axi_arprot),
-      .m_axi_rvalid            (m_axi_rvalid),
-      .m_axi_rready            (m_axi_rready),
-      .m_axi_rdata             (m_axi_rdata),
-      .m_axi_rid               (m_axi_rid),
-      .m_axi_rresp             (m_axi_rresp),
-      .m_axi_rlast             (m_axi_rlast),
-      .dma_rd_csr_error        (dma_rd_csr_error)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .client_dma_rd_req_valid  (client_dma_rd_req_valid),
+      .dma_rd_client_req_ready  (dma_rd_client_req_ready),
+      .client_dma_rd_req        (client_dma_rd_req),
+      .dma_rd_client_beat_valid (dma_rd_client_beat_valid),
+      .client_dma_rd_beat_ready (client_dma_rd_beat_ready),
+      .dma_rd_client_beat       (dma_rd_client_beat),
+      .dma_rd_client_ready_beats(ready_beats),
+      .m_axi_arvalid            (m_axi_arvalid),
+      .m_axi_arready            (m_axi_arready),
+      .m_axi_araddr             (m_axi_araddr),
+      .m_axi_arid               (m_axi_arid),
+      .m_axi_arlen              (m_axi_arlen),
+      .m_axi_arsize             (m_axi_arsize),
+      .m_axi_arburst            (m_axi_arburst),
+      .m_axi_arcache            (m_axi_arcache),
+      .m_axi_arprot             (m_axi_arprot),
+      .m_axi_rvalid             (m_axi_rvalid),
+      .m_axi_rready             (m_axi_rready),
+      .m_axi_rdata              (m_axi_rdata),
+      .m_axi_rid                (m_axi_rid),
+      .m_axi_rresp              (m_axi_rresp),
+      .m_axi_rlast              (m_axi_rlast),
+      .dma_rd_csr_error         (dma_rd_csr_error)
   );
 
   // Knobs of the running phase
@@ -151,6 +158,15 @@ module tb
   longint              r_stalls;
   longint              race_hits;
   longint              last_progress;
+
+  // Ready count state
+  int                  due_left             [PayClients];
+  bit                  other_taken_q        [PayClients];
+  int                  quota                [   Clients];
+  longint              addressed_beats;
+  longint              promise_checks;
+  int                  ready_max_seen;
+  int                  exact_checks;
 
   // Measurement window
   bit                  measuring;
@@ -431,6 +447,85 @@ module tb
   endtask
 
   // -------------------------------------------------------------------------
+  // Ready count checks
+  // -------------------------------------------------------------------------
+
+  function automatic int remaining_beats(input int index);
+    int total;
+    total = 0;
+    for (int entry = 0; entry < payload_exp[index].size(); entry++) begin
+      total += payload_exp[index][entry].beats - payload_exp[index][entry].next;
+    end
+    return total;
+  endfunction
+
+  function automatic int remaining_total();
+    return remaining_beats(0) + remaining_beats(1) + remaining_beats(2);
+  endfunction
+
+  // A count promises beats on consecutive cycles to a consumer that keeps asking. The promise
+  // holds while no other payload client takes beats, from the cycle before it is made, because
+  // payload clients share one buffer read per cycle.
+  task automatic check_ready_counts();
+    bit taken[PayClients];
+    for (int index = 0; index < PayClients; index++) begin
+      int client;
+      client = index + int'(RD_CLIENT_REQ_PAY);
+      taken[index] = dma_rd_client_beat_valid[client] && client_dma_rd_beat_ready[client];
+    end
+    for (int index = 0; index < PayClients; index++) begin
+      int client;
+      int count;
+      int due;
+      int owed;
+      bit other_now;
+      client = index + int'(RD_CLIENT_REQ_PAY);
+      count = int'(ready_beats[index]);
+      owed = remaining_beats(index);
+      other_now = 1'b0;
+      for (int other = 0; other < PayClients; other++) begin
+        if (other != index && taken[other]) other_now = 1'b1;
+      end
+      if (count > ready_max_seen) ready_max_seen = count;
+      if (count > owed) begin
+        fail($sformatf("client %0d ready count %0d exceeds %0d beats owed", client, count, owed));
+      end
+      due = 0;
+      if (client_dma_rd_beat_ready[client] && !other_now) begin
+        due = (due_left[index] > 0) ? due_left[index] - 1 : 0;
+        if (!other_taken_q[index] && count > due) due = count;
+      end
+      if (due > 0) begin
+        promise_checks++;
+        if (!dma_rd_client_beat_valid[client]) begin
+          fail($sformatf("client %0d shows no beat in a cycle its ready count promised", client));
+        end
+      end
+      due_left[index] = due;
+      other_taken_q[index] = other_now;
+    end
+  endtask
+
+  // Compare each count with the beats still owed, all of which have arrived
+  task automatic check_ready_exact(input string name);
+    for (int index = 0; index < PayClients; index++) begin
+      int expected;
+      expected = remaining_beats(index);
+      if (expected > ReadyBeatsMax) expected = ReadyBeatsMax;
+      exact_checks++;
+      if (int'(ready_beats[index]) != expected) begin
+        fail($sformatf(
+             "%s: client %0d ready count %0d, expected %0d",
+             name,
+             index + int'(RD_CLIENT_REQ_PAY),
+             ready_beats[index],
+             expected
+             ));
+      end
+    end
+  endtask
+
+  // -------------------------------------------------------------------------
   // Memory model: address channel
   // -------------------------------------------------------------------------
 
@@ -454,6 +549,7 @@ module tb
     burst.sent  = 0;
     burst.due   = cycle + longint'($urandom_range(latency_min, latency_max));
     pending[id].push_back(burst);
+    addressed_beats += longint'(burst.beats);
   endtask
 
   // -------------------------------------------------------------------------
@@ -537,6 +633,10 @@ module tb
         if (reset_edges != 0 && dma_rd_client_beat_valid[client]) begin
           fail($sformatf("client %0d beat valid in reset", client));
         end
+        if (reset_edges != 0 && client >= int'(RD_CLIENT_REQ_PAY) &&
+            ready_beats[client-int'(RD_CLIENT_REQ_PAY)] != '0) begin
+          fail($sformatf("client %0d ready count in reset", client));
+        end
         if (!request_in_reset) begin
           client_dma_rd_req_valid[client] <= 1'b0;
         end else if (!client_dma_rd_req_valid[client]) begin
@@ -547,6 +647,10 @@ module tb
       if (reset_edges != 0 && m_axi_rready) fail("read data ready in reset");
       if (reset_edges != 0 && m_axi_arvalid) fail("address valid in reset");
       reset_seen = 1'b1;
+      for (int index = 0; index < PayClients; index++) begin
+        due_left[index] = 0;
+        other_taken_q[index] = 1'b0;
+      end
       client_dma_rd_beat_ready <= '0;
       m_axi_arready <= 1'b0;
       m_axi_rvalid <= 1'b0;
@@ -555,12 +659,17 @@ module tb
       cycle++;
       if (reset_seen) request_in_reset = 1'b0;
       reset_seen = 1'b0;
+      check_ready_counts();
 
       // Requests accepted
       for (int client = 0; client < Clients; client++) begin
         if (client_dma_rd_req_valid[client] && dma_rd_client_req_ready[client]) begin
           expect_request(client, client_dma_rd_req[client]);
           last_progress = cycle;
+          if (quota[client] > 0) begin
+            quota[client]--;
+            if (quota[client] == 0) generate_on[client] = 1'b0;
+          end
         end
       end
 
@@ -606,6 +715,7 @@ module tb
       for (int client = 0; client < Clients; client++) begin
         case (consume_mode[client])
           CONSUME_ALWAYS: client_dma_rd_beat_ready[client] <= 1'b1;
+          CONSUME_NEVER: client_dma_rd_beat_ready[client] <= 1'b0;
           CONSUME_RANDOM:
           client_dma_rd_beat_ready[client] <= $urandom_range(0, 99) < consume_percent;
           default: begin
@@ -700,7 +810,9 @@ module tb
   task automatic drain(input string name);
     for (int client = 0; client < Clients; client++) begin
       generate_on[client] = 1'b0;
-      if (consume_mode[client] == CONSUME_STALLS) consume_mode[client] = CONSUME_RANDOM;
+      if (consume_mode[client] == CONSUME_STALLS || consume_mode[client] == CONSUME_NEVER) begin
+        consume_mode[client] = CONSUME_RANDOM;
+      end
     end
     last_progress = cycle;
     while (outstanding() != 0) begin
@@ -741,6 +853,83 @@ module tb
     measuring = 1'b1;
   endtask
 
+  // Wait until every requested payload beat has arrived and the counts have settled
+  task automatic wait_arrived(input string name);
+    longint total;
+    longint start;
+    start = cycle;
+    while (quota.sum() != 0) begin
+      @(posedge clk);
+      if (cycle - start > longint'(WatchdogCycles)) begin
+        fail($sformatf("%s: requests not accepted", name));
+        $fatal(1, "hang");
+      end
+    end
+    total = longint'(remaining_total());
+    while (addressed_beats < total || inflight != 0) begin
+      @(posedge clk);
+      if (cycle - start > longint'(WatchdogCycles)) begin
+        fail($sformatf("%s: %0d of %0d beats addressed", name, addressed_beats, total));
+        $fatal(1, "hang");
+      end
+    end
+    repeat (SettleCycles) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Hold payload reads until all their beats have arrived, then take them in steps
+  task automatic run_ready_rounds(input int rounds);
+    set_random_phase(40, 1'b0);
+    for (int client = 0; client < Clients; client++) begin
+      generate_on[client]  = 1'b0;
+      consume_mode[client] = CONSUME_NEVER;
+    end
+    repeat (SettleCycles) @(posedge clk);
+    for (int round = 0; round < rounds; round++) begin
+      int requests;
+      int single;
+      latency_min = $urandom_range(1, 100);
+      latency_max = latency_min + $urandom_range(0, 400);
+      r_gap_percent = $urandom_range(0, 40);
+      r_switch_percent = $urandom_range(0, 100);
+      ar_ready_percent = $urandom_range(40, 100);
+      addressed_beats = 0;
+
+      // Three unaligned 4 KiB reads on one client fill its count past saturation
+      traffic = (round % 4 == 0) ? TRAFFIC_PAYLOAD_4K_UN : TRAFFIC_RANDOM;
+      requests = (round % 4 == 0) ? 3 : $urandom_range(1, 3);
+      single = $urandom_range(int'(RD_CLIENT_REQ_PAY), Clients - 1);
+      for (int request = 0; request < requests; request++) begin
+        int client;
+        client = (round % 4 == 0) ? single : $urandom_range(int'(RD_CLIENT_REQ_PAY), Clients - 1);
+        quota[client]++;
+        generate_on[client] = 1'b1;
+        request_percent[client] = $urandom_range(20, 100);
+      end
+      wait_arrived("ready count");
+      check_ready_exact("all beats arrived");
+
+      // Take some beats on one client, sometimes with a second one drawing at random
+      while (remaining_total() != 0) begin
+        int index;
+        int other;
+        do index = $urandom_range(0, PayClients - 1); while (remaining_beats(index) == 0);
+        consume_mode[index+int'(RD_CLIENT_REQ_PAY)] = CONSUME_ALWAYS;
+        if ($urandom_range(0, 3) == 0) begin
+          other = $urandom_range(0, PayClients - 1);
+          if (other != index) consume_mode[other+int'(RD_CLIENT_REQ_PAY)] = CONSUME_RANDOM;
+        end
+        consume_percent = $urandom_range(20, 80);
+        repeat ($urandom_range(1, 100)) @(posedge clk);
+        for (int client = 0; client < Clients; client++) consume_mode[client] = CONSUME_NEVER;
+        repeat (SettleCycles) @(posedge clk);
+        @(negedge clk);
+        check_ready_exact("after taking beats");
+      end
+    end
+    drain("ready count");
+  endtask
+
   real payload_rate;
   real share;
   real payload_rate_unaligned;
@@ -758,7 +947,16 @@ module tb
     error_pulses = 0;
     r_stalls = 0;
     race_hits = 0;
+    addressed_beats = 0;
+    promise_checks = 0;
+    ready_max_seen = 0;
+    exact_checks = 0;
+    for (int index = 0; index < PayClients; index++) begin
+      due_left[index] = 0;
+      other_taken_q[index] = 1'b0;
+    end
     for (int client = 0; client < Clients; client++) begin
+      quota[client] = 0;
       requests_done[client] = 0;
       beats_done[client] = 0;
       stall_left[client] = 0;
@@ -832,6 +1030,12 @@ module tb
     $display("[%0d] a first burst ended as its second was issued %0d times", cycle, race_hits);
     if (race_hits == 0) fail("no first burst ended as its second was issued");
 
+    // Exact ready counts once every beat has arrived, and their saturation
+    $display("[%0d] phase ready count: held payload reads taken in steps", cycle);
+    run_ready_rounds(24);
+    $display("[%0d] ready counts checked exactly %0d times, largest %0d", cycle, exact_checks,
+             ready_max_seen);
+
     // 4 KiB reads on one payload client and shorter ones on another share the buffer
     $display("[%0d] phase share: 4 KiB and shorter payload reads on two clients", cycle);
     set_fixed_phase(TRAFFIC_SHARE);
@@ -898,10 +1102,14 @@ module tb
     end
     if (error_beats_sent == 0 || error_beats_done == 0) fail("no error response was exercised");
     if (r_stalls == 0) fail("the read data channel was never held");
+    if (ready_max_seen != ReadyBeatsMax) fail("no ready count reached saturation");
+    if (promise_checks == 0) fail("no ready count promise was followed");
     $display("beats delivered %0d/%0d/%0d/%0d/%0d, error beats sent %0d, delivered with error %0d",
              beats_done[0], beats_done[1], beats_done[2], beats_done[3], beats_done[4],
              error_beats_sent, error_beats_done);
     $display("read data held for %0d cycles", r_stalls);
+    $display("ready count promises followed over %0d client cycles, %0d exact checks",
+             promise_checks, exact_checks);
     $display("summary: 4 KiB aligned %0.1f, unaligned %0.1f bits/cycle, WQE bursts in flight %0.2f",
              payload_rate, payload_rate_unaligned, average_inflight);
     if (errors != 0) begin

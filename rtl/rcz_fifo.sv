@@ -76,7 +76,9 @@ module rcz_fifo #(
     end
 
     assign pop_valid = count_q != '0;
-    assign pop_data  = slots[rd_ptr_q];
+    // Pointers stay below DEPTH, so the read is guarded only to keep it within the array
+    assign pop_data = ((DEPTH == (1 << PointerWidth)) || (32'(rd_ptr_q) < DEPTH)) ?
+        slots[rd_ptr_q] : '0;
 
   end else begin : g_ram
     // Two prefetch words sit in front of the RAM, so a read issued now lands while the

@@ -82,11 +82,17 @@ module rcz_ram_1r1w #(
   endfunction
 
   if (!UseMacros) begin : g_flops
-    logic [WIDTH-1:0] memory[DEPTH];
+    // Rows past a depth that is not a power of two are never written and read as zero
+    logic [WIDTH-1:0] memory      [1 << AW];
+    logic             wr_in_range;
+    logic             rd_in_range;
+
+    assign wr_in_range = (DEPTH == (1 << AW)) || (32'(wr_addr) < DEPTH);
+    assign rd_in_range = (DEPTH == (1 << AW)) || (32'(rd_addr) < DEPTH);
 
     // Write
     always_ff @(posedge clk) begin
-      if (wr_en) begin
+      if (wr_en && wr_in_range) begin
         memory[wr_addr] <= wr_data;
       end
     end
@@ -94,7 +100,7 @@ module rcz_ram_1r1w #(
     // Read and hold
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        rd_data <= memory[rd_addr];
+        rd_data <= rd_in_range ? memory[rd_addr] : '0;
       end
     end
 

@@ -126,11 +126,15 @@ module rcz_ram_sp #(
   endfunction
 
   if (!UseMacros) begin : g_flops
-    logic [WIDTH-1:0] memory[DEPTH];
+    // Rows past a depth that is not a power of two are never written and read as zero
+    logic [WIDTH-1:0] memory   [1 << $clog2(DEPTH)];
+    logic             in_range;
+
+    assign in_range = (DEPTH == (1 << $clog2(DEPTH))) || (32'(addr) < DEPTH);
 
     // Write
     always_ff @(posedge clk) begin
-      if (en && we) begin
+      if (en && we && in_range) begin
         memory[addr] <= wdata;
       end
     end
@@ -138,7 +142,7 @@ module rcz_ram_sp #(
     // Read and hold
     always_ff @(posedge clk) begin
       if (en && !we) begin
-        rdata <= memory[addr];
+        rdata <= in_range ? memory[addr] : '0;
       end
     end
 

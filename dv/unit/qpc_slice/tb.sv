@@ -16,7 +16,16 @@ module tb #(
   localparam int ConflictOps = 1500;
   localparam int SmallSetOps = 6000;
   localparam int ResetRounds = 4;
+  localparam int SequenceRounds = 100;
+  localparam int SequenceCount = 4;
   localparam longint CycleLimit = 400000;
+
+  // Longest stall the slice checker allows; the pipeline model's plan rule allows 3
+  localparam int StallBound = 4;
+  localparam int PlanStallLimit = 3;
+
+  // Cycles for the pipeline to empty and every buffer to drain
+  localparam int DrainCycles = Latency + 2 + WBB_DEPTH + 2;
 
   typedef logic [QpnWidth-1:0] qpn_t;
   typedef logic [$clog2(NUM_QP)-1:0] qp_index_t;
@@ -30,35 +39,49 @@ module tb #(
     longint cycle;
   } expect_t;
 
-  logic    clk;
-  logic    rst_n;
-  row_t    init_row;
-  logic    init_done;
-  logic    op_valid;
-  logic    op_ready;
-  qpn_t    op_qpn;
-  tag_t    op_tag;
-  logic    mod_valid;
-  qpn_t    mod_qpn;
-  tag_t    mod_tag;
-  row_t    mod_row;
-  logic    mod_write;
-  row_t    mod_row_new;
+  logic                clk;
+  logic                rst_n;
+  row_t                init_row;
+  logic                init_done;
+  logic                op_valid;
+  logic                op_ready;
+  qpn_t                op_qpn;
+  tag_t                op_tag;
+  logic                mod_valid;
+  qpn_t                mod_qpn;
+  tag_t                mod_tag;
+  row_t                mod_row;
+  logic                mod_write;
+  row_t                mod_row_new;
 
   // Serial model state
-  row_t    model_rows     [NUM_QP];
-  expect_t expected       [     $];
-  longint  cycle;
-  int      errors;
-  int      checked;
-  int      accepted;
-  int      stall_cycles;
-  int      burst_gaps;
-  int      source_counts  [     4];
-  int      merge_count;
-  int      allocate_count;
-  int      drain_count;
-  int      last_wait;
+  row_t                model_rows      [       NUM_QP];
+  expect_t             expected        [            $];
+  longint              cycle;
+  int                  errors;
+  int                  checked;
+  int                  accepted;
+  int                  stall_cycles;
+  int                  burst_gaps;
+  int                  source_counts   [            4];
+  int                  merge_count;
+  int                  allocate_count;
+  int                  drain_count;
+  int                  last_wait;
+  logic                fire_read;
+  int                  stall_run;
+  int                  longest_stall;
+  int                  allocate_total;
+  int                  supersede_total;
+  int                  sequence_runs   [SequenceCount];
+  int                  sequence_stall  [SequenceCount];
+  int                  sequence_reached[SequenceCount];
+
+  // Buffer events of every bank
+  logic    [BANKS-1:0] bank_allocate;
+  logic    [BANKS-1:0] bank_supersede;
+  logic    [BANKS-1:0] bank_overflow;
+  logic    [BANKS-1:0] bank_occupied;
 
   rcz_qpc_slice #(
       .ROW_W    (ROW_W),
@@ -94,6 +117,15 @@ module tb #(
 
   assign mod_row_new = modify_row(mod_row, mod_tag);
   assign mod_write   = modify_writes(mod_tag);
+
+  // Watch the write-back buffers
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_watch
+    assign bank_allocate[bank] = dut.g_bank[bank].write_allocate;
+    assign bank_supersede[bank] = dut.g_bank[bank].write_back &&
+        (|dut.g_bank[bank].write_entry_hit);
+    assign bank_overflow[bank] = dut.g_bank[bank].write_allocate && !(|dut.g_bank[bank].free_first);
+    assign bank_occupied[bank] = |dut.g_bank[bank].entry_valid_q;
+  end
 
   // Clock
   initial begin
@@ -142,10 +174,33 @@ module tb #(
           end
           accepted++;
           source_counts[dut.op_source]++;
+          fire_read = dut.read_fire;
         end
+
+        // Bound every stall
         if (init_done && op_valid && !op_ready) begin
           stall_cycles++;
+          stall_run++;
+        end else begin
+          stall_run = 0;
         end
+        if (stall_run > longest_stall) begin
+          longest_stall = stall_run;
+        end
+        if (stall_run == StallBound + 1) begin
+          errors++;
+          $error("cycle %0d: op on qpn %0d stalled more than %0d cycles", cycle, op_qpn,
+                 StallBound);
+        end
+
+        // Catch a write that finds no buffer entry
+        if (|bank_overflow) begin
+          errors++;
+          $error("cycle %0d: write-back buffer overflow in banks %b", cycle, bank_overflow);
+        end
+        allocate_total += $countones(bank_allocate);
+        supersede_total += $countones(bank_supersede);
+
         if (dut.g_bank[0].write_back && dut.g_bank[0].port_read &&
             (|dut.g_bank[0].write_entry_hit)) begin
           merge_count++;
@@ -156,6 +211,8 @@ module tb #(
         if (dut.g_bank[0].drain) begin
           drain_count++;
         end
+      end else begin
+        stall_run = 0;
       end
     end
   end
@@ -190,8 +247,20 @@ module tb #(
     return qpn_t'($urandom_range(NUM_QP - 1, 0));
   endfunction
 
+  function automatic tag_t random_tag();
+    return tag_t'($urandom());
+  endfunction
+
+  function automatic tag_t writing_tag();
+    return tag_t'(($urandom() & ~32'h3) | $urandom_range(3, 1));
+  endfunction
+
+  function automatic tag_t reading_tag();
+    return tag_t'($urandom() & ~32'h3);
+  endfunction
+
   // Reset with a new init row and check the sweep
-  task automatic reset_slice();
+  task automatic reset_slice(input qpn_t first_qpn, input tag_t first_tag);
     rst_n = 1'b0;
     op_valid = 1'b0;
     init_row = {$urandom(), $urandom()};
@@ -203,7 +272,7 @@ module tb #(
     rst_n = 1'b1;
 
     // Hold an op through the sweep, so it must go in the first ready cycle
-    send_op(random_qpn(), tag_t'($urandom()));
+    send_op(first_qpn, first_tag);
     if (last_wait != RowsPerBank) begin
       errors++;
       $error("first op after reset waited %0d cycles, want %0d", last_wait, RowsPerBank);
@@ -224,7 +293,7 @@ module tb #(
       end
     join_any
     disable fork;
-    reset_slice();
+    reset_slice(random_qpn(), random_tag());
   endtask
 
   task automatic run_random();
@@ -290,6 +359,192 @@ module tb #(
     idle(4);
   endtask
 
+  // Pick distinct QPs of one bank
+  task automatic pick_bank_mates(input int bank, input int count, output qpn_t mates[$]);
+    int   rows [$];
+    int   row;
+    logic used;
+    mates.delete();
+    while (rows.size() < count) begin
+      row  = $urandom_range(RowsPerBank - 1, 0);
+      used = 1'b0;
+      foreach (rows[index]) begin
+        if (rows[index] == row) begin
+          used = 1'b1;
+        end
+      end
+      if (!used) begin
+        rows.push_back(row);
+        mates.push_back(qpn_t'(bank + BANKS * row));
+      end
+    end
+  endtask
+
+  // Run back-to-back random ops, a share of them on one bank
+  task automatic run_traffic(input int bank, input int count, input int bank_percent);
+    for (int index = 0; index < count; index++) begin
+      if ($urandom_range(99, 0) >= bank_percent) begin
+        send_op(random_qpn(), random_tag());
+      end else begin
+        send_op(qpn_t'(bank + BANKS * $urandom_range(RowsPerBank - 1, 0)), random_tag());
+      end
+    end
+  endtask
+
+  // Replay a pipeline model sequence on bank-mates, held through the sweep or inside traffic
+  task automatic run_sequence(input int number, input int pattern[$], input logic after_reset,
+                              output int waits[$], output logic reads[$], output int superseded);
+    int    symbols;
+    int    bank;
+    int    stall;
+    int    errors_before;
+    int    supersede_before;
+    qpn_t  mates[$];
+    string text;
+
+    symbols = 0;
+    foreach (pattern[index]) begin
+      if (pattern[index] >= symbols) begin
+        symbols = pattern[index] + 1;
+      end
+    end
+    bank = $urandom_range(BANKS - 1, 0);
+    pick_bank_mates(bank, symbols, mates);
+    waits.delete();
+    reads.delete();
+    errors_before = errors;
+
+    // Lead in with the sweep or with random traffic
+    if (after_reset) begin
+      supersede_before = supersede_total;
+      reset_slice(mates[pattern[0]], writing_tag());
+    end else begin
+      run_traffic(bank, $urandom_range(200, 20), 50 * $urandom_range(1, 0));
+      supersede_before = supersede_total;
+      send_op(mates[pattern[0]], writing_tag());
+    end
+    waits.push_back(last_wait);
+    reads.push_back(fire_read);
+
+    // Issue the rest in consecutive cycles unless stalled
+    for (int index = 1; index < pattern.size(); index++) begin
+      send_op(mates[pattern[index]], writing_tag());
+      waits.push_back(last_wait);
+      reads.push_back(fire_read);
+    end
+
+    // Go on with traffic, then let every buffer drain
+    if (!after_reset) begin
+      run_traffic(bank, $urandom_range(60, 0), 50);
+    end
+    idle(DrainCycles);
+    superseded = supersede_total - supersede_before;
+    if (bank_occupied != '0) begin
+      errors++;
+      $error("sequence %0d: buffers of banks %b still hold writes after %0d idle cycles", number,
+             bank_occupied, DrainCycles);
+    end
+
+    // Read every QP of the sequence back from its RAM
+    for (int symbol = 0; symbol < symbols; symbol++) begin
+      send_op(mates[symbol], reading_tag());
+      if (!fire_read) begin
+        errors++;
+        $error("sequence %0d: read-back of qpn %0d did not read the RAM", number, mates[symbol]);
+      end
+    end
+    idle(Latency + 1);
+
+    // Record the longest stall inside the sequence
+    stall = 0;
+    text  = "";
+    foreach (waits[index]) begin
+      if ((index > 0 || !after_reset) && waits[index] > stall) begin
+        stall = waits[index];
+      end
+      text = {text, $sformatf(" %0d%s", waits[index], reads[index] ? "r" : "f")};
+    end
+    sequence_runs[number-1]++;
+    if (stall > sequence_stall[number-1]) begin
+      sequence_stall[number-1] = stall;
+    end
+    if (after_reset || errors != errors_before) begin
+      $display("[%0d] sequence %0d %s, bank %0d, waits%s, superseded %0d, %0d errors", cycle,
+               number, after_reset ? "after reset" : "in traffic", bank, text, superseded,
+               errors - errors_before);
+    end
+  endtask
+
+  // Replay the pipeline model's counterexamples; r marks a RAM read in the waits, f a forward
+  task automatic run_model_sequences(input logic after_reset);
+    int waits[$];
+    logic reads[$];
+    int superseded;
+    int pattern[$];
+    logic consecutive;
+    logic all_read;
+
+    // A buffered write of QP 0 must not land over its newer write
+    run_sequence(1, '{0, 0, 1, 2}, after_reset, waits, reads, superseded);
+    if (superseded != 0) begin
+      sequence_reached[0]++;
+    end
+    if (after_reset && superseded == 0) begin
+      errors++;
+      $error("sequence 1 never superseded a buffered write of its own QP");
+    end
+
+    // A one-entry buffer holds QP 0, so the read of QP 4 must wait
+    run_sequence(2, '{0, 0, 0, 1, 2}, after_reset, waits, reads, superseded);
+    consecutive = waits[1] == 0 && waits[2] == 0 && waits[3] == 0;
+    if (WBB_DEPTH == 1 && consecutive && reads[3]) begin
+      sequence_reached[1]++;
+      if (waits[4] == 0) begin
+        errors++;
+        $error("sequence 2: the read of QP 4 went while its bank buffer was full");
+      end
+    end else if (WBB_DEPTH == 1 && after_reset) begin
+      errors++;
+      $error("sequence 2 did not fill the buffer after reset");
+    end
+
+    // Longest stall of the plan's rule
+    run_sequence(3, '{0, 0, 1, 2}, after_reset, waits, reads, superseded);
+    foreach (waits[index]) begin
+      if (index > 0 && waits[index] != 0) begin
+        sequence_reached[2]++;
+        break;
+      end
+    end
+
+    // Fill the buffer with other QPs' writes, so that the next read must wait
+    pattern.delete();
+    for (int index = 0; index < WBB_DEPTH + 4; index++) begin
+      pattern.push_back(index);
+    end
+    run_sequence(4, pattern, after_reset, waits, reads, superseded);
+    consecutive = 1'b1;
+    all_read = 1'b1;
+    for (int index = 0; index < WBB_DEPTH + 3; index++) begin
+      if (index > 0 && waits[index] != 0) begin
+        consecutive = 1'b0;
+      end
+      if (!reads[index]) begin
+        all_read = 1'b0;
+      end
+    end
+    if (consecutive && all_read) begin
+      sequence_reached[3]++;
+      if (waits[WBB_DEPTH+3] == 0) begin
+        errors++;
+        $error("sequence 4: a read went while its bank buffer was full of other QPs");
+      end
+    end else if (after_reset) begin
+      errors++;
+      $error("sequence 4 did not fill the buffer after reset");
+    end
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -301,6 +556,14 @@ module tb #(
     allocate_count = 0;
     drain_count = 0;
     source_counts = '{default: 0};
+    fire_read = 1'b0;
+    stall_run = 0;
+    longest_stall = 0;
+    allocate_total = 0;
+    supersede_total = 0;
+    sequence_runs = '{default: 0};
+    sequence_stall = '{default: 0};
+    sequence_reached = '{default: 0};
     op_valid = 1'b0;
     op_qpn = '0;
     op_tag = '0;
@@ -309,7 +572,9 @@ module tb #(
     $display("qpc_slice: NUM_QP %0d BANKS %0d ROW_W %0d WBB_DEPTH %0d", NUM_QP, BANKS, ROW_W,
              WBB_DEPTH);
     @(negedge clk);
-    reset_slice();
+    reset_slice(random_qpn(), random_tag());
+    $display("[%0d] model sequences after reset", cycle);
+    run_model_sequences(1'b1);
 
     $display("[%0d] random ops", cycle);
     run_random();
@@ -319,6 +584,10 @@ module tb #(
     run_conflicts();
     $display("[%0d] small QP set", cycle);
     run_small_set();
+    $display("[%0d] model sequences in traffic", cycle);
+    for (int round = 0; round < SequenceRounds; round++) begin
+      run_model_sequences(1'b0);
+    end
     for (int round = 0; round < ResetRounds; round++) begin
       $display("[%0d] reset in traffic, round %0d", cycle, round);
       reset_in_traffic();
@@ -331,6 +600,13 @@ module tb #(
              source_counts[1], source_counts[2], source_counts[3]);
     $display("bank 0 buffer: allocate %0d merge %0d drain %0d", allocate_count, merge_count,
              drain_count);
+    $display("all buffers: allocate %0d supersede %0d", allocate_total, supersede_total);
+    for (int number = 0; number < SequenceCount; number++) begin
+      $display("sequence %0d: %0d runs, %0d reached their case, longest stall %0d", number + 1,
+               sequence_runs[number], sequence_reached[number], sequence_stall[number]);
+    end
+    $display("longest stall %0d cycles: checker bound %0d, plan limit %0d", longest_stall,
+             StallBound, PlanStallLimit);
     if (expected.size() != 0) begin
       errors++;
       $error("%0d ops never presented", expected.size());

@@ -44,7 +44,10 @@ LINT_BUILDS := \
   rtl/rcz_check.f:rcz_rresp:NUM_QP=4096 \
   rtl/rcz_check.f:rcz_rx \
   rtl/rcz_check.f:rcz_rx:NUM_QP=64 \
-  rtl/rcz_check.f:rcz_rx:NUM_QP=4096
+  rtl/rcz_check.f:rcz_rx:NUM_QP=4096 \
+  rtl/rcz_check.f:rcz_resp \
+  rtl/rcz_check.f:rcz_resp:NUM_QP=64 \
+  rtl/rcz_check.f:rcz_resp:NUM_QP=4096
 
 # An elaboration top is FILE_LIST:TOP
 ELAB_TOPS := \
@@ -57,7 +60,8 @@ ELAB_TOPS := \
   rtl/rcz.f:rcz_dma_wr \
   rtl/rcz.f:rcz_cq \
   rtl/rcz.f:rcz_rresp \
-  rtl/rcz.f:rcz_rx
+  rtl/rcz.f:rcz_rx \
+  rtl/rcz.f:rcz_resp
 
 # Check the whole design alone once its top exists
 ifneq ($(wildcard rtl/rcz_top.sv),)

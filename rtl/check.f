@@ -16,3 +16,5 @@ check/rcz_rresp_chk.sv
 check/rcz_rresp_bind.sv
 check/rcz_rx_chk.sv
 check/rcz_rx_bind.sv
+check/rcz_resp_chk.sv
+check/rcz_resp_bind.sv

@@ -2,6 +2,7 @@
 rcz_crc32_table_pkg.sv
 rcz_tx_pkg.sv
 rcz_rx_pkg.sv
+rcz_resp_pkg.sv
 rcz_icrc.sv
 rcz_ipv4_csum.sv
 rcz_dma_rd_split.sv
@@ -24,3 +25,9 @@ rcz_rx_exc.sv
 rcz_rx_disp.sv
 rcz_rx_drain.sv
 rcz_rx.sv
+rcz_resp_decode.sv
+rcz_resp_ring.sv
+rcz_resp_fetch.sv
+rcz_resp_modify.sv
+rcz_resp_out.sv
+rcz_resp.sv

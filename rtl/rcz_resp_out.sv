@@ -1,0 +1,195 @@
+// Responder output queues
+
+module rcz_resp_out
+  import rcz_pkg::*;
+  import rcz_resp_pkg::*;
+#(
+    parameter int OUT_DEPTH = 8
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    // Only the ACK fields are taken from the modify stage
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  resp_fx_t                               fx_s2,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                   valid_s3,
+    // The ACK fields of the registered copy go unread
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  resp_fx_t                               fx_s3,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         [$clog2(OUT_DEPTH+1)-1:0] disp_count,
+    output logic         [$clog2(OUT_DEPTH+1)-1:0] cmp_count,
+    output logic         [$clog2(OUT_DEPTH+1)-1:0] job_count,
+    output logic         [$clog2(OUT_DEPTH+1)-1:0] ack_count,
+    output logic         [$clog2(OUT_DEPTH+1)-1:0] err_count,
+    output logic                                   disp_push_ready,
+    output logic                                   cmp_push_ready,
+    output logic                                   job_push_ready,
+    output logic                                   ack_push_ready,
+    output logic                                   err_push_ready,
+    output logic                                   resp_rx_disp_valid,
+    input  logic                                   rx_resp_disp_ready,
+    output disposition_t                           resp_rx_disp,
+    output logic                                   resp_qpc_err_valid,
+    input  logic                                   qpc_resp_err_ready,
+    output qp_err_t                                resp_qpc_err,
+    output logic                                   resp_build_ack_valid,
+    input  logic                                   build_resp_ack_ready,
+    output tx_ack_desc_t                           resp_build_ack,
+    output logic                                   resp_rresp_job_valid,
+    input  logic                                   rresp_resp_job_ready,
+    output read_job_t                              resp_rresp_job,
+    output logic                                   resp_cq_cmp_valid,
+    input  logic                                   cq_resp_cmp_ready,
+    output completion_t                            resp_cq_cmp,
+    output logic         [       NUM_COUNTERS-1:0] resp_csr_count
+);
+
+  disposition_t       disp_s3;
+  completion_t        cmp_s3;
+  read_job_t          job_s3;
+  tx_ack_desc_t       ack_s2;
+  psn_t               ack_psn_s2;
+  logic         [7:0] syndrome_s2;
+  qp_err_t            err_s3;
+
+  // Build the output events
+  assign disp_s3 = '{
+          tag: fx_s3.disp_tag,
+          kind: fx_s3.disp_kind,
+          qpn: fx_s3.qpn,
+          gen: fx_s3.gen,
+          addr: fx_s3.disp_base + ADDR_W'(fx_s3.disp_offset)
+      };
+
+  assign cmp_s3 = '{
+          qpn: fx_s3.qpn,
+          gen: fx_s3.gen,
+          tag: fx_s3.cmp_tag,
+          receive_side: 1'b1,
+          wqe_idx: fx_s3.cmp_wqe_idx,
+          opcode: CQE_OP_RECV,
+          status: fx_s3.cmp_status,
+          byte_len: fx_s3.cmp_byte_len
+      };
+
+  assign job_s3 = '{
+          qpn: fx_s3.qpn,
+          gen: fx_s3.gen,
+          tag: fx_s3.job_tag,
+          first_psn: wire_psn_t'(fx_s3.job_psn),
+          host_addr: fx_s3.job_addr,
+          length: fx_s3.job_length,
+          pmtu: fx_s3.job_pmtu,
+          msn: fx_s3.job_msn
+      };
+
+  // Build the ACK descriptor straight from the modify stage to keep its latency
+  always_comb begin
+    case (fx_s2.ack_nak)
+      PEND_SEQ: syndrome_s2 = {AETH_NAK, NAK_PSN_SEQ_ERR};
+      PEND_RNR: syndrome_s2 = {AETH_RNR_NAK, fx_s2.ack_rnr_timer};
+      PEND_INVALID: syndrome_s2 = {AETH_NAK, NAK_INVALID_REQ};
+      PEND_ACCESS: syndrome_s2 = {AETH_NAK, NAK_REMOTE_ACCESS};
+      default: syndrome_s2 = {AETH_ACK, credit_encode(fx_s2.ack_rq_pi - fx_s2.ack_rq_ci)};
+    endcase
+  end
+
+  // An ACK names the newest executed PSN, a NAK the expected one
+  assign ack_psn_s2 = fx_s2.ack_nak == PEND_NONE ? psn_t'(fx_s2.ack_epsn - 1'b1) : fx_s2.ack_epsn;
+  assign ack_s2 = '{
+          qpn: fx_s2.qpn,
+          psn: wire_psn_t'(ack_psn_s2),
+          syndrome: syndrome_s2,
+          msn: fx_s2.ack_msn
+      };
+
+  assign err_s3 = '{qpn: fx_s3.qpn, gen: fx_s3.gen, cause: fx_s3.err_cause};
+
+  rcz_fifo #(
+      .WIDTH($bits(disposition_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_disp_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(valid_s3 && fx_s3.disp_valid),
+      .push_ready(disp_push_ready),
+      .push_data (disp_s3),
+      .pop_valid (resp_rx_disp_valid),
+      .pop_ready (rx_resp_disp_ready),
+      .pop_data  (resp_rx_disp),
+      .count     (disp_count)
+  );
+
+  rcz_fifo #(
+      .WIDTH($bits(completion_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_cmp_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(valid_s3 && fx_s3.cmp_valid),
+      .push_ready(cmp_push_ready),
+      .push_data (cmp_s3),
+      .pop_valid (resp_cq_cmp_valid),
+      .pop_ready (cq_resp_cmp_ready),
+      .pop_data  (resp_cq_cmp),
+      .count     (cmp_count)
+  );
+
+  rcz_fifo #(
+      .WIDTH($bits(read_job_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_job_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(valid_s3 && fx_s3.job_valid),
+      .push_ready(job_push_ready),
+      .push_data (job_s3),
+      .pop_valid (resp_rresp_job_valid),
+      .pop_ready (rresp_resp_job_ready),
+      .pop_data  (resp_rresp_job),
+      .count     (job_count)
+  );
+
+  rcz_fifo #(
+      .WIDTH($bits(tx_ack_desc_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_ack_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fx_s2.valid && fx_s2.ack_valid),
+      .push_ready(ack_push_ready),
+      .push_data (ack_s2),
+      .pop_valid (resp_build_ack_valid),
+      .pop_ready (build_resp_ack_ready),
+      .pop_data  (resp_build_ack),
+      .count     (ack_count)
+  );
+
+  rcz_fifo #(
+      .WIDTH($bits(qp_err_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_err_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(valid_s3 && fx_s3.err_valid),
+      .push_ready(err_push_ready),
+      .push_data (err_s3),
+      .pop_valid (resp_qpc_err_valid),
+      .pop_ready (qpc_resp_err_ready),
+      .pop_data  (resp_qpc_err),
+      .count     (err_count)
+  );
+
+  // Strobe the counters
+  always_comb begin
+    resp_csr_count = '0;
+    resp_csr_count[CNT_SEQ_NAKS_SENT] = valid_s3 && fx_s3.count_seq_nak;
+    resp_csr_count[CNT_RNR_NAKS_SENT] = valid_s3 && fx_s3.count_rnr_nak;
+    resp_csr_count[CNT_DUP_REQUESTS] = valid_s3 && fx_s3.count_dup_request;
+    resp_csr_count[CNT_ACKS_SENT] = valid_s3 && fx_s3.count_ack;
+    resp_csr_count[CNT_DUP_READS] = valid_s3 && fx_s3.count_dup_read;
+    resp_csr_count[CNT_STALE_EVENTS] = valid_s3 && fx_s3.count_stale;
+  end
+
+endmodule

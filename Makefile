@@ -63,8 +63,8 @@ ELAB_TOPS := \
   rtl/rcz.f:rcz_rx \
   rtl/rcz.f:rcz_resp
 
-# Check the whole design alone once its top exists
-ifneq ($(wildcard rtl/rcz_top.sv),)
+# Check the whole design alone once its top is in the file list
+ifneq ($(shell grep -x rcz_top.sv rtl/rcz.f),)
 LINT_BUILDS := \
   rtl/rcz_check.f:rcz_top \
   rtl/rcz_check.f:rcz_top:NUM_QP=64 \

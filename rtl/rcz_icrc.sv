@@ -19,11 +19,11 @@ module rcz_icrc
     output logic               icrc_match
 );
 
-  // Cycles from a last beat at the ports to its result
-  // verilator lint_off UNUSEDPARAM
-  // The bound checker reads it, the logic below only implements it.
-  localparam int ICRC_LATENCY = 5;
-  // verilator lint_on UNUSEDPARAM
+  // Cycles from a last beat at the ports to its result, which the bound checker reads
+  localparam int ICRC_LATENCY = rcz_pkg::ICRC_LATENCY;
+
+  // Register stages below: input beat, contribution, running state, coarse undo, result
+  localparam int PIPELINE_STAGES = 5;
 
   localparam int BYTE_W = 8;
   localparam int ICRC_BYTES = CRC32_W / BYTE_W;
@@ -67,6 +67,15 @@ module rcz_icrc
     ones[BTH_RESERVED_BYTE] = 1'b1;
     return ones;
   endfunction
+
+  // Check the pipeline against the latency its users assume
+  if (PIPELINE_STAGES != ICRC_LATENCY) begin : g_latency_error
+    $error(
+        "rcz_icrc: the pipeline has %0d stages, the package latency is %0d",
+        PIPELINE_STAGES,
+        ICRC_LATENCY
+    );
+  end
 
   // Check table width and depth
   if (DATA_W != rcz_crc32_table_pkg::CRC32_BEAT_W) begin : g_width_error

@@ -139,6 +139,9 @@ package rcz_pkg;
   localparam int ICRC_BYTES = 4;
   localparam int BASE_HDR_BYTES = ETH_HDR_BYTES + IPV4_HDR_BYTES + UDP_HDR_BYTES + BTH_BYTES;
 
+  // Cycles from a last beat at the ICRC engine to its result
+  localparam int ICRC_LATENCY = 5;
+
   // BTH opcodes, RC transport
   typedef enum logic [7:0] {
     OP_SEND_FIRST       = 8'h00,
@@ -902,6 +905,7 @@ package rcz_pkg;
     len_t length;
     pmtu_e pmtu;
     msn_t msn;
+    logic [4:0] credit;
   } read_job_t;
 
   typedef struct packed {

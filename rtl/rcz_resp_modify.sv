@@ -264,6 +264,7 @@ module rcz_resp_modify
             modify_fx.job_addr = info.host_addr;
             modify_fx.job_length = info.reth_length;
             modify_fx.job_pmtu = row.pmtu;
+            modify_fx.job_rq_free = posted;
 
             // Mark the QP for a response
             if (outcome inside {OUT_ACCEPT, OUT_INVALID, OUT_LENGTH, OUT_ACCESS, OUT_RNR,

@@ -81,7 +81,8 @@ module rcz_resp_out
           host_addr: fx_s3.job_addr,
           length: fx_s3.job_length,
           pmtu: fx_s3.job_pmtu,
-          msn: fx_s3.job_msn
+          msn: fx_s3.job_msn,
+          credit: credit_encode(fx_s3.job_rq_free)
       };
 
   // Build the ACK descriptor straight from the modify stage to keep its latency

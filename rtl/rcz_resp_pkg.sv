@@ -170,6 +170,7 @@ package rcz_resp_pkg;
     len_t       job_length;
     pmtu_e      job_pmtu;
     msn_t       job_msn;
+    wqe_idx_t   job_rq_free;
     logic       ackq_valid;
     tag_t       ackq_tag;
     logic       ack_valid;

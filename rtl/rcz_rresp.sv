@@ -14,7 +14,6 @@ module rcz_rresp
     input  logic                               resp_rresp_job_valid,
     output logic                               rresp_resp_job_ready,
     input  read_job_t                          resp_rresp_job,
-    input  logic           [              4:0] resp_rresp_job_credit,
     input  tag_t                               rx_rresp_drain_next,
     input  tag_t                               rx_rresp_arrival_next,
     input  logic           [WRITE_COUNT_W-1:0] dma_wr_fence_issued,
@@ -56,12 +55,6 @@ module rcz_rresp
   typedef logic [QpAddrW-1:0] qp_addr_t;
   typedef logic [JOB_W:0] slot_ptr_t;
 
-  // Queued job with the credit code its responses carry
-  typedef struct packed {
-    read_job_t  job;
-    logic [4:0] credit;
-  } job_entry_t;
-
   // Per-QP view of the context: generation and whether responses may still go out
   typedef struct packed {
     gen_t gen;
@@ -75,17 +68,17 @@ module rcz_rresp
   logic                                   job_push_ready;
   logic                                   job_pop_valid;
   logic                                   job_pop_ready;
-  job_entry_t                             job_head;
+  read_job_t                              job_head;
 
   // Tag stage
   logic                                   tag_valid_q;
-  job_entry_t                             tag_job_q;
+  read_job_t                              tag_job_q;
   logic                                   tag_passed_now;
   logic                                   tag_advance;
 
   // Fence stage
   logic                                   fence_valid_q;
-  job_entry_t                             fence_job_q;
+  read_job_t                              fence_job_q;
   logic         [      WRITE_COUNT_W-1:0] fence_target_q;
   logic         [      WRITE_COUNT_W-1:0] fence_distance;
   logic                                   fence_reached;
@@ -106,7 +99,10 @@ module rcz_rresp
 
   // Segmenter
   logic                                   seg_valid_q;
-  job_entry_t                             seg_job_q;
+  // The segmenter counts address, length and PSN in registers of its own, and the tag is spent
+  /* verilator lint_off UNUSEDSIGNAL */
+  read_job_t                              seg_job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   job_t                                   seg_slot_q;
   logic                                   seg_live_q;
   logic                                   seg_first_q;
@@ -202,14 +198,14 @@ module rcz_rresp
   assign rresp_resp_job_ready = accept_en_q && init_done_q && job_push_ready;
 
   rcz_fifo #(
-      .WIDTH($bits(job_entry_t)),
+      .WIDTH($bits(read_job_t)),
       .DEPTH(JOB_DEPTH)
   ) u_job_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(resp_rresp_job_valid && rresp_resp_job_ready),
       .push_ready(job_push_ready),
-      .push_data (job_entry_t'{job: resp_rresp_job, credit: resp_rresp_job_credit}),
+      .push_data (resp_rresp_job),
       .pop_valid (job_pop_valid),
       .pop_ready (job_pop_ready),
       .pop_data  (job_head),
@@ -217,7 +213,7 @@ module rcz_rresp
   );
 
   // Wait for the drain to pass the job's tag
-  assign tag_passed_now = tag_passed(tag_job_q.job.tag, rx_rresp_drain_next, rx_rresp_arrival_next);
+  assign tag_passed_now = tag_passed(tag_job_q.tag, rx_rresp_drain_next, rx_rresp_arrival_next);
   assign tag_advance = tag_valid_q && tag_passed_now && (!fence_valid_q || fence_advance);
   assign job_pop_ready = job_pop_valid && (!tag_valid_q || tag_advance);
 
@@ -267,7 +263,7 @@ module rcz_rresp
   assign view_wr_en = cfg_fire || !init_done_q;
   assign view_wr_addr = init_done_q ? qp_addr_t'(qpc_rresp_cfg.qpn) : init_addr_q;
   assign view_wr_data = init_done_q ? cfg_view : '0;
-  assign view_rd_addr = qp_addr_t'(tag_advance ? tag_job_q.job.qpn : fence_job_q.job.qpn);
+  assign view_rd_addr = qp_addr_t'(tag_advance ? tag_job_q.qpn : fence_job_q.qpn);
 
   rcz_ram_1r1w #(
       .WIDTH($bits(qp_view_t)),
@@ -300,23 +296,23 @@ module rcz_rresp
   // Judge the fence-stage job against the newest view, forwarding the write of the last
   // cycle (the RAM returns old data for it) and the broadcast of this cycle
   always_comb begin
-    if (cfg_fire && qp_addr_t'(qpc_rresp_cfg.qpn) == qp_addr_t'(fence_job_q.job.qpn)) begin
-      fence_live = cfg_view.live && cfg_view.gen == fence_job_q.job.gen;
-    end else if (view_wr_valid_q && view_wr_addr_q == qp_addr_t'(fence_job_q.job.qpn)) begin
-      fence_live = view_wr_data_q.live && view_wr_data_q.gen == fence_job_q.job.gen;
+    if (cfg_fire && qp_addr_t'(qpc_rresp_cfg.qpn) == qp_addr_t'(fence_job_q.qpn)) begin
+      fence_live = cfg_view.live && cfg_view.gen == fence_job_q.gen;
+    end else if (view_wr_valid_q && view_wr_addr_q == qp_addr_t'(fence_job_q.qpn)) begin
+      fence_live = view_wr_data_q.live && view_wr_data_q.gen == fence_job_q.gen;
     end else begin
-      fence_live = view_rd_data.live && view_rd_data.gen == fence_job_q.job.gen;
+      fence_live = view_rd_data.live && view_rd_data.gen == fence_job_q.gen;
     end
   end
 
   // Segment the job into response packets, one per cycle
-  assign pmtu_bytes = pmtu_size(seg_job_q.job.pmtu);
+  assign pmtu_bytes = pmtu_size(seg_job_q.pmtu);
   assign seg_last = seg_remaining_q[LEN_W-1:LowW] == '0 &&
       (LowW + 1)'(seg_remaining_q[LowW-1:0]) <= pmtu_bytes;
   assign seg_length = seg_last ? pkt_len_t'(seg_remaining_q) : pkt_len_t'(pmtu_bytes);
   assign seg_addr = {seg_addr_high_q, seg_addr_low_q};
-  assign seg_stop = cfg_fire && qpc_rresp_cfg.qpn == seg_job_q.job.qpn &&
-      !(cfg_view.live && cfg_view.gen == seg_job_q.job.gen);
+  assign seg_stop = cfg_fire && qpc_rresp_cfg.qpn == seg_job_q.qpn &&
+      !(cfg_view.live && cfg_view.gen == seg_job_q.gen);
   assign seg_emit = seg_valid_q && seg_live_q && !seg_stop && desc_push_ready && read_push_ready;
   assign seg_finish = seg_valid_q && ((seg_emit && seg_last) || !seg_live_q || seg_stop);
   assign seg_load = fence_advance;
@@ -346,10 +342,10 @@ module rcz_rresp
       seg_slot_q <= alloc_ptr_q[JOB_W-1:0];
       seg_live_q <= fence_live;
       seg_first_q <= 1'b1;
-      seg_addr_high_q <= fence_job_q.job.host_addr[ADDR_W-1:LowW];
-      seg_addr_low_q <= fence_job_q.job.host_addr[LowW-1:0];
-      seg_remaining_q <= fence_job_q.job.length;
-      seg_psn_q <= fence_job_q.job.first_psn;
+      seg_addr_high_q <= fence_job_q.host_addr[ADDR_W-1:LowW];
+      seg_addr_low_q <= fence_job_q.host_addr[LowW-1:0];
+      seg_remaining_q <= fence_job_q.length;
+      seg_psn_q <= fence_job_q.first_psn;
     end else if (seg_emit) begin
       seg_first_q <= 1'b0;
       seg_addr_low_q <= addr_low_sum[LowW-1:0];
@@ -362,13 +358,13 @@ module rcz_rresp
   end
 
   assign desc_push_data = '{
-          qpn: seg_job_q.job.qpn,
-          gen: seg_job_q.job.gen,
+          qpn: seg_job_q.qpn,
+          gen: seg_job_q.gen,
           job: seg_slot_q,
           opcode: seg_opcode,
           psn: seg_psn_q,
           syndrome: {AETH_ACK, seg_job_q.credit},
-          msn: seg_job_q.job.msn,
+          msn: seg_job_q.msn,
           payload_length: seg_length,
           payload_offset: seg_addr[5:0],
           job_last: seg_last
@@ -445,8 +441,8 @@ module rcz_rresp
 
   always_ff @(posedge clk) begin
     if (seg_load) begin
-      slot_qpn_q[alloc_ptr_q[JOB_W-1:0]] <= fence_job_q.job.qpn;
-      slot_gen_q[alloc_ptr_q[JOB_W-1:0]] <= fence_job_q.job.gen;
+      slot_qpn_q[alloc_ptr_q[JOB_W-1:0]] <= fence_job_q.qpn;
+      slot_gen_q[alloc_ptr_q[JOB_W-1:0]] <= fence_job_q.gen;
     end
   end
 

@@ -66,6 +66,9 @@ module rcz_rx_classify
   localparam logic [7:0] VersionIhl = 8'h45;
   localparam int FragmentMoreBit = 5;
 
+  // Stage 1 follows the last beat of a frame, so stage 5 sees the ICRC result of that beat
+  localparam int IcrcVerdictStage = 5;
+
   typedef struct packed {
     logic [7:0] opcode;
     wire_psn_t psn;
@@ -458,6 +461,15 @@ module rcz_rx_classify
     if (valid_s4) begin
       final_s5 <= final_s4;
     end
+  end
+
+  // Check that the ICRC result lands in the verdict stage
+  if (IcrcVerdictStage != ICRC_LATENCY) begin : g_bad_icrc_stage
+    $error(
+        "the ICRC verdict stage %0d differs from the ICRC latency %0d",
+        IcrcVerdictStage,
+        ICRC_LATENCY
+    );
   end
 
   // Take the ICRC verdict

@@ -28,50 +28,48 @@ module rcz_tx_former
 
   localparam int Delay = 4;
   localparam int ChecksumStage = 2;
-  // Cycles from a last beat at the ICRC engine to its result
-  localparam int IcrcLatency = 5;
 
   // Step in the former
-  logic                           kill;
-  logic                           kill_frame_q;
-  tx_hdr_t                        table_q;
-  tx_hdr_t                        table_now;
-  data_t                          rotated;
-  data_t                          previous_q;
-  data_t                          merged;
-  keep_t                          from_current;
-  data_t                          current_bits;
-  keep_t                          header_mask;
-  keep_t                          payload_mask;
-  data_t                          header_bits;
-  data_t                          payload_bits;
-  wire_header_t                   header;
-  logic         [  HDR_MAX_W-1:0] header_lanes;
-  data_t                          header_beat;
-  data_t                          beat_data;
-  logic                           send;
-  tx_beat_t                       beat;
+  logic                            kill;
+  logic                            kill_frame_q;
+  tx_hdr_t                         table_q;
+  tx_hdr_t                         table_now;
+  data_t                           rotated;
+  data_t                           previous_q;
+  data_t                           merged;
+  keep_t                           from_current;
+  data_t                           current_bits;
+  keep_t                           header_mask;
+  keep_t                           payload_mask;
+  data_t                           header_bits;
+  data_t                           payload_bits;
+  wire_header_t                    header;
+  logic         [   HDR_MAX_W-1:0] header_lanes;
+  data_t                           header_beat;
+  data_t                           beat_data;
+  logic                            send;
+  tx_beat_t                        beat;
 
   // ICRC and checksum
-  logic                           icrc_feed;
-  keep_t                          icrc_keep;
-  logic                           icrc_last;
-  logic                           icrc_valid;
-  logic         [IcrcLatency-1:0] icrc_drop_q;
-  logic                           checksum_request_q;
-  logic         [ IPV4_HDR_W-1:0] checksum_header_q;
-  logic                           checksum_valid;
-  logic         [           15:0] checksum_value;
+  logic                            icrc_feed;
+  keep_t                           icrc_keep;
+  logic                            icrc_last;
+  logic                            icrc_valid;
+  logic         [ICRC_LATENCY-1:0] icrc_drop_q;
+  logic                            checksum_request_q;
+  logic         [  IPV4_HDR_W-1:0] checksum_header_q;
+  logic                            checksum_valid;
+  logic         [            15:0] checksum_value;
 
   // Delay line
-  logic         [      Delay-1:0] delay_valid_q;
-  tx_beat_t                       delay_beat_q       [Delay];
-  data_t                          delay_data_q       [Delay];
+  logic         [       Delay-1:0] delay_valid_q;
+  tx_beat_t                        delay_beat_q       [Delay];
+  data_t                           delay_data_q       [Delay];
 
   // Outputs of the checksum and ICRC blocks that only a receiver needs
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           checksum_zero;
-  logic                           icrc_match;
+  logic                            checksum_zero;
+  logic                            icrc_match;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Drop every beat of a frame whose epoch check failed
@@ -166,6 +164,7 @@ module rcz_tx_former
     beat.icrc_pop = seq_former_step.last && !seq_former_step.aborted;
     beat.request = seq_former_job.check_epoch;
     beat.report = seq_former_step.report;
+    beat.fault = seq_former_step.fault;
     beat.qpn = seq_former_job.qpn;
     beat.epoch = seq_former_job.epoch;
     beat.gen = seq_former_job.gen;
@@ -185,11 +184,11 @@ module rcz_tx_former
     if (!rst_n) begin
       icrc_drop_q <= '0;
     end else begin
-      icrc_drop_q <= {icrc_drop_q[IcrcLatency-2:0], send && seq_former_step.aborted};
+      icrc_drop_q <= {icrc_drop_q[ICRC_LATENCY-2:0], send && seq_former_step.aborted};
     end
   end
 
-  assign former_out_icrc_valid = icrc_valid && !icrc_drop_q[IcrcLatency-1];
+  assign former_out_icrc_valid = icrc_valid && !icrc_drop_q[ICRC_LATENCY-1];
 
   rcz_icrc #(
       .FRAME_HAS_ICRC(1'b0)

@@ -29,7 +29,10 @@ module rcz_tx_output
     output logic                   build_rresp_done_valid,
     output qpn_t                   build_rresp_done_qpn,
     output gen_t                   build_rresp_done_gen,
-    output job_t                   build_rresp_done_job
+    output job_t                   build_rresp_done_job,
+    output logic                   build_rresp_error_valid,
+    output qpn_t                   build_rresp_error_qpn,
+    output gen_t                   build_rresp_error_gen
 );
 
   localparam int BeatW = $bits(tx_beat_t);
@@ -54,6 +57,7 @@ module rcz_tx_output
   logic  [            InsertW-1:0] inserted;
   /* verilator lint_on UNUSEDSIGNAL */
   data_t                           icrc_lanes;
+  logic                            error_end;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -118,16 +122,20 @@ module rcz_tx_output
   assign mac_tx_tlast = out_head.last;
   assign mac_tx_tuser = out_head.aborted;
 
-  // Report sent frames
+  // Report sent frames, and read response frames cut by a payload error
+  assign error_end = transfer && out_head.last && out_head.fault;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       build_csr_tx_frame <= 1'b0;
       build_csr_tx_abort <= 1'b0;
       build_rresp_done_valid <= 1'b0;
+      build_rresp_error_valid <= 1'b0;
     end else begin
       build_csr_tx_frame <= transfer && out_head.last;
       build_csr_tx_abort <= transfer && out_head.last && out_head.aborted;
       build_rresp_done_valid <= transfer && out_head.report;
+      build_rresp_error_valid <= error_end;
     end
   end
 
@@ -136,6 +144,13 @@ module rcz_tx_output
       build_rresp_done_qpn <= out_head.qpn;
       build_rresp_done_gen <= out_head.gen;
       build_rresp_done_job <= out_head.job;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (error_end) begin
+      build_rresp_error_qpn <= out_head.qpn;
+      build_rresp_error_gen <= out_head.gen;
     end
   end
 

@@ -89,6 +89,7 @@ package rcz_tx_pkg;
     logic [LANE_W:0]    icrc_pos;
     logic               count_clean;
     logic               report;
+    logic               fault;
   } tx_step_t;
 
   // Control of one output beat
@@ -102,6 +103,7 @@ package rcz_tx_pkg;
     logic            icrc_pop;
     logic            request;
     logic            report;
+    logic            fault;
     qpn_t            qpn;
     epoch_t          epoch;
     gen_t            gen;

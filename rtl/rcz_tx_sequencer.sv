@@ -37,6 +37,7 @@ module rcz_tx_sequencer
   pos_t                       data_rel_q;
   pos_t                       frame_rel_q;
   logic                       kill_q;
+  logic                       pre_fault_q;
 
   // This cycle's step
   logic                       start;
@@ -58,6 +59,7 @@ module rcz_tx_sequencer
   logic                       source_valid;
   data_t                      source_data;
   logic                       source_error;
+  logic                       taken;
   logic                       underrun;
   logic                       source_fault;
   logic                       aborted;
@@ -108,8 +110,11 @@ module rcz_tx_sequencer
       end
     endcase
   end
+  assign taken = need_pop && job.host && source_valid;
   assign underrun = need_pop && job.host && !source_valid;
-  assign source_fault = need_pop && job.host && source_valid && source_error;
+
+  // The error of a beat taken before the header ends aborts the first step
+  assign source_fault = (taken && source_error) || (beat_step && pre_fault_q);
   assign aborted = underrun || source_fault;
   assign popped = pre_step || (need_pop && !underrun);
 
@@ -143,7 +148,7 @@ module rcz_tx_sequencer
       seq_pay_discard_valid = job_q.host && pops_left_q != '0;
     end else if (beat_step && aborted) begin
       seq_pay_discard_client = job.client;
-      seq_pay_discard_beats  = pops_left - SRC_BEATS_W'(source_fault);
+      seq_pay_discard_beats  = pops_left - SRC_BEATS_W'(taken);
       seq_pay_discard_valid  = seq_pay_discard_beats != '0;
     end
   end
@@ -174,6 +179,7 @@ module rcz_tx_sequencer
     step.icrc_pos = (LANE_W + 1)'(icrc_pos);
     step.count_clean = job.host && last_beat && !aborted;
     step.report = job.port == PORT_RSP && job.job_last && (aborted || last_beat);
+    step.fault = job.port == PORT_RSP && source_fault;
     if (job.host) begin
       step_data = rotate_coarse(source_data, job.shift[SHIFT_W-1-:STEP_W]);
     end else begin
@@ -205,11 +211,15 @@ module rcz_tx_sequencer
   // Advance the frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
-      kill_q   <= 1'b0;
+      active_q    <= 1'b0;
+      kill_q      <= 1'b0;
+      pre_fault_q <= 1'b0;
     end else begin
       active_q <= active_next;
       kill_q   <= epoch_seq_stale && active_q && active_next;
+      if (pre_step || beat_step || terminate) begin
+        pre_fault_q <= pre_step && source_error;
+      end
     end
   end
 

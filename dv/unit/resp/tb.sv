@@ -57,6 +57,16 @@ module tb
     int     rnr_timer;
   } snap_t;
 
+  // Receive WQE counts a read job's credit code may come from: consumed ones are known when
+  // the request is modelled, posted ones may still grow until the job leaves
+  typedef struct {
+    int     slot;
+    gen_t   gen;
+    longint ci;
+    longint pi_low;
+    longint pi_high;
+  } exp_credit_t;
+
   // One request packet of the traffic generator
   typedef struct {
     longint      psn;
@@ -262,6 +272,7 @@ module tb
   // Expected outputs
   exp_disp_t          exp_disp          [int];
   read_job_t          exp_job           [           $];
+  exp_credit_t        exp_job_credit    [           $];
   completion_t        exp_cmp           [       Slots] [$];
   completion_t        opt_cmp           [       Slots] [$];
   err_cause_e         exp_err           [       Slots] [$];
@@ -327,6 +338,8 @@ module tb
   bit                 offset_seen       [int];
   longint             request_op_cycle;
   longint             fetch_op_cycle;
+  bit                 credit_codes      [int];
+  int                 credit_ranges;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -374,10 +387,21 @@ module tb
     return m_rq_base[slot] + addr_t'((wqe % ring_size(slot)) * RQ_WQE_BYTES);
   endfunction
 
+  // Credits of a code in the InfiniBand credit table: 0, 1, then 2^k and 1.5 * 2^k in turn
+  function automatic longint credit_count_of(input int code);
+    if (code < 2) return longint'(code);
+    if (code % 2 == 0) return longint'(1) << (code / 2);
+    return longint'(3) << (code / 2 - 1);
+  endfunction
+
+  // Largest code from 0 to 30 whose credits do not exceed count
   function automatic logic [4:0] encode_credits(input longint count);
-    if (count > 65535) count = 65535;
-    if (count < 0) count = 0;
-    return credit_encode(16'(count));
+    logic [4:0] code;
+    code = '0;
+    for (int index = 0; index <= 30; index++) begin
+      if (credit_count_of(index) <= count) code = 5'(index);
+    end
+    return code;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -440,9 +464,12 @@ module tb
         host_addr: hdr.reth_length == 0 ? '0 : host,
         length: hdr.reth_length,
         pmtu: pmtu_e'(m_pmtu[slot]),
-        msn: msn_t'(msn)
+        msn: msn_t'(msn),
+        credit: '0
     };
     exp_job.push_back(job);
+    exp_job_credit.push_back('{slot: slot, gen: m_gen[slot], ci: m_ci[slot], pi_low: m_pi[slot],
+                             pi_high: m_pi[slot]});
     m_job_new[slot].push_back(is_new);
     m_jobs_created[slot]++;
     if (is_new) m_new_reads[slot]++;
@@ -691,6 +718,11 @@ module tb
   function automatic void model_doorbell(input int slot, input longint pi);
     if (m_state[slot] == QPS_RST) return;
     m_pi[slot] = pi;
+    foreach (exp_job_credit[index]) begin
+      if (exp_job_credit[index].slot == slot && exp_job_credit[index].gen == m_gen[slot]) begin
+        exp_job_credit[index].pi_high = pi;
+      end
+    end
     if (m_state[slot] == QPS_ERR) begin
       flush_receives(slot);
     end
@@ -1286,9 +1318,29 @@ module tb
              "unexpected read job QP %0d psn %0d", resp_rresp_job.qpn, resp_rresp_job.first_psn));
       end else begin
         read_job_t job;
+        exp_credit_t credit;
+        logic [4:0] credit_low;
+        logic [4:0] credit_high;
         job = exp_job.pop_front();
+        credit = exp_job_credit.pop_front();
         // A Read of length 0 touches no memory, so its address is free
         if (job.length == 0) job.host_addr = resp_rresp_job.host_addr;
+        // The credit code counts the receive WQEs posted and not consumed when the job is built
+        credit_low  = encode_credits(credit.pi_low - credit.ci);
+        credit_high = encode_credits(credit.pi_high - credit.ci);
+        if (resp_rresp_job.credit < credit_low || resp_rresp_job.credit > credit_high) begin
+          fail($sformatf(
+               "read job QP %0d psn %0d credit code %0d, expected %0d to %0d",
+               resp_rresp_job.qpn,
+               resp_rresp_job.first_psn,
+               resp_rresp_job.credit,
+               credit_low,
+               credit_high
+               ));
+        end
+        job.credit = resp_rresp_job.credit;
+        if (credit_high != credit_low) credit_ranges++;
+        credit_codes[int'(resp_rresp_job.credit)] = 1;
         if (job != resp_rresp_job) begin
           fail($sformatf(
                "read job QP %0d psn %0d addr %0h len %0d msn %0d, expected psn %0d addr %0h len %0d msn %0d",
@@ -2493,6 +2545,7 @@ module tb
     done_q.delete();
     exp_disp.delete();
     exp_job.delete();
+    exp_job_credit.delete();
     tag_foreign.delete();
     tag_done.delete();
     req_cycle.delete();
@@ -2596,6 +2649,16 @@ module tb
         else fail($sformatf("fetch return never met a Send op at offset %0d", offset));
       end
       $display("[%0d] collision offsets covered:%s", cycle, seen);
+    end
+
+    // Credit codes carried by read jobs
+    begin
+      string seen;
+      seen = "";
+      foreach (credit_codes[code]) seen = {seen, $sformatf(" %0d", code)};
+      $display("[%0d] read job credit codes seen:%s, %0d jobs with a doorbell in flight", cycle,
+               seen, credit_ranges);
+      if (credit_codes.size() < 2) fail("read jobs carried fewer than two credit codes");
     end
     $display(
         "[%0d] totals: %0d requests, dispositions drop/write/none %0d/%0d/%0d, ACKs %0d, sequence NAKs %0d, RNR NAKs %0d, error NAKs %0d, duplicates %0d, duplicate Reads %0d, stale %0d",

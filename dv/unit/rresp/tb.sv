@@ -18,7 +18,6 @@ module tb
   // One job the test offered, with what it must produce
   typedef struct {
     read_job_t         job;
-    logic [4:0]        credit;
     tx_rsp_desc_t      descs[$];
     dma_rd_req_t       reads[$];
     int                desc_next;
@@ -44,7 +43,6 @@ module tb
   logic                        resp_rresp_job_valid;
   logic                        rresp_resp_job_ready;
   read_job_t                   resp_rresp_job;
-  logic           [       4:0] resp_rresp_job_credit;
   tag_t                        rx_rresp_drain_next;
   tag_t                        rx_rresp_arrival_next;
   logic           [CountW-1:0] dma_wr_fence_issued;
@@ -81,7 +79,6 @@ module tb
       .resp_rresp_job_valid   (resp_rresp_job_valid),
       .rresp_resp_job_ready   (rresp_resp_job_ready),
       .resp_rresp_job         (resp_rresp_job),
-      .resp_rresp_job_credit  (resp_rresp_job_credit),
       .rx_rresp_drain_next    (rx_rresp_drain_next),
       .rx_rresp_arrival_next  (rx_rresp_arrival_next),
       .dma_wr_fence_issued    (dma_wr_fence_issued),
@@ -201,7 +198,7 @@ module tb
       else if (packet == packets - 1) desc.opcode = OP_READ_RESP_LAST;
       else desc.opcode = OP_READ_RESP_MIDDLE;
       desc.psn = entry.job.first_psn + wire_psn_t'(packet);
-      desc.syndrome = {3'b000, entry.credit};
+      desc.syndrome = {3'b000, entry.job.credit};
       desc.msn = entry.job.msn;
       desc.payload_length = pkt_len_t'(length);
       desc.payload_offset = 6'(entry.job.host_addr + 64'(offset));
@@ -230,7 +227,7 @@ module tb
     entry.job.length = len_t'(length);
     entry.job.pmtu = pmtu;
     entry.job.msn = msn_t'($urandom);
-    entry.credit = 5'($urandom);
+    entry.job.credit = 5'($urandom);
     entry.desc_next = 0;
     entry.read_next = 0;
     entry.slot_known = 1'b0;
@@ -242,7 +239,6 @@ module tb
     plan_job(entry);
     jobs[jobs_offered] = entry;
     resp_rresp_job = entry.job;
-    resp_rresp_job_credit = entry.credit;
     resp_rresp_job_valid = 1'b1;
     jobs_offered++;
   endtask
@@ -556,7 +552,6 @@ module tb
     fence_frozen = 1'b0;
     resp_rresp_job_valid = 1'b0;
     resp_rresp_job = '0;
-    resp_rresp_job_credit = '0;
     rx_rresp_drain_next = 16'hFFF8;
     rx_rresp_arrival_next = 16'hFFF8;
     dma_wr_fence_issued = 16'hFFF0;

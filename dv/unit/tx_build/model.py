@@ -22,6 +22,7 @@ MIN_FRAME = 60
 MAX_PAYLOAD = 4096
 INLINE_MAX = 64
 ROCE_PORT = 4791
+IPV4_CHECKSUM = 24
 CLEAN_FRAMES = 64
 RAISE_MAX = 7
 THRESHOLD_MAX = 127
@@ -130,6 +131,15 @@ class Setup:
         if len(frame) != expected_length:
             raise RuntimeError(f"scapy built {len(frame)} bytes, expected {expected_length}")
         return frame.ljust(MIN_FRAME, b"\x00")
+
+
+def fault_beat_of(error_beat, shift):
+    """Output beat that an error in source beat error_beat aborts.
+
+    A payload that starts before its header ends has its first source beat taken before the
+    first output beat, so an error there aborts output beat 0.
+    """
+    return max(error_beat + shift, 0)
 
 
 def payload_bytes(desc):
@@ -244,7 +254,7 @@ class Generator:
         desc["drop"] = stale
         desc["fault_beat"] = None
         if desc["error_beat"] != 255:
-            desc["fault_beat"] = desc["error_beat"] + shift
+            desc["fault_beat"] = fault_beat_of(desc["error_beat"], shift)
         if desc["stall"] != 255:
             desc["stall_beat"] = desc["stall"] + shift
         desc["frame"] = self.setup.frame(desc).hex()
@@ -524,7 +534,7 @@ class Generator:
     def inject(self, desc, key, beat):
         desc[key] = beat
         if key == "error_beat":
-            desc["fault_beat"] = beat + desc["shift"]
+            desc["fault_beat"] = fault_beat_of(beat, desc["shift"])
         else:
             desc["stall_beat"] = beat + desc["shift"]
 
@@ -548,6 +558,28 @@ class Generator:
         self.response(self.fresh_qpn(), READ_LAST, 333, arrive=-1)["expect"] = "complete"
         self.wait_idle()
 
+    def read_error_phase(self):
+        self.phase("read_errors", "read_errors")
+
+        def run(desc):
+            self.predict_alone(desc)
+            self.wait_idle()
+
+        # Error beats of read responses: in mid-frame, in the beats taken before the header
+        # ends, and in the last beat
+        run(self.response(self.fresh_qpn(), READ_MIDDLE, 2000, offset=0, error_beat=5,
+                          job_last=0))
+        run(self.response(self.fresh_qpn(), READ_ONLY, 300, offset=60, error_beat=0, job_last=1))
+        run(self.response(self.fresh_qpn(), READ_FIRST, 1000, offset=61, error_beat=1,
+                          job_last=0))
+        run(self.response(self.fresh_qpn(), READ_LAST, 1000, offset=0, error_beat=15,
+                          job_last=1))
+        # A request with an error beat and a response cut by an underrun are not reported
+        run(self.request(PORT_REQ, self.fresh_qpn(), WRITE_MIDDLE, 500, offset=62, error_beat=0))
+        run(self.response(self.fresh_qpn(), READ_MIDDLE, MAX_PAYLOAD, offset=0, stall=10,
+                          job_last=1))
+        run(self.response(self.fresh_qpn(), READ_LAST, 700, job_last=1))
+
     def build(self):
         self.latency_phase()
         self.rate_small_phase()
@@ -563,6 +595,7 @@ class Generator:
         self.random_phase("random_whole", 250, 35, 50, 250, 127, 0.1, 0.1)
         self.random_phase("random_zero_start", 200, 90, 0, 20, 0, 0.1, 0.1)
         self.reset_phase()
+        self.read_error_phase()
         self.events.append(("W",))
         self.events.append(("X",))
 
@@ -602,6 +635,7 @@ def read_capture(path):
     accepts = {}
     releases = {}
     reports = []
+    error_reports = []
     counters = []
     marks = []
     for line in path.read_text().splitlines():
@@ -618,6 +652,8 @@ def read_capture(path):
             releases[int(fields[1])] = int(fields[2])
         elif tag == "J":
             reports.append(tuple(int(value) for value in fields[1:5]))
+        elif tag == "F":
+            error_reports.append(tuple(int(value) for value in fields[1:4]))
         elif tag == "K":
             counters.append(tuple(int(value) for value in fields[1:5]))
         elif tag in ("M", "Z"):
@@ -639,7 +675,7 @@ def read_capture(path):
             current["aborted"] = bool(user)
             frames.append(current)
             current = None
-    return frames, accepts, releases, reports, counters, marks
+    return frames, accepts, releases, reports, error_reports, counters, marks
 
 
 class Checker:
@@ -648,8 +684,8 @@ class Checker:
     def __init__(self, plan, capture):
         self.phases = plan["phases"]
         self.descs = plan["descs"]
-        (self.frames, self.accepts, self.releases, self.reports, self.counters,
-         self.marks) = capture
+        (self.frames, self.accepts, self.releases, self.reports, self.error_reports,
+         self.counters, self.marks) = capture
         self.errors = []
         self.results = []
 
@@ -737,6 +773,11 @@ class Checker:
             return None
         if data[:min(prefix, 54)] != expected[:min(prefix, 54)]:
             return None
+        # A frame aborted in its first beat carries no IPv4 checksum, so it is known by the rest
+        # of its base header
+        if prefix == 0 and (data[:IPV4_CHECKSUM] != expected[:IPV4_CHECKSUM]
+                            or data[IPV4_CHECKSUM + 2:54] != expected[IPV4_CHECKSUM + 2:54]):
+            return None
         if data[:prefix] != expected[:prefix]:
             return "aborted frame differs before the abort: " + self.difference(
                 data[:prefix], expected[:prefix])
@@ -781,6 +822,11 @@ class Checker:
                               and matched[desc["id"]]["aborted"])
                 self.results.append(f"underrun phase: {aborted} aborted frames, each as "
                                     f"predicted by the start threshold model")
+            elif kind == "read_errors":
+                aborted = sum(1 for desc in descs if desc["id"] in matched
+                              and matched[desc["id"]]["aborted"])
+                self.results.append(f"read error phase: {aborted} aborted frames, each at its "
+                                    f"error beat or underrun")
             elif kind == "random":
                 aborted = sum(1 for desc in descs if desc["id"] in matched
                               and matched[desc["id"]]["aborted"])
@@ -894,6 +940,32 @@ class Checker:
         else:
             self.results.append(f"job reports: {len(expected)}, each one cycle after its last "
                                 f"response frame")
+
+        # A response frame aborted by an error beat is reported to the read response engine,
+        # one aborted by an underrun or a request frame is not
+        expected = []
+        underruns = 0
+        for desc in self.descs:
+            if desc["port"] != PORT_RSP or desc["id"] not in matched:
+                continue
+            frame = matched[desc["id"]]
+            if desc["fault_beat"] is not None:
+                expected.append((frame["end"] + 1, desc["qpn"], desc["gen"]))
+            elif frame["aborted"]:
+                underruns += 1
+        expected.sort()
+        if sorted(self.error_reports) != expected:
+            missing = set(expected) - set(self.error_reports)
+            extra = set(self.error_reports) - set(expected)
+            self.error(f"read error reports differ: {len(missing)} missing, {len(extra)} "
+                       f"unexpected, for example {sorted(missing)[:2]} {sorted(extra)[:2]}")
+        elif not expected or not underruns:
+            self.error(f"read error reports not exercised: {len(expected)} error aborts, "
+                       f"{underruns} underrun aborts of response frames")
+        else:
+            self.results.append(f"read error reports: {len(expected)}, each one cycle after its "
+                                f"aborted response frame, none for {underruns} response frames "
+                                f"cut by an underrun")
 
     def check_counters(self):
         windows, resets = self.phase_windows()

@@ -87,6 +87,9 @@ module tb
   qpn_t                                           done_qpn;
   gen_t                                           done_gen;
   job_t                                           done_job;
+  logic                                           error_valid;
+  qpn_t                                           error_qpn;
+  gen_t                                           error_gen;
   logic                                           count_frame;
   logic                                           count_abort;
   logic                                           count_stale;
@@ -129,6 +132,9 @@ module tb
       .build_rresp_done_qpn   (done_qpn),
       .build_rresp_done_gen   (done_gen),
       .build_rresp_done_job   (done_job),
+      .build_rresp_error_valid(error_valid),
+      .build_rresp_error_qpn  (error_qpn),
+      .build_rresp_error_gen  (error_gen),
       .build_csr_tx_frame     (count_frame),
       .build_csr_tx_abort     (count_abort),
       .build_csr_tx_stale_drop(count_stale),
@@ -384,6 +390,9 @@ module tb
     tready <= $urandom_range(99) < tready_percent;
     if (rst_n && done_valid) begin
       $fwrite(capture, "J %0d %0d %0d %0d\n", cycle, done_qpn, done_gen, done_job);
+    end
+    if (rst_n && error_valid) begin
+      $fwrite(capture, "F %0d %0d %0d\n", cycle, error_qpn, error_gen);
     end
     if (!rst_n) begin
       frames_counted <= 0;

@@ -47,7 +47,11 @@ LINT_BUILDS := \
   rtl/rcz_check.f:rcz_rx:NUM_QP=4096 \
   rtl/rcz_check.f:rcz_resp \
   rtl/rcz_check.f:rcz_resp:NUM_QP=64 \
-  rtl/rcz_check.f:rcz_resp:NUM_QP=4096
+  rtl/rcz_check.f:rcz_resp:NUM_QP=4096 \
+  rtl/rcz_check.f:rcz_qpc \
+  rtl/rcz_check.f:rcz_qpc:NUM_QP=64 \
+  rtl/rcz_check.f:rcz_qpc:NUM_QP=4096 \
+  rtl/rcz_check.f:rcz_csr
 
 # An elaboration top is FILE_LIST:TOP
 ELAB_TOPS := \
@@ -61,7 +65,9 @@ ELAB_TOPS := \
   rtl/rcz.f:rcz_cq \
   rtl/rcz.f:rcz_rresp \
   rtl/rcz.f:rcz_rx \
-  rtl/rcz.f:rcz_resp
+  rtl/rcz.f:rcz_resp \
+  rtl/rcz.f:rcz_qpc \
+  rtl/rcz.f:rcz_csr
 
 # Check the whole design alone once its top is in the file list
 ifneq ($(shell grep -x rcz_top.sv rtl/rcz.f),)
@@ -204,3 +210,11 @@ clean:
 	rm -rf $(addprefix $(BUILD_DIR)/,test formal model)
 
 FORCE:
+
+# Run the mutant table's rows of the units that have joined CI, each on a copy of the tree
+MUTANT_UNITS ?= qpc_slice fifo icrc dma_rd tx_build rx resp dma_wr cq rresp
+MUTANT_JOBS ?= 4
+
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) $(addprefix --unit ,$(MUTANT_UNITS))

@@ -18,3 +18,7 @@ check/rcz_rx_chk.sv
 check/rcz_rx_bind.sv
 check/rcz_resp_chk.sv
 check/rcz_resp_bind.sv
+check/rcz_csr_chk.sv
+check/rcz_csr_bind.sv
+check/rcz_qpc_chk.sv
+check/rcz_qpc_bind.sv

@@ -1,0 +1,43 @@
+// Control register checker binding
+
+bind rcz_csr rcz_csr_chk #(
+    .NUM_EVENT_PORTS(NUM_EVENT_PORTS)
+) u_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .s_axil_awvalid       (s_axil_awvalid),
+    .s_axil_awready       (s_axil_awready),
+    .s_axil_wvalid        (s_axil_wvalid),
+    .s_axil_wready        (s_axil_wready),
+    .s_axil_bvalid        (s_axil_bvalid),
+    .s_axil_bready        (s_axil_bready),
+    .s_axil_bresp         (s_axil_bresp),
+    .s_axil_arvalid       (s_axil_arvalid),
+    .s_axil_arready       (s_axil_arready),
+    .s_axil_rvalid        (s_axil_rvalid),
+    .s_axil_rready        (s_axil_rready),
+    .s_axil_rdata         (s_axil_rdata),
+    .s_axil_rresp         (s_axil_rresp),
+    .csr_sched_sq_db_valid(csr_sched_sq_db_valid),
+    .sched_csr_sq_db_ready(sched_csr_sq_db_ready),
+    .csr_sched_sq_db      (csr_sched_sq_db),
+    .csr_resp_rq_db_valid (csr_resp_rq_db_valid),
+    .resp_csr_rq_db_ready (resp_csr_rq_db_ready),
+    .csr_resp_rq_db       (csr_resp_rq_db),
+    .csr_qpc_cmd_valid    (csr_qpc_cmd_valid),
+    .qpc_csr_cmd_ready    (qpc_csr_cmd_ready),
+    .csr_qpc_cmd          (csr_qpc_cmd),
+    .qpc_csr_rsp_valid    (qpc_csr_rsp_valid),
+    .qpc_csr_init_busy    (qpc_csr_init_busy),
+    .unit_csr_event_valid (unit_csr_event_valid),
+    .csr_unit_event_ready (csr_unit_event_ready),
+    .irq                  (irq),
+    .port_ready           (port_ready_q),
+    .cmd_busy             (cmd_busy_q),
+    .irq_enable           (irq_enable_q),
+    .fatal                (fatal_q),
+    .event_hold_valid     (event_hold_valid_q),
+    .event_push_ready     (event_push_ready),
+    .event_count          (event_count),
+    .event_overflow       (event_overflow_q)
+);

@@ -1,0 +1,41 @@
+// QP context store checker binding
+
+bind rcz_qpc rcz_qpc_chk #(
+    .NUM_QP       (NUM_QP),
+    .NUM_CFG_PORTS(NUM_CFG_PORTS),
+    .NUM_ERR_PORTS(NUM_ERR_PORTS),
+    .WRITE_COUNT_W(WRITE_COUNT_W)
+) u_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .csr_qpc_cmd_valid     (csr_qpc_cmd_valid),
+    .qpc_csr_cmd_ready     (qpc_csr_cmd_ready),
+    .csr_qpc_cmd           (csr_qpc_cmd),
+    .qpc_csr_rsp_valid     (qpc_csr_rsp_valid),
+    .qpc_csr_rsp           (qpc_csr_rsp),
+    .qpc_csr_init_busy     (qpc_csr_init_busy),
+    .qpc_csr_stale_event   (qpc_csr_stale_event),
+    .qpc_csr_event_valid   (qpc_csr_event_valid),
+    .csr_qpc_event_ready   (csr_qpc_event_ready),
+    .qpc_csr_event         (qpc_csr_event),
+    .qpc_owner_cfg_valid   (qpc_owner_cfg_valid),
+    .owner_qpc_cfg_ready   (owner_qpc_cfg_ready),
+    .qpc_owner_cfg         (qpc_owner_cfg),
+    .owner_qpc_init_done   (owner_qpc_init_done),
+    .unit_qpc_err_valid    (unit_qpc_err_valid),
+    .qpc_unit_err_ready    (qpc_unit_err_ready),
+    .retx_qpc_drained_valid(retx_qpc_drained_valid),
+    .qpc_retx_drained_ready(qpc_retx_drained_ready),
+    .qpc_resp_mr_valid     (qpc_resp_mr_valid),
+    .resp_qpc_mr_ready     (resp_qpc_mr_ready),
+    .qpc_resp_mr_index     (qpc_resp_mr_index),
+    .qpc_resp_mr_entry     (qpc_resp_mr_entry),
+    .arrival_next          (arrival_next_q),
+    .drain_next            (drain_next_q),
+    .write_issued          (write_issued_q),
+    .write_responded       (write_responded_q),
+    .list_fill_active      (u_freelist.fill_active_q),
+    .list_count            (u_freelist.count_q),
+    .list_pop              (engine_list_pop),
+    .list_push             (engine_list_push)
+);

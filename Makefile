@@ -212,7 +212,7 @@ clean:
 FORCE:
 
 # Run the mutant table's rows of the units that have joined CI, each on a copy of the tree
-MUTANT_UNITS ?= qpc_slice fifo icrc dma_rd tx_build rx resp dma_wr cq rresp
+MUTANT_UNITS ?= qpc_slice fifo icrc dma_rd tx_build rx resp dma_wr cq rresp qpc
 MUTANT_JOBS ?= 4
 
 .PHONY: mutants

@@ -88,6 +88,15 @@ module rcz_resp_chk
   logic [QpIndexWidth-1:0] cmp_qp;
   logic cmp_wraps;
 
+  // Reference expected PSN per QP, written only by configuration and commits
+  psn_t ref_epsn[NUM_QP];
+  pmtu_e ref_pmtu[NUM_QP];
+  logic [QpIndexWidth-1:0] ref_qp_s2;
+  psn_t ref_epsn_s2;
+  psn_t ref_step_s2;
+  psn_t ref_epsn_next_s2;
+  logic commit_s2;
+
   // Output handshakes hold their data
   disp_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -198,6 +207,57 @@ module rcz_resp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     valid_s2 && row_write_s2 && op_s2.kind != KIND_CONFIG && row_new_s2.epsn != row_s2.epsn |->
         op_s2.kind == KIND_REQUEST && info_s2.psn == row_s2.epsn && info_s2.gen == row_s2.gen);
+
+  // A commit is a request accepted as the expected one
+  assign commit_s2 = valid_s2 && op_s2.kind == KIND_REQUEST && fx_s2.disp_valid &&
+      fx_s2.disp_kind != DISP_DROP && !fx_s2.count_dup_read && !fx_s2.count_dup_request;
+  assign ref_qp_s2 = op_s2.qpn[QpIndexWidth-1:0];
+  assign ref_epsn_s2 = ref_epsn[ref_qp_s2];
+  assign ref_epsn_next_s2 = psn_add(ref_epsn_s2, ref_step_s2);
+
+  // Step a Read by its packet count at the QP's path MTU, anything else by one
+  always_comb begin
+    ref_step_s2 = PSN_W'(1);
+    if (info_s2.is_read) begin
+      ref_step_s2 = '0;
+      for (int code = 0; code < PMTU_CODES; code++) begin
+        if (ref_pmtu[ref_qp_s2] == pmtu_e'(code + 1)) begin
+          ref_step_s2 = psn_diff(info_s2.psn_next[code], info_s2.psn);
+        end
+      end
+    end
+  end
+
+  // Take the expected PSN a configuration writes, and advance it on each commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int qp = 0; qp < NUM_QP; qp++) begin
+        ref_epsn[qp] <= '0;
+        ref_pmtu[qp] <= pmtu_e'(0);
+      end
+    end else if (valid_s2 && op_s2.kind == KIND_CONFIG) begin
+      ref_epsn[ref_qp_s2] <= row_new_s2.epsn;
+      ref_pmtu[ref_qp_s2] <= row_new_s2.pmtu;
+    end else if (commit_s2) begin
+      ref_epsn[ref_qp_s2] <= ref_epsn_next_s2;
+    end
+  end
+
+  // Every op sees the reference expected PSN of its QP
+  epsn_reference_a :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s2 |-> row_s2.epsn == ref_epsn_s2);
+
+  // Each commit takes the expected PSN once and in order, and moves past it
+  epsn_commit_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_s2 |-> info_s2.psn == ref_epsn_s2 && ref_step_s2 != '0 && row_write_s2 &&
+        row_new_s2.epsn == ref_epsn_next_s2 && ring_commit && !ring_squash);
+
+  // Nothing but a configuration or a commit moves the expected PSN
+  epsn_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s2 && row_write_s2 && op_s2.kind != KIND_CONFIG && !commit_s2 |->
+        row_new_s2.epsn == row_s2.epsn);
 
   // The MSN moves by one at most, and only for a request
   msn_step_a :

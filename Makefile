@@ -20,6 +20,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
+	$(MAKE) mutants
 
 # A build is FILE_LIST:TOP or FILE_LIST:TOP:NAME=VALUE,NAME=VALUE; each unit adds its own.
 # Lint reads the bound checkers too; elaboration reads the synthesized RTL alone.

@@ -52,7 +52,12 @@ LINT_BUILDS := \
   rtl/rcz_check.f:rcz_qpc \
   rtl/rcz_check.f:rcz_qpc:NUM_QP=64 \
   rtl/rcz_check.f:rcz_qpc:NUM_QP=4096 \
-  rtl/rcz_check.f:rcz_csr
+  rtl/rcz_check.f:rcz_csr \
+  rtl/rcz_check.f:rcz_retx \
+  rtl/rcz_check.f:rcz_retx:NUM_QP=64 \
+  rtl/rcz_check.f:rcz_retx:NUM_QP=4096 \
+  rtl/rcz_check.f:rcz_retx:WQE_INFLIGHT=4 \
+  rtl/rcz_check.f:rcz_retx:WQE_INFLIGHT=64
 
 # An elaboration top is FILE_LIST:TOP
 ELAB_TOPS := \
@@ -68,7 +73,8 @@ ELAB_TOPS := \
   rtl/rcz.f:rcz_rx \
   rtl/rcz.f:rcz_resp \
   rtl/rcz.f:rcz_qpc \
-  rtl/rcz.f:rcz_csr
+  rtl/rcz.f:rcz_csr \
+  rtl/rcz.f:rcz_retx
 
 # Check the whole design alone once its top is in the file list
 ifneq ($(shell grep -x rcz_top.sv rtl/rcz.f),)
@@ -213,7 +219,7 @@ clean:
 FORCE:
 
 # Run the mutant table's rows of the units that have joined CI, each on a copy of the tree
-MUTANT_UNITS ?= qpc_slice fifo icrc dma_rd tx_build rx resp dma_wr cq rresp qpc
+MUTANT_UNITS ?= qpc_slice fifo icrc dma_rd tx_build rx resp dma_wr cq rresp qpc retx
 MUTANT_JOBS ?= 4
 
 .PHONY: mutants

@@ -22,3 +22,5 @@ check/rcz_csr_chk.sv
 check/rcz_csr_bind.sv
 check/rcz_qpc_chk.sv
 check/rcz_qpc_bind.sv
+check/rcz_retx_chk.sv
+check/rcz_retx_bind.sv

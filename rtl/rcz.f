@@ -3,6 +3,7 @@ rcz_crc32_table_pkg.sv
 rcz_tx_pkg.sv
 rcz_rx_pkg.sv
 rcz_resp_pkg.sv
+rcz_retx_pkg.sv
 rcz_icrc.sv
 rcz_ipv4_csum.sv
 rcz_dma_rd_split.sv
@@ -36,3 +37,11 @@ rcz_qpc_freelist.sv
 rcz_qpc_engine.sv
 rcz_qpc.sv
 rcz_csr.sv
+rcz_retx_front.sv
+rcz_retx_ring.sv
+rcz_retx_step.sv
+rcz_retx_track.sv
+rcz_retx_emit.sv
+rcz_retx_compl.sv
+rcz_retx_timer.sv
+rcz_retx.sv

@@ -1,0 +1,1312 @@
+// Retransmission tracker testbench
+
+module tb #(
+    parameter int NUM_QP = 1024,
+    parameter int WQE_INFLIGHT = 16,
+    parameter int BANKS = 8
+);
+  import rcz_pkg::*;
+  import tb_retx_model_pkg::*;
+  import tb_retx_peer_pkg::*;
+
+  localparam longint CycleLimit = 4_000_000;
+  localparam int QuietCycles = 40;
+
+  typedef struct {
+    gen_t       gen;
+    qp_state_e  state;
+    qp_attr_t   attr;
+    qp_queues_t queues;
+  } qp_setup_t;
+
+  // DUT ports
+  logic                            clk;
+  logic                            rst_n;
+  logic                            init_done;
+  logic                            cfg_valid;
+  logic                            cfg_ready;
+  qp_cfg_t                         cfg;
+  logic                            start_valid;
+  logic                            start_ready;
+  wqe_start_t                      start;
+  logic                            hdr_valid;
+  logic                            hdr_ready;
+  rx_rsp_hdr_t                     hdr;
+  logic                            disp_valid;
+  logic                            disp_ready;
+  disposition_t                    disp;
+  logic                            progress_valid;
+  logic                            progress_ready;
+  progress_t                       progress;
+  logic                            rewind_valid;
+  logic                            rewind_ready;
+  rewind_t                         rewind;
+  logic                            flushed_valid;
+  logic                            flushed_ready;
+  qpn_t                            flushed_qpn;
+  gen_t                            flushed_gen;
+  logic                            slot_read;
+  slot_t                           slot;
+  addr_t                           slot_addr;
+  logic                            cpl_valid;
+  logic                            cpl_ready;
+  completion_t                     cpl;
+  logic                            err_valid;
+  logic                            err_ready;
+  qp_err_t                         err;
+  logic                            drained_valid;
+  logic                            drained_ready;
+  qpn_t                            drained_qpn;
+  gen_t                            drained_gen;
+  logic         [NUM_COUNTERS-1:0] count;
+
+  // Testbench state
+  retx_model                       model;
+  peer                             engine;
+  longint                          cycle;
+  longint                          seq_next;
+  int                              tag_next;
+  longint                          seq_of_tag     [int];
+  int                              errors;
+  qp_cfg_t                         cfg_q          [           $];
+  wqe_start_t                      start_q        [           $];
+  rx_rsp_hdr_t                     rsp_q          [           $];
+  int                              ready_pct;
+  int                              gap_pct;
+  bit                              engine_on;
+  bit                              auto_err;
+  qp_setup_t                       setups         [int];
+  longint                          err_due        [int];
+  int                              count_total    [NUM_COUNTERS];
+  progress_t                       last_progress  [int];
+  int                              progress_done  [int];
+  int                              progress_reads [int];
+  rewind_t                         rewind_log     [int]          [$];
+  completion_t                     cpl_log        [int]          [$];
+  int                              checked;
+  int                              quiet_run;
+
+  // Cycles in which the state slice held back the op behind the PSN slice
+  longint                          state_stalls;
+  longint                          psn_stalls;
+
+  // Rate and latency probes
+  bit                              measure;
+  longint                          measure_first;
+  longint                          measure_last;
+  int                              measure_acks;
+  int                              measure_starts;
+  longint                          ack_seen_cycle [int]          [$];
+  int                              ack_seen_una   [int]          [$];
+  longint                          latency_max;
+  longint                          latency_sum;
+  int                              latency_count;
+
+  rcz_retx #(
+      .NUM_QP      (NUM_QP),
+      .WQE_INFLIGHT(WQE_INFLIGHT),
+      .BANKS       (BANKS)
+  ) dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .retx_qpc_init_done       (init_done),
+      .qpc_retx_cfg_valid       (cfg_valid),
+      .retx_qpc_cfg_ready       (cfg_ready),
+      .qpc_retx_cfg             (cfg),
+      .sched_retx_start_valid   (start_valid),
+      .retx_sched_start_ready   (start_ready),
+      .sched_retx_start         (start),
+      .rx_retx_hdr_valid        (hdr_valid),
+      .retx_rx_hdr_ready        (hdr_ready),
+      .rx_retx_hdr              (hdr),
+      .retx_rx_disp_valid       (disp_valid),
+      .rx_retx_disp_ready       (disp_ready),
+      .retx_rx_disp             (disp),
+      .retx_sched_progress_valid(progress_valid),
+      .sched_retx_progress_ready(progress_ready),
+      .retx_sched_progress      (progress),
+      .retx_sched_rewind_valid  (rewind_valid),
+      .sched_retx_rewind_ready  (rewind_ready),
+      .retx_sched_rewind        (rewind),
+      .retx_sched_flushed_valid (flushed_valid),
+      .sched_retx_flushed_ready (flushed_ready),
+      .retx_sched_flushed_qpn   (flushed_qpn),
+      .retx_sched_flushed_gen   (flushed_gen),
+      .retx_sched_slot_read     (slot_read),
+      .retx_sched_slot          (slot),
+      .sched_retx_slot_addr     (slot_addr),
+      .retx_cq_cpl_valid        (cpl_valid),
+      .cq_retx_cpl_ready        (cpl_ready),
+      .retx_cq_cpl              (cpl),
+      .retx_qpc_err_valid       (err_valid),
+      .qpc_retx_err_ready       (err_ready),
+      .retx_qpc_err             (err),
+      .retx_qpc_drained_valid   (drained_valid),
+      .qpc_retx_drained_ready   (drained_ready),
+      .retx_qpc_drained_qpn     (drained_qpn),
+      .retx_qpc_drained_gen     (drained_gen),
+      .retx_csr_count           (count)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic void error(string text);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Observe handshakes, feed the model and check the outputs
+  // ---------------------------------------------------------------------------
+
+  function automatic void check_completion(completion_t c);
+    m_qp q;
+    exp_cpl_t e;
+    q = model.get(int'(c.qpn));
+    cpl_log[int'(c.qpn)].push_back(c);
+    engine.on_completion(c);
+
+    // Completions of an earlier generation may stop short at a reset
+    while (q.cpls.size() != 0 && q.cpls[0].gen != int'(c.gen)) begin
+      if (q.cpls[0].ring) q.ring_done--;
+      if (q.cpls[0].ring && q.cpls[0].opcode_read) q.ring_reads--;
+      void'(q.cpls.pop_front());
+    end
+    if (q.cpls.size() == 0) begin
+      error($sformatf(
+            "qp %0d unexpected completion of WQE %0d status %0d", c.qpn, c.wqe_idx, c.status));
+      return;
+    end
+    e = q.cpls.pop_front();
+    checked++;
+    if (int'(c.wqe_idx) != e.wqe_idx || int'(c.status) != e.status ||
+        int'(c.opcode) != e.opcode || longint'(c.byte_len) != e.byte_len || c.receive_side) begin
+      error($sformatf(
+            "qp %0d completion WQE %0d status %0d opcode %0d len %0d, expected WQE %0d status %0d opcode %0d len %0d",
+            c.qpn,
+            c.wqe_idx,
+            c.status,
+            c.opcode,
+            c.byte_len,
+            e.wqe_idx,
+            e.status,
+            e.opcode,
+            e.byte_len
+            ));
+    end
+    if (e.tag_exact) begin
+      if (int'(c.tag) != e.tag) begin
+        error($sformatf(
+              "qp %0d completion WQE %0d tag %0d, expected %0d", c.qpn, c.wqe_idx, c.tag, e.tag));
+      end
+    end else if (!seq_of_tag.exists(int'(c.tag)) || seq_of_tag[int'(c.tag)] < e.tag_seq) begin
+      error($sformatf(
+            "qp %0d completion WQE %0d tag %0d before its covering response %0d",
+            c.qpn,
+            c.wqe_idx,
+            c.tag,
+            e.tag
+            ));
+    end
+  endfunction
+
+  function automatic void check_rewind(rewind_t r);
+    m_qp q;
+    exp_rewind_t e;
+    q = model.get(int'(r.qpn));
+    rewind_log[int'(r.qpn)].push_back(r);
+    if (q.rewinds.size() == 0) begin
+      error($sformatf("qp %0d unexpected rewind to %0h reason %0d", r.qpn, r.psn, r.reason));
+      return;
+    end
+    e = q.rewinds.pop_front();
+    checked++;
+    if (int'(r.reason) != e.reason || int'(r.wqe_idx) != e.wqe_idx || int'(r.slot) != e.slot ||
+        int'(r.psn) != e.psn || int'(r.packet_offset) != e.offset || r.gen != gen_t'(q.gen)) begin
+      error($sformatf(
+            "qp %0d rewind reason %0d WQE %0d slot %0d psn %0h offset %0d, expected %0d %0d %0d %0h %0d",
+            r.qpn,
+            r.reason,
+            r.wqe_idx,
+            r.slot,
+            r.psn,
+            r.packet_offset,
+            e.reason,
+            e.wqe_idx,
+            e.slot,
+            e.psn,
+            e.offset
+            ));
+    end
+    engine.on_rewind(r);
+  endfunction
+
+  function automatic void check_disposition(disposition_t d);
+    exp_disp_t e;
+    if (!model.disps.exists(int'(d.tag))) begin
+      error($sformatf("disposition for tag %0d that is not pending", d.tag));
+      return;
+    end
+    e = model.disps[int'(d.tag)];
+    model.disps.delete(int'(d.tag));
+    checked++;
+    if (int'(d.kind) != e.kind || int'(d.qpn) != e.qpn || int'(d.gen) != e.gen ||
+        (e.kind == DISP_WRITE && longint'(d.addr) != e.addr)) begin
+      error($sformatf(
+            "tag %0d disposition kind %0d qpn %0d addr %0h, expected kind %0d qpn %0d addr %0h",
+            d.tag,
+            d.kind,
+            d.qpn,
+            d.addr,
+            e.kind,
+            e.qpn,
+            e.addr
+            ));
+    end
+  endfunction
+
+  function automatic void check_error(qp_err_t e);
+    m_qp q;
+    q = model.get(int'(e.qpn));
+    if (q.errs.size() == 0) begin
+      error($sformatf("qp %0d unexpected QP error cause %0d", e.qpn, e.cause));
+      return;
+    end
+    checked++;
+    if (int'(e.cause) != q.errs[0] || e.gen != gen_t'(q.gen)) begin
+      error($sformatf("qp %0d QP error cause %0d, expected %0d", e.qpn, e.cause, q.errs[0]));
+    end
+    void'(q.errs.pop_front());
+    if (auto_err) err_due[int'(e.qpn)] = cycle + $urandom_range(3, 40);
+  endfunction
+
+  function automatic void observe();
+    // Inputs taken by the tracker, in the order it took them
+    if (cfg_valid && cfg_ready) begin
+      model.on_cfg(cfg_q[0], cycle);
+      void'(cfg_q.pop_front());
+    end
+    if (start_valid && start_ready) begin
+      model.on_start(start_q[0], cycle);
+      engine.on_start_taken(start_q[0]);
+      if (measure) measure_starts++;
+      void'(start_q.pop_front());
+    end
+    if (hdr_valid && hdr_ready) begin
+      model.on_response(rsp_q[0], cycle, seq_of_tag[int'(rsp_q[0].tag)]);
+      if (measure) begin
+        if (measure_acks == 0) measure_first = cycle;
+        measure_last = cycle;
+        measure_acks++;
+        ack_seen_cycle[int'(rsp_q[0].qpn)].push_back(cycle);
+        ack_seen_una[int'(rsp_q[0].qpn)].push_back(retx_model::pm(int'(rsp_q[0].psn) + 1));
+      end
+      void'(rsp_q.pop_front());
+    end
+    if (dut.timer_front_valid && dut.front_timer_ready) begin
+      model.on_timer(int'(dut.timer_front_event.qpn), dut.timer_front_event.rnr, cycle);
+    end
+
+    // Outputs
+    if (cpl_valid && cpl_ready) check_completion(cpl);
+    if (rewind_valid && rewind_ready) check_rewind(rewind);
+    if (disp_valid && disp_ready) check_disposition(disp);
+    if (err_valid && err_ready) check_error(err);
+    if (progress_valid && progress_ready) begin
+      int qpn;
+      qpn = int'(progress.qpn);
+      last_progress[qpn] = progress;
+      progress_done[qpn] += int'(progress.completed_wqes);
+      progress_reads[qpn] += int'(progress.completed_reads);
+      if (measure && ack_seen_cycle.exists(qpn)) begin
+        while (ack_seen_cycle[qpn].size() != 0 &&
+               int'(progress.oldest_unacked_psn) == ack_seen_una[qpn][0]) begin
+          longint latency;
+          latency = cycle - ack_seen_cycle[qpn].pop_front();
+          void'(ack_seen_una[qpn].pop_front());
+          latency_sum += latency;
+          latency_count++;
+          if (latency > latency_max) latency_max = latency;
+        end
+      end
+    end
+    if (flushed_valid && flushed_ready) begin
+      m_qp q;
+      q = model.get(int'(flushed_qpn));
+      checked++;
+      if (q.flushed == 0 || flushed_gen != gen_t'(q.gen)) begin
+        error($sformatf("qp %0d unexpected ring flushed", flushed_qpn));
+      end else begin
+        q.flushed--;
+      end
+      engine.on_flushed(int'(flushed_qpn), int'(flushed_gen));
+    end
+    if (drained_valid && drained_ready) begin
+      m_qp q;
+      q = model.get(int'(drained_qpn));
+      checked++;
+      if (q.drained == 0 || drained_gen != gen_t'(q.gen)) begin
+        error($sformatf("qp %0d unexpected SQ drained", drained_qpn));
+      end else begin
+        q.drained--;
+      end
+    end
+    for (int i = 0; i < NUM_COUNTERS; i++) begin
+      if (count[i]) count_total[i]++;
+    end
+    if (dut.front_state_op_valid && !dut.state_front_op_ready) state_stalls++;
+    if (dut.front_psn_op_valid && !dut.psn_front_op_ready) psn_stalls++;
+  endfunction
+
+  // Move the peer's traffic into the driver queues and act as the command engine
+  function automatic void step();
+    if (engine_on) engine.step(cycle, 4);
+    while (engine.slot_writes.size() != 0) begin
+      int s;
+      s = engine.slot_writes.pop_front();
+      model.slot_addr[s] = engine.slot_addr[s];
+    end
+    while (engine.start_out.size() != 0) begin
+      start_q.push_back(engine.start_out.pop_front());
+      void'(engine.start_qpn.pop_front());
+    end
+    while (engine.rsp_out.size() != 0) begin
+      rx_rsp_hdr_t h;
+      h = engine.rsp_out.pop_front();
+      push_rsp(h);
+    end
+    foreach (err_due[qpn]) begin
+      if (err_due[qpn] <= cycle) begin
+        push_state(qpn, QPS_ERR);
+        err_due.delete(qpn);
+        break;
+      end
+    end
+    if (cycle % 256 == 0) begin
+      foreach (model.qps[qpn]) begin
+        if (model.timer_overdue(model.qps[qpn], cycle)) begin
+          error($sformatf(
+                "qp %0d timer deadline %0d passed at tick %0d without an event",
+                qpn,
+                model.qps[qpn].deadline,
+                cycle / 1024
+                ));
+          model.qps[qpn].armed = 0;
+        end
+      end
+    end
+  endfunction
+
+  // Give a response the next arrival tag
+  function automatic void push_rsp(rx_rsp_hdr_t h);
+    h.tag = tag_t'(tag_next);
+    seq_of_tag[tag_next] = seq_next;
+    seq_next++;
+    tag_next = (tag_next + 1) % 65536;
+    rsp_q.push_back(h);
+  endfunction
+
+  function automatic void push_cfg(int qpn, cfg_kind_e kind);
+    qp_cfg_t c;
+    c = '0;
+    c.kind = kind;
+    c.qpn = qpn_t'(qpn);
+    c.gen = setups[qpn].gen;
+    c.state = setups[qpn].state;
+    c.attr = setups[qpn].attr;
+    c.queues = setups[qpn].queues;
+    c.flush_tag = tag_t'((tag_next + 65535) % 65536);
+    cfg_q.push_back(c);
+  endfunction
+
+  function automatic void push_state(int qpn, qp_state_e state);
+    setups[qpn].state = state;
+    push_cfg(qpn, CFG_STATE);
+  endfunction
+
+  // Drive the inputs and the ready signals for the next cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      // Inputs may already wait during reset; none is taken until the init sweeps end
+      cfg_valid <= cfg_q.size() != 0;
+      cfg <= (cfg_q.size() != 0) ? cfg_q[0] : '0;
+      start_valid <= 1'b0;
+      start <= '0;
+      hdr_valid <= rsp_q.size() != 0;
+      hdr <= (rsp_q.size() != 0) ? rsp_q[0] : '0;
+      disp_ready <= 1'b0;
+      progress_ready <= 1'b0;
+      rewind_ready <= 1'b0;
+      flushed_ready <= 1'b0;
+      cpl_ready <= 1'b0;
+      err_ready <= 1'b0;
+      drained_ready <= 1'b0;
+      slot_addr <= '0;
+    end else begin
+      cycle++;
+      observe();
+      step();
+      cfg_valid <= cfg_q.size() != 0;
+      cfg <= (cfg_q.size() != 0) ? cfg_q[0] : '0;
+      start_valid <= start_q.size() != 0;
+      start <= (start_q.size() != 0) ? start_q[0] : '0;
+      hdr_valid <= rsp_q.size() != 0 && ((hdr_valid && !hdr_ready) || $urandom_range(
+          0, 99
+      ) >= gap_pct);
+      hdr <= (rsp_q.size() != 0) ? rsp_q[0] : '0;
+      disp_ready <= $urandom_range(0, 99) < ready_pct;
+      progress_ready <= $urandom_range(0, 99) < ready_pct;
+      rewind_ready <= $urandom_range(0, 99) < ready_pct;
+      flushed_ready <= $urandom_range(0, 99) < ready_pct;
+      cpl_ready <= $urandom_range(0, 99) < ready_pct;
+      err_ready <= $urandom_range(0, 99) < ready_pct;
+      drained_ready <= $urandom_range(0, 99) < ready_pct;
+      if (slot_read) slot_addr <= addr_t'(engine.slot_addr[int'(slot)]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenario steps
+  // ---------------------------------------------------------------------------
+
+  // Create a QP and bring it to RTS as the command engine would
+  task automatic open_qp(int qpn, int sq_psn, int pmtu_code, int timeout, int retry_cnt,
+                         int rnr_retry, int sq_log_size);
+    qp_setup_t s;
+    peer_qp p;
+    s.gen = setups.exists(qpn) ? gen_t'(setups[qpn].gen + 1) : gen_t'($urandom_range(1, 200));
+    s.state = QPS_RST;
+    s.attr = '0;
+    s.attr.pmtu = pmtu_e'(pmtu_code);
+    s.attr.sq_psn = wire_psn_t'(sq_psn);
+    s.attr.timeout = 5'(timeout);
+    s.attr.retry_cnt = 3'(retry_cnt);
+    s.attr.rnr_retry = 3'(rnr_retry);
+    s.attr.min_rnr_timer = 5'd1;
+    s.queues = '0;
+    s.queues.sq_log_size = 4'(sq_log_size);
+    setups[qpn] = s;
+    push_cfg(qpn, CFG_ROW_RESET);
+    push_state(qpn, QPS_INIT);
+    push_state(qpn, QPS_RTR);
+    push_cfg(qpn, CFG_ATTR);
+    push_state(qpn, QPS_RTS);
+    if (engine.qps.exists(qpn)) begin
+      foreach (engine.qps[qpn].ring[i]) engine.free_slot(engine.qps[qpn].ring[i].slot);
+    end
+    // Software never has more WQEs outstanding than its SQ holds
+    p = engine.add_qp(
+        qpn,
+        int'(s.gen),
+        sq_psn,
+        pmtu_code,
+        sq_log_size,
+        (WQE_INFLIGHT < (1 << sq_log_size)) ? WQE_INFLIGHT : (1 << sq_log_size)
+    );
+    p.mix_read = 25;
+    p.mix_send = 25;
+  endtask
+
+  function automatic bit dut_quiet();
+    return !(cfg_valid || start_valid || hdr_valid || disp_valid || progress_valid ||
+             rewind_valid || flushed_valid || cpl_valid || err_valid || drained_valid) &&
+        cfg_q.size() == 0 && start_q.size() == 0 && rsp_q.size() == 0 && engine.idle() &&
+        dut.inflight_q == '0 && !dut.drain_front_valid && err_due.size() == 0;
+  endfunction
+
+  // Wait until nothing moves for a while
+  task automatic wait_quiet(longint limit);
+    longint start_cycle;
+    start_cycle = cycle;
+    quiet_run   = 0;
+    while (quiet_run < QuietCycles) begin
+      @(posedge clk);
+      quiet_run = dut_quiet() ? quiet_run + 1 : 0;
+      if (cycle - start_cycle > limit || cycle > CycleLimit) begin
+        error($sformatf("no quiet state after %0d cycles", cycle - start_cycle));
+        return;
+      end
+    end
+  endtask
+
+  // Wait for the peer to finish its work on every QP
+  task automatic run_traffic(longint limit);
+    longint start_cycle;
+    bit busy;
+    start_cycle = cycle;
+    busy = 1;
+    while (busy) begin
+      @(posedge clk);
+      busy = 0;
+      foreach (engine.qps[qpn]) begin
+        peer_qp p;
+        p = engine.qps[qpn];
+        if (!p.stopped && (p.to_post > 0 || p.posted.size() != 0 || p.ring.size() != 0)) begin
+          busy = 1;
+        end
+      end
+      if (cycle - start_cycle > limit || cycle > CycleLimit) begin
+        error($sformatf("traffic did not finish within %0d cycles", limit));
+        foreach (engine.qps[qpn]) begin
+          $display("  qp %0d posted %0d ring %0d send %0h next %0h epsn %0h rebinds %0d", qpn,
+                   engine.qps[qpn].posted.size(), engine.qps[qpn].ring.size(),
+                   engine.qps[qpn].send_psn, engine.qps[qpn].next_psn, engine.qps[qpn].epsn,
+                   engine.qps[qpn].rebinds_waiting);
+        end
+        return;
+      end
+    end
+  endtask
+
+  // Compare what is left with the model once everything settled
+  task automatic check_settled(string name);
+    foreach (model.qps[qpn]) begin
+      m_qp q;
+      q = model.qps[qpn];
+      while (q.cpls.size() != 0 && q.cpls[0].gen != q.gen) begin
+        if (q.cpls[0].ring) q.ring_done--;
+        if (q.cpls[0].ring && q.cpls[0].opcode_read) q.ring_reads--;
+        void'(q.cpls.pop_front());
+      end
+      if (q.cpls.size() != 0) begin
+        error($sformatf(
+              "%s: qp %0d %0d completions missing, first WQE %0d status %0d",
+              name,
+              qpn,
+              q.cpls.size(),
+              q.cpls[0].wqe_idx,
+              q.cpls[0].status
+              ));
+        q.cpls.delete();
+      end
+      if (q.rewinds.size() != 0) begin
+        error($sformatf(
+              "%s: qp %0d %0d rewinds missing, first to %0h",
+              name,
+              qpn,
+              q.rewinds.size(),
+              q.rewinds[0].psn
+              ));
+        q.rewinds.delete();
+      end
+      if (q.errs.size() != 0 || q.flushed != 0 || q.drained != 0) begin
+        error($sformatf(
+              "%s: qp %0d events missing: errors %0d flushed %0d drained %0d",
+              name,
+              qpn,
+              q.errs.size(),
+              q.flushed,
+              q.drained
+              ));
+        q.errs.delete();
+        q.flushed = 0;
+        q.drained = 0;
+      end
+      if (last_progress.exists(qpn)) begin
+        progress_t p;
+        int oldest;
+        int offset;
+        p = last_progress[qpn];
+        oldest = (q.wq.size() != 0) ? q.wq[0].wqe_idx : q.next_wqe;
+        offset = (q.wq.size() != 0) ? retx_model::pm(q.una - q.wq[0].first) : 0;
+        if (p.gen == gen_t'(q.gen) && (int'(p.oldest_unacked_psn) != q.una ||
+            int'(p.lsn) != q.lsn || p.rnr_wait != q.rnr_wait ||
+            p.idle != (q.wq.size() == 0) || int'(p.oldest_incomplete) != oldest ||
+            int'(p.oldest_packet_offset) != offset)) begin
+          error($sformatf(
+                "%s: qp %0d progress una %0h lsn %0d rnr %0d idle %0d oldest %0d offset %0d, model %0h %0d %0d %0d %0d %0d",
+                name,
+                qpn,
+                p.oldest_unacked_psn,
+                p.lsn,
+                p.rnr_wait,
+                p.idle,
+                p.oldest_incomplete,
+                p.oldest_packet_offset,
+                q.una,
+                q.lsn,
+                q.rnr_wait,
+                q.wq.size() == 0,
+                oldest,
+                offset
+                ));
+        end
+      end
+      if (progress_done.exists(
+              qpn
+          ) && (progress_done[qpn] != q.ring_done || progress_reads[qpn] != q.ring_reads)) begin
+        error($sformatf(
+              "%s: qp %0d progress counted %0d completions (%0d Reads), model %0d (%0d)",
+              name,
+              qpn,
+              progress_done[qpn],
+              progress_reads[qpn],
+              q.ring_done,
+              q.ring_reads
+              ));
+      end
+    end
+    if (model.disps.size() != 0) begin
+      error($sformatf("%s: %0d dispositions missing", name, model.disps.size()));
+      model.disps.delete();
+    end
+    foreach (model.counters[i]) begin
+      if (i inside {CNT_RETRANSMITS, CNT_TIMEOUTS, CNT_RNR_NAKS_RCVD, CNT_SEQ_NAKS_RCVD,
+                    CNT_STALE_EVENTS} && model.counters[i] != count_total[i]) begin
+        error($sformatf(
+              "%s: counter %0d is %0d, expected %0d", name, i, count_total[i], model.counters[i]));
+      end
+    end
+    if (model.errors != 0 || engine.errors != 0) begin
+      error($sformatf("%s: model or peer reported %0d errors", name, model.errors + engine.errors));
+      model.errors  = 0;
+      engine.errors = 0;
+    end
+    $display("  %s settled at cycle %0d, %0d checks so far, %0d errors", name, cycle, checked,
+             errors);
+  endtask
+
+  // Drop every QP from the peer so the next scenario starts clean
+  task automatic retire_all();
+    foreach (engine.qps[qpn]) begin
+      foreach (engine.qps[qpn].ring[i]) engine.free_slot(engine.qps[qpn].ring[i].slot);
+    end
+    engine.qps.delete();
+    rewind_log.delete();
+    cpl_log.delete();
+  endtask
+
+  function automatic int count_status(int qpn, int status);
+    int n;
+    n = 0;
+    if (cpl_log.exists(qpn)) begin
+      for (int i = 0; i < cpl_log[qpn].size(); i++) begin
+        if (int'(cpl_log[qpn][i].status) == status) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic int count_rewinds(int qpn, int reason);
+    int n;
+    n = 0;
+    if (rewind_log.exists(qpn)) begin
+      for (int i = 0; i < rewind_log[qpn].size(); i++) begin
+        if (int'(rewind_log[qpn][i].reason) == reason) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // Spread scenario QPNs over the QPs the build has, never QP0 or QP1
+  function automatic int qp(int n);
+    return 2 + (n % (NUM_QP - 2));
+  endfunction
+
+  function automatic void expect_true(bit condition, string text);
+    checked++;
+    if (!condition) error(text);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  // Mixed traffic on several QPs, PSNs crossing the wrap, coalesced ACKs, no loss
+  task automatic scenario_traffic();
+    int qpns[6] = '{qp(2), qp(3), qp(10), qp(77), qp(200), qp(NUM_QP - 3)};
+    $display("scenario traffic: 6 QPs, PSN wrap, coalesced ACKs, mixed opcodes");
+    foreach (qpns[i]) begin
+      peer_qp p;
+      open_qp(qpns[i], 24'hFFFFFF - $urandom_range(0, 300), 1 + (i % 3), 0, 7, 7, 6);
+      p = engine.qps[qpns[i]];
+      p.to_post = 120;
+      p.max_packets = 5;
+      p.ack_every = 1 + $urandom_range(0, 6);
+      p.link_delay = 3 + i;
+    end
+    engine_on = 1;
+    run_traffic(400000);
+    wait_quiet(100000);
+    foreach (qpns[i]) begin
+      expect_true(engine.qps[qpns[i]].completed_ok == 120 && engine.qps[qpns[i]].completed_err == 0,
+                  $sformatf(
+                  "traffic: qp %0d completed %0d of 120", qpns[i], engine.qps[qpns[i]].completed_ok
+                  ));
+    end
+    check_settled("traffic");
+    retire_all();
+  endtask
+
+  // Random loss of requests, ACKs and Read responses, recovered by go-back-N and timeouts
+  task automatic scenario_lossy();
+    int qpns[4] = '{qp(20), qp(21), qp(22), qp(23)};
+    $display("scenario lossy: 4 QPs, 3%% loss each way, timeout code 1");
+    foreach (qpns[i]) begin
+      peer_qp p;
+      open_qp(qpns[i], $urandom_range(0, 24'hFFFFFF), 1, 1, 7, 7, 5);
+      p = engine.qps[qpns[i]];
+      p.to_post = 200;
+      p.max_packets = 4;
+      p.ack_every = 2;
+      p.loss_req = 3;
+      p.loss_rsp = 3;
+    end
+    engine_on = 1;
+    run_traffic(1500000);
+    wait_quiet(200000);
+    foreach (qpns[i]) begin
+      expect_true(engine.qps[qpns[i]].completed_ok == 200, $sformatf(
+                  "lossy: qp %0d completed %0d of 200 (%0d errors)",
+                  qpns[i],
+                  engine.qps[qpns[i]].completed_ok,
+                  engine.qps[qpns[i]].completed_err
+                  ));
+      $display("  lossy: qp %0d rewinds: %0d NAK, %0d Read, %0d timeout", qpns[i], count_rewinds(
+               qpns[i], REWIND_SEQ_NAK), count_rewinds(qpns[i], REWIND_READ), count_rewinds(
+               qpns[i], REWIND_TIMEOUT));
+    end
+    check_settled("lossy");
+    retire_all();
+  endtask
+
+  // A NAK naming the third packet of a five-packet Write
+  task automatic scenario_nak_mid();
+    peer_qp p;
+    p_wqe w;
+    int qpn = qp(30);
+    $display("scenario nak_mid: five-packet Write, third packet lost");
+    open_qp(qpn, 24'hFFFFFE, 5, 0, 7, 7, 4);
+    p = engine.qps[qpn];
+    void'(engine.post_one(p, 1, 4096));
+    w = engine.post_one(p, 1, 20480);
+    void'(engine.post_one(p, 0, 100));
+    p.drop_req[retx_model::pm(24'hFFFFFE+1+2)] = 1;
+    p.ack_every = 8;
+    engine_on = 1;
+    run_traffic(100000);
+    wait_quiet(50000);
+    expect_true(rewind_log.exists(qpn
+                ) && rewind_log[qpn].size() == 1 && rewind_log[qpn][0].psn == 24'h000001 &&
+                    rewind_log[qpn][0].packet_offset == 2 && int'(rewind_log[qpn][0].wqe_idx) ==
+                    w.wqe_idx && rewind_log[qpn][0].reason == REWIND_SEQ_NAK,
+                "nak_mid: expected one rewind to the third packet at offset 2");
+    expect_true(count_status(qpn, WC_SUCCESS) == 3, "nak_mid: three WQEs should succeed");
+    check_settled("nak_mid");
+    retire_all();
+  endtask
+
+  // RNR NAKs with unlimited retries, then with a limit that runs out
+  task automatic scenario_rnr();
+    peer_qp p;
+    p_wqe read;
+    rx_rsp_hdr_t h;
+    longint start_cycle;
+    int qpn = qp(40);
+    $display("scenario rnr: nine RNR NAKs with unlimited retries, then a limit of one");
+    open_qp(qpn, 100, 1, 0, 1, 7, 4);
+    p = engine.qps[qpn];
+    void'(engine.post_one(p, 1, 300));
+    void'(engine.post_one(p, 0, 600));
+    read = engine.post_one(p, 2, 700);
+    void'(engine.post_one(p, 0, 50));
+    p.rnr_give  = 9;
+    p.rnr_code  = 1;
+    engine_on   = 1;
+
+    // A Read response that reaches an entry whose slot went back during RNR wait is dropped
+    start_cycle = cycle;
+    while (!model.get(qpn).rnr_wait && cycle - start_cycle < 20000) @(posedge clk);
+    h = '0;
+    h.qpn = qpn_t'(qpn);
+    h.gen = setups[qpn].gen;
+    h.opcode = OP_READ_RESP_FIRST;
+    h.psn = wire_psn_t'(read.first);
+    h.payload_length = 13'd256;
+    h.syndrome = {AETH_ACK, 5'd4};
+    h.msn = 24'd1;
+    push_rsp(h);
+    run_traffic(300000);
+    wait_quiet(50000);
+    expect_true(count_rewinds(qpn, REWIND_RNR) == 9, "rnr: nine RNR rewinds expected");
+    expect_true(count_status(qpn, WC_SUCCESS) == 4, "rnr: four WQEs should succeed");
+    check_settled("rnr unlimited");
+    retire_all();
+
+    qpn = qp(41);
+    auto_err = 1;
+    open_qp(qpn, 5000, 1, 0, 3, 1, 4);
+    p = engine.qps[qpn];
+    void'(engine.post_one(p, 0, 600));
+    void'(engine.post_one(p, 1, 200));
+    void'(engine.post_one(p, 1, 200));
+    p.rnr_give = 5;
+    p.rnr_code = 2;
+    engine_on  = 1;
+    run_traffic(200000);
+    wait_quiet(50000);
+    expect_true(count_status(qpn, WC_RNR_RETRY_EXC_ERR) == 1 && count_status(qpn, WC_WR_FLUSH_ERR
+                ) == 2, "rnr: limited retry should end in RNR_RETRY_EXC_ERR and two flushes");
+    expect_true(count_rewinds(qpn, REWIND_RNR) == 1, "rnr: one RNR rewind before the limit");
+    check_settled("rnr limited");
+    retire_all();
+  endtask
+
+  // The last ACK is lost: the timer rewinds and the duplicate draws the ACK again
+  task automatic scenario_lost_ack();
+    peer_qp p;
+    int qpn = qp(50);
+    int last_psn;
+    $display("scenario lost_ack: final ACK lost, local ACK timeout");
+    open_qp(qpn, 24'h7FFFF0, 1, 1, 7, 7, 4);
+    p = engine.qps[qpn];
+    void'(engine.post_one(p, 1, 1000));
+    void'(engine.post_one(p, 0, 200));
+    void'(engine.post_one(p, 1, 256));
+    last_psn = retx_model::pm(24'h7FFFF0 + 4 + 1 + 1 - 1);
+    p.drop_ack[last_psn] = 1;
+    p.ack_every = 1;
+    engine_on = 1;
+    run_traffic(100000);
+    wait_quiet(50000);
+    expect_true(count_rewinds(qpn, REWIND_TIMEOUT) == 1, "lost_ack: one timeout rewind expected");
+    expect_true(count_status(qpn, WC_SUCCESS) == 3, "lost_ack: three WQEs should succeed");
+    check_settled("lost_ack");
+    retire_all();
+  endtask
+
+  // Response two of a 16-packet Read is lost: one rewind, one retry
+  task automatic scenario_lost_read();
+    peer_qp p;
+    p_wqe w;
+    int qpn = qp(60);
+    $display("scenario lost_read: one response of a 16-packet Read lost");
+    open_qp(qpn, 24'hFFFFF8, 1, 0, 7, 7, 4);
+    p = engine.qps[qpn];
+    void'(engine.post_one(p, 1, 200));
+    w = engine.post_one(p, 2, 16 * 256 - 40);
+    void'(engine.post_one(p, 1, 100));
+    p.drop_read_rsp[retx_model::pm(24'hFFFFF8+1+1)] = 1;
+    engine_on = 1;
+    run_traffic(100000);
+    wait_quiet(50000);
+    expect_true(rewind_log.exists(qpn
+                ) && rewind_log[qpn].size() == 1 && rewind_log[qpn][0].reason == REWIND_READ &&
+                    rewind_log[qpn][0].packet_offset == 1,
+                "lost_read: exactly one rewind to the missing response expected");
+    expect_true(model.qps[qpn].rewind_total == 1, "lost_read: one retry count expected");
+    expect_true(count_status(qpn, WC_SUCCESS) == 3, "lost_read: three WQEs should succeed");
+    check_settled("lost_read");
+    retire_all();
+  endtask
+
+  // Remote access error NAK: the WQE fails, the QP flushes the rest
+  task automatic scenario_error_nak();
+    peer_qp p;
+    int qpn = qp(70);
+    $display("scenario error_nak: remote access error on the second WQE");
+    auto_err = 1;
+    open_qp(qpn, 1000, 2, 0, 7, 7, 4);
+    p = engine.qps[qpn];
+    void'(engine.post_one(p, 1, 900));
+    void'(engine.post_one(p, 1, 1500));
+    void'(engine.post_one(p, 0, 100));
+    void'(engine.post_one(p, 2, 2000));
+    repeat (6) void'(engine.post_one(p, 1, 64));
+    p.err_nak_psn = 1000 + 2 + 1;
+    p.err_nak_code = NAK_REMOTE_ACCESS;
+    engine_on = 1;
+    run_traffic(100000);
+    wait_quiet(50000);
+    expect_true(count_status(qpn, WC_SUCCESS) == 1 && count_status(qpn, WC_REM_ACCESS_ERR) == 1,
+                "error_nak: first WQE succeeds, second fails with REM_ACCESS_ERR");
+    expect_true(count_status(qpn, WC_WR_FLUSH_ERR) == 8, "error_nak: eight flushed WQEs expected");
+    check_settled("error_nak");
+    retire_all();
+  endtask
+
+  // Ghost ACKs only move the LSN
+  task automatic scenario_ghost();
+    peer_qp p;
+    int qpn = qp(80);
+    rx_rsp_hdr_t h;
+    $display("scenario ghost: ACKs behind the oldest unacknowledged PSN");
+    open_qp(qpn, 24'hFFFFF0, 1, 0, 7, 7, 4);
+    p = engine.qps[qpn];
+    repeat (6) void'(engine.post_one(p, 0, 200));
+    p.credit_code = 0;
+    engine_on = 1;
+    run_traffic(100000);
+    wait_quiet(50000);
+    h = '0;
+    h.qpn = qpn_t'(qpn);
+    h.gen = setups[qpn].gen;
+    h.opcode = OP_ACKNOWLEDGE;
+    h.psn = wire_psn_t'(retx_model::pm(24'hFFFFF0 + 2));
+    h.syndrome = {AETH_ACK, 5'd10};
+    h.msn = 24'd3;
+    push_rsp(h);
+    h.psn = wire_psn_t'(retx_model::pm(24'hFFFFF0 + 6 + 5));
+    h.syndrome = {AETH_ACK, 5'd12};
+    push_rsp(h);
+    wait_quiet(50000);
+    expect_true(last_progress.exists(qpn) && last_progress[qpn].lsn == 24'd35,
+                "ghost: LSN should move to MSN 3 plus 32 credits");
+    check_settled("ghost");
+    retire_all();
+  endtask
+
+  // Modify to ERR with 16 WQEs in flight, then the scheduler's hand-over
+  task automatic scenario_flush();
+    peer_qp p;
+    int qpn = qp(90);
+    longint start_cycle;
+    $display("scenario flush: ERR with the ring full");
+    open_qp(qpn, 777, 1, 0, 7, 7, 6);
+    p = engine.qps[qpn];
+    repeat (WQE_INFLIGHT + 5) void'(engine.post_one(p, $urandom_range(0, 2), 300));
+    p.drop_all_req = 1;
+    p.host_err_once = 1;
+    engine_on = 1;
+    start_cycle = cycle;
+    while (p.ring.size() < WQE_INFLIGHT && cycle - start_cycle < 10000) @(posedge clk);
+    wait_quiet(20000);
+    push_state(qpn, QPS_ERR);
+    wait_quiet(50000);
+    expect_true(count_status(qpn, WC_WR_FLUSH_ERR) == WQE_INFLIGHT + 4 && count_status(
+                qpn, WC_HOST_ERR) == 1, $sformatf(
+                "flush: %0d flushes and one host error expected", WQE_INFLIGHT + 4));
+    check_settled("flush");
+    retire_all();
+  endtask
+
+  // Row reset while responses and starts of the old generation still travel
+  task automatic scenario_reset();
+    peer_qp p;
+    peer_qp old;
+    int qpn = qp(100);
+    int stale_before;
+    wqe_start_t s;
+    $display("scenario reset: row reset under traffic, stale events dropped");
+    open_qp(qpn, 4000, 1, 0, 7, 7, 5);
+    p = engine.qps[qpn];
+    p.to_post = 400;
+    p.ack_every = 3;
+    p.link_delay = 30;
+    engine_on = 1;
+    repeat (150) @(posedge clk);
+    engine_on = 0;
+    old = engine.qps[qpn];
+    stale_before = count_total[CNT_STALE_EVENTS];
+    open_qp(qpn, 9000, 1, 0, 7, 7, 5);
+
+    // Old responses and a late start reach the tracker after the reset
+    foreach (old.rsp_link[i]) push_rsp(old.rsp_link[i].hdr);
+    s = '0;
+    s.qpn = qpn_t'(qpn);
+    s.gen = gen_t'(old.gen);
+    s.count = 3'd1;
+    s.entries[0].first_psn = wire_psn_t'(old.next_psn);
+    s.entries[0].packets = 24'd1;
+    start_q.push_back(s);
+    engine_on = 1;
+    engine.qps[qpn].to_post = 20;
+    run_traffic(200000);
+    wait_quiet(50000);
+    expect_true(count_total[CNT_STALE_EVENTS] > stale_before + 1,
+                "reset: stale responses and a stale start expected");
+    expect_true(engine.qps[qpn].completed_ok == 20,
+                "reset: new generation traffic should complete");
+    check_settled("reset");
+    retire_all();
+  endtask
+
+  // The same packet keeps getting lost: a sequence NAK, then timeouts, until retry_cnt runs out
+  task automatic scenario_retry();
+    peer_qp p;
+    int qpn = qp(110);
+    $display("scenario retry: retry_cnt 2 runs out");
+    auto_err = 1;
+    open_qp(qpn, 300, 1, 1, 2, 7, 4);
+    p = engine.qps[qpn];
+    void'(engine.post_one(p, 1, 256 * 3));
+    void'(engine.post_one(p, 1, 100));
+    p.drop_req[301] = 10;
+    engine_on = 1;
+    run_traffic(100000);
+    wait_quiet(50000);
+    expect_true(count_status(qpn, WC_RETRY_EXC_ERR) == 1 && count_status(qpn, WC_SUCCESS
+                ) == 0 && count_status(qpn, WC_WR_FLUSH_ERR) == 1,
+                "retry: RETRY_EXC_ERR on the first WQE and a flush expected");
+    expect_true(count_rewinds(qpn, REWIND_SEQ_NAK) == 1 && count_rewinds(qpn, REWIND_TIMEOUT) == 1,
+                "retry: one NAK rewind and one timeout rewind before the counter runs out");
+    check_settled("retry");
+    retire_all();
+  endtask
+
+  // SQD raises the drained event once nothing is in flight
+  task automatic scenario_sqd();
+    peer_qp p;
+    int qpn = qp(120);
+    $display("scenario sqd: drained event");
+    open_qp(qpn, 50, 1, 0, 7, 7, 4);
+    p = engine.qps[qpn];
+    repeat (8) void'(engine.post_one(p, 1, 600));
+    p.link_delay = 40;
+    engine_on = 1;
+    repeat (60) @(posedge clk);
+    push_state(qpn, QPS_SQD);
+    run_traffic(100000);
+    wait_quiet(50000);
+    check_settled("sqd");
+    retire_all();
+  endtask
+
+  // Keep the response queue full of ACKs for announced WQEs, starting new WQEs as room frees
+  task automatic blast(int qpns[$], int acks_per_qp);
+    int acked[int];
+    int pushed;
+    int total;
+    int turn;
+    longint start_cycle;
+    foreach (qpns[i]) acked[qpns[i]] = 0;
+    pushed = 0;
+    turn = 0;
+    total = acks_per_qp * qpns.size();
+    start_cycle = cycle;
+    while (pushed < total && cycle - start_cycle < 20000) begin
+      @(posedge clk);
+      foreach (qpns[i]) begin
+        peer_qp p;
+        p = engine.qps[qpns[i]];
+        if (p.posted.size() != 0 && p.ring.size() < WQE_INFLIGHT) engine.start_some(p, 4);
+      end
+      step();
+      for (int tries = 0; tries < qpns.size() && rsp_q.size() < 8; tries++) begin
+        peer_qp p;
+        int qpn;
+        int psn;
+        int w;
+        qpn = qpns[turn];
+        turn = (turn + 1) % qpns.size();
+        p = engine.qps[qpn];
+        if (acked[qpn] >= acks_per_qp) continue;
+        psn = retx_model::pm(24'hFFFFF0 + acked[qpn]);
+        w   = engine.holding(p, psn);
+        if (w < 0 || !p.ring[w].announced) continue;
+        begin
+          rx_rsp_hdr_t h;
+          h = '0;
+          h.qpn = qpn_t'(qpn);
+          h.gen = setups[qpn].gen;
+          h.opcode = OP_ACKNOWLEDGE;
+          h.psn = wire_psn_t'(psn);
+          h.syndrome = {AETH_ACK, 5'd20};
+          h.msn = 24'(acked[qpn] + 1);
+          push_rsp(h);
+        end
+        acked[qpn]++;
+        pushed++;
+      end
+    end
+    wait_quiet(20000);
+  endtask
+
+  // Full-rate ACK streams with started events interleaved
+  task automatic scenario_rate();
+    int qpns[$];
+    int one[$];
+    longint cycles;
+    real ops;
+    $display("scenario rate: ACKs at full rate, starts interleaved");
+    engine_on = 0;
+    ready_pct = 100;
+    gap_pct   = 0;
+    for (int i = 0; i < 12; i++) begin
+      qpns.push_back(qp(300 + i * 3));
+      open_qp(qpns[i], 24'hFFFFF0, 1, 0, 7, 7, 6);
+      repeat (48) void'(engine.post_one(engine.qps[qpns[i]], 1, 64));
+    end
+    wait_quiet(10000);
+    measure = 1;
+    measure_acks = 0;
+    measure_starts = 0;
+    latency_max = 0;
+    latency_sum = 0;
+    latency_count = 0;
+    blast(qpns, 48);
+    cycles = measure_last - measure_first + 1;
+    ops = real'(measure_acks + measure_starts) / real'(cycles);
+    $display("  rate: %0d ACKs and %0d start ops on 12 QPs in %0d cycles, %.2f ops per cycle",
+             measure_acks, measure_starts, cycles, ops);
+    $display("  rate: response to progress latency max %0d, mean %.1f cycles over %0d ACKs",
+             latency_max, real'(latency_sum) / real'(latency_count), latency_count);
+    expect_true(real'(measure_acks) / real'(cycles) >= 0.5, "rate: below one ACK per two cycles");
+    expect_true(ops >= 0.75, "rate: below 0.75 ops per cycle");
+    expect_true(latency_max <= 6, "rate: response to progress above 6 cycles");
+
+    // Eight QPs in one slice bank, so that reads take the port from write-backs
+    measure = 0;
+    retire_all();
+    qpns.delete();
+    for (int i = 0; i < 8; i++) begin
+      qpns.push_back(2 + 8 * i);
+      open_qp(qpns[i], 24'hFFFFF0, 1, 0, 7, 7, 6);
+      repeat (24) void'(engine.post_one(engine.qps[qpns[i]], 1, 64));
+    end
+    wait_quiet(10000);
+    blast(qpns, 24);
+    $display("  rate: one bank, %0d cycles of state slice stall so far", state_stalls);
+
+    // One QP, back-to-back ACKs for a full ring
+    measure = 1;
+    one.push_back(qp(900));
+    open_qp(one[0], 24'hFFFFF0, 1, 0, 7, 7, 6);
+    repeat (WQE_INFLIGHT) void'(engine.post_one(engine.qps[one[0]], 1, 64));
+    while (engine.qps[one[0]].posted.size() != 0) engine.start_some(engine.qps[one[0]], 4);
+    step();
+    wait_quiet(10000);
+    measure_acks = 0;
+    measure_starts = 0;
+    latency_max = 0;
+    latency_sum = 0;
+    latency_count = 0;
+    blast(one, WQE_INFLIGHT);
+    cycles = measure_last - measure_first + 1;
+    $display("  rate: %0d ACKs on one QP in %0d cycles (%.2f per cycle), latency max %0d",
+             measure_acks, cycles, real'(measure_acks) / real'(cycles), latency_max);
+    expect_true(real'(measure_acks) / real'(cycles) >= 0.5,
+                "rate: one QP below one ACK per two cycles");
+    expect_true(latency_max <= 6, "rate: one QP response to progress above 6 cycles");
+    measure   = 0;
+    ready_pct = 90;
+    gap_pct   = 10;
+    check_settled("rate");
+    retire_all();
+  endtask
+
+  // Reset the whole tracker under traffic; inputs wait valid from the first cycle after reset
+  task automatic scenario_hard_reset();
+    int qpns[3] = '{qp(130), qp(131), qp(132)};
+    rx_rsp_hdr_t h;
+    longint released;
+    $display("scenario hard_reset: tracker reset in mid-traffic");
+    foreach (qpns[i]) begin
+      open_qp(qpns[i], $urandom_range(0, 24'hFFFFFF), 1, 0, 7, 7, 5);
+      engine.qps[qpns[i]].to_post = 200;
+    end
+    engine_on = 1;
+    repeat (500) @(posedge clk);
+
+    // Everything in flight is lost with the reset
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    engine_on = 0;
+    model = new();
+    engine = new();
+    cfg_q.delete();
+    start_q.delete();
+    rsp_q.delete();
+    err_due.delete();
+    last_progress.delete();
+    progress_done.delete();
+    progress_reads.delete();
+    rewind_log.delete();
+    cpl_log.delete();
+    foreach (count_total[i]) count_total[i] = 0;
+
+    // A command and a stale response wait at the ports as reset ends
+    foreach (qpns[i]) open_qp(qpns[i], 24'hFFFFF0, 1, 0, 7, 7, 5);
+    h = '0;
+    h.qpn = qpn_t'(qpns[0]);
+    h.gen = setups[qpns[0]].gen + 8'd100;
+    h.opcode = OP_ACKNOWLEDGE;
+    push_rsp(h);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    released = cycle;
+    model.cycle_base = cycle;
+    while (!init_done) @(posedge clk);
+    $display("  hard_reset: init done %0d cycles after reset", cycle - released);
+    foreach (qpns[i]) engine.qps[qpns[i]].to_post = 100;
+    engine_on = 1;
+    run_traffic(200000);
+    wait_quiet(50000);
+    foreach (qpns[i]) begin
+      expect_true(engine.qps[qpns[i]].completed_ok == 100, $sformatf(
+                  "hard_reset: qp %0d completed %0d of 100 after reset",
+                  qpns[i],
+                  engine.qps[qpns[i]].completed_ok
+                  ));
+    end
+    expect_true(count_total[CNT_STALE_EVENTS] == 1, "hard_reset: one stale response expected");
+    check_settled("hard_reset");
+    retire_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    model = new();
+    engine = new();
+    cycle = 0;
+    seq_next = 1;
+    tag_next = 0;
+    errors = 0;
+    checked = 0;
+    ready_pct = 90;
+    gap_pct = 10;
+    engine_on = 0;
+    auto_err = 0;
+    measure = 0;
+    state_stalls = 0;
+    psn_stalls = 0;
+    foreach (count_total[i]) count_total[i] = 0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!init_done) @(posedge clk);
+    $display("tracker init done at cycle %0d (NUM_QP %0d, WQE_INFLIGHT %0d)", cycle, NUM_QP,
+             WQE_INFLIGHT);
+
+    scenario_traffic();
+    scenario_nak_mid();
+    scenario_lost_read();
+    scenario_ghost();
+    scenario_flush();
+    scenario_error_nak();
+    scenario_retry();
+    scenario_rnr();
+    scenario_lost_ack();
+    scenario_sqd();
+    scenario_reset();
+    scenario_lossy();
+    scenario_rate();
+    scenario_hard_reset();
+
+    $display("slice stalls: %0d cycles at the PSN slice, %0d at the state slice", psn_stalls,
+             state_stalls);
+    expect_true(state_stalls > 0, "the state slice never stalled, so the hold path went untested");
+    if (errors == 0 && checked > 0) begin
+      $display("PASS retx: %0d checks, %0d cycles", checked, cycle);
+    end else begin
+      $display("FAIL retx: %0d errors, %0d checks", errors, checked);
+      $fatal(1, "retx testbench failed");
+    end
+    $finish;
+  end
+
+  // Stop a run that hangs
+  always @(posedge clk) begin
+    if (cycle > CycleLimit + 1000) begin
+      $display("FAIL retx: cycle limit reached");
+      $fatal(1, "retx testbench hung");
+    end
+  end
+
+endmodule

@@ -1,0 +1,259 @@
+// Retransmission tracker checker
+
+module rcz_retx_chk
+  import rcz_pkg::*;
+  import rcz_retx_pkg::*;
+#(
+    parameter int WQE_INFLIGHT = WQE_INFLIGHT_DEFAULT
+) (
+    input logic                clk,
+    // verilator lint_off SYNCASYNCNET
+    // The design resets asynchronously on rst_n and the properties only use it to disable.
+    input logic                rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input logic                init_done,
+    input logic                cfg_valid,
+    input logic                cfg_ready,
+    input qp_cfg_t             cfg,
+    input logic                start_valid,
+    input logic                start_ready,
+    input wqe_start_t          start,
+    input logic                hdr_valid,
+    input logic                hdr_ready,
+    input rx_rsp_hdr_t         hdr,
+    input logic                disp_valid,
+    input logic                disp_ready,
+    input disposition_t        disp,
+    input logic                progress_valid,
+    input logic                progress_ready,
+    input progress_t           progress,
+    input logic                rewind_valid,
+    input logic                rewind_ready,
+    input rewind_t             rewind,
+    input logic                flushed_valid,
+    input logic                flushed_ready,
+    input qpn_t                flushed_qpn,
+    input logic                cpl_valid,
+    input logic                cpl_ready,
+    input completion_t         cpl,
+    input logic                err_valid,
+    input logic                err_ready,
+    input qp_err_t             err,
+    input logic                drained_valid,
+    input logic                drained_ready,
+    input qpn_t                drained_qpn,
+    input logic                front_accept,
+    input logic                op_valid_s2,
+    input qpn_t                op_s2_qpn,
+    input logic                psn_mod_valid,
+    input qpn_t                psn_mod_qpn,
+    input logic                state_mod_valid,
+    input qpn_t                state_mod_qpn,
+    // The checker reads only some fields of the op and result records
+    /* verilator lint_off UNUSEDSIGNAL */
+    input op_t                 op_s3,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [3:0] inflight,
+    input logic                result_valid_s4,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input track_result_t       result_s4,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [6:0] queue_push_ready,
+    input logic                disp_push_valid,
+    input logic                group_push_ready,
+    input logic                track_stale,
+    input pos_t                live_count,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input track_state_t        track_state,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input group_count_t        done_count
+);
+
+  logic       ring_ahead_q;
+  int         disp_owed_q;
+  logic [6:0] queue_push_valid;
+
+  // Track ops taken by the PSN slice but not yet by the state stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_ahead_q <= 1'b0;
+    end else if (psn_mod_valid != state_mod_valid) begin
+      ring_ahead_q <= psn_mod_valid;
+    end
+  end
+
+  // Count dispositions owed to accepted response headers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_owed_q <= 0;
+    end else begin
+      disp_owed_q <= disp_owed_q + int'(hdr_valid && hdr_ready) - int'(disp_push_valid);
+    end
+  end
+
+  // Producer rules on the inputs
+  cfg_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_valid && !cfg_ready |=> cfg_valid && $stable(
+      cfg
+  ));
+  start_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && !start_ready |=> start_valid && $stable(
+      start
+  ));
+  hdr_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_valid && !hdr_ready |=> hdr_valid && $stable(
+      hdr
+  ));
+  start_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid |-> 32'(start.count) <= WQE_PER_START);
+
+  // Nothing is taken before the init sweeps end
+  init_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> !cfg_ready && !start_ready && !hdr_ready);
+
+  // Output handshakes hold until taken
+  disp_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_valid && !disp_ready |=> disp_valid && $stable(
+      disp
+  ));
+  progress_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      progress_valid && !progress_ready |=> progress_valid && $stable(
+      progress
+  ));
+  rewind_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rewind_valid && !rewind_ready |=> rewind_valid && $stable(
+      rewind
+  ));
+  flushed_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flushed_valid && !flushed_ready |=> flushed_valid && $stable(
+      flushed_qpn
+  ));
+  cpl_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl
+  ));
+  err_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_valid && !err_ready |=> err_valid && $stable(
+      err
+  ));
+  drained_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drained_valid && !drained_ready |=> drained_valid && $stable(
+      drained_qpn
+  ));
+
+  // A failed completion carries no opcode and no length
+  cpl_error_fields_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && cpl.status != WC_SUCCESS |-> cpl.opcode == '0 && cpl.byte_len == '0);
+  cpl_send_side_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> !cpl.receive_side);
+
+  // The op record stays aligned with both slices
+  ring_align_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid_s2 == psn_mod_valid && (psn_mod_valid -> psn_mod_qpn == op_s2_qpn));
+  state_align_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_mod_valid |-> state_mod_qpn == op_s3.qpn);
+  state_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_mod_valid |-> ring_ahead_q || psn_mod_valid);
+  ring_depth_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psn_mod_valid |-> !ring_ahead_q || state_mod_valid);
+
+  // Every queue push finds room, because issue counts the ops in flight
+  assign queue_push_valid = {
+    disp_push_valid,
+    result_valid_s4 && result_s4.flushed_valid,
+    result_valid_s4 && result_s4.drained_valid,
+    result_valid_s4 && result_s4.drain_valid,
+    result_valid_s4 && result_s4.err_valid,
+    result_valid_s4 && result_s4.rewind_valid,
+    result_valid_s4 && result_s4.progress_valid
+  };
+
+  queue_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (queue_push_valid & ~queue_push_ready) == '0);
+  group_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid_s4 && result_s4.group_valid |-> group_push_ready);
+  group_size_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid_s4 && result_s4.group_valid |->
+      result_s4.group.count != '0 && 32'(result_s4.group.count) <= GROUP_WQES);
+  inflight_a :
+  assert property (@(posedge clk) disable iff (!rst_n) inflight <= 4'd8);
+
+  // Exactly one disposition per response header
+  disp_owed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_owed_q >= 0 && disp_owed_q <= 8);
+  disp_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid_s4 |-> result_s4.disp_valid == ($past(
+      op_s3.kind, 1
+  ) == OP_RSP));
+
+  // Ring invariants seen by the state stage
+  ring_size_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_mod_valid && !track_stale && op_s3.kind != OP_CFG |->
+      32'(live_count) <= WQE_INFLIGHT);
+  read_live_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_mod_valid && !track_stale && op_s3.kind inside {OP_RSP, OP_DRAIN} &&
+      track_state.read_valid && track_state.state != QPS_ERR |->
+      pos_t'(track_state.read_pos - track_state.head) < live_count);
+  flush_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_mod_valid && !track_stale && op_s3.kind == OP_START && op_s3.start_flush |->
+      live_count == '0 && track_state.state == QPS_ERR);
+  done_live_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_mod_valid && op_s3.kind != OP_CFG && !(op_s3.kind == OP_START && op_s3.start_flush) |->
+      pos_t'(done_count) <= live_count);
+
+  // Known control outputs
+  known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        init_done,
+        cfg_ready,
+        start_ready,
+        hdr_ready,
+        disp_valid,
+        progress_valid,
+        rewind_valid,
+        flushed_valid,
+        cpl_valid,
+        err_valid,
+        drained_valid,
+        front_accept
+      }
+  ));
+
+  // Cover the paths the unit test must reach
+  cover_flush_c :
+  cover property (@(posedge clk) result_valid_s4 && result_s4.flushed_valid);
+  cover_drain_c :
+  cover property (@(posedge clk) result_valid_s4 && result_s4.drain_valid);
+  cover_hold_c :
+  cover property (@(posedge clk) ring_ahead_q && !state_mod_valid && !psn_mod_valid);
+  cover_timeout_c :
+  cover property (@(posedge clk)
+      result_valid_s4 && result_s4.rewind_valid && result_s4.rewind_reason == REWIND_TIMEOUT);
+
+endmodule

@@ -1,0 +1,269 @@
+// Tracker op arbitration and decode
+
+module rcz_retx_front
+  import rcz_pkg::*;
+  import rcz_retx_pkg::*;
+(
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         issue_open,
+    input  logic         drain_issue_open,
+    input  logic         qpc_retx_cfg_valid,
+    output logic         retx_qpc_cfg_ready,
+    input  qp_cfg_t      qpc_retx_cfg,
+    input  logic         sched_retx_start_valid,
+    output logic         retx_sched_start_ready,
+    input  wqe_start_t   sched_retx_start,
+    input  logic         rx_retx_hdr_valid,
+    output logic         retx_rx_hdr_ready,
+    // The receive drain keeps the payload offset of its frames itself
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rx_rsp_hdr_t  rx_retx_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         drain_front_valid,
+    output logic         front_drain_ready,
+    input  drain_op_t    drain_front_op,
+    input  logic         timer_front_valid,
+    output logic         front_timer_ready,
+    input  timer_event_t timer_front_event,
+    output logic         front_psn_op_valid,
+    input  logic         psn_front_op_ready,
+    output qpn_t         front_psn_op_qpn,
+    output logic         front_state_op_valid,
+    input  logic         state_front_op_ready,
+    output qpn_t         front_state_op_qpn,
+    output logic         front_accept,
+    output logic         op_valid_s2,
+    output op_t          op_s2
+);
+
+  // Source choice
+  logic pick_cfg;
+  logic pick_drain;
+  logic pick_timer;
+  logic pick_rsp;
+  logic pick_start;
+  logic rsp_turn_q;
+  logic pick_valid;
+  op_t  pick_op;
+
+  // Handshake with the state slice, one op behind the PSN slice
+  logic state_pending_q;
+  qpn_t state_qpn_q;
+  logic state_take;
+
+  // Stages s1 and s2
+  logic op_valid_s1;
+  op_t  op_s1;
+  op_t  decoded_s1;
+
+  // Choose a source: commands first, then drains and timers, responses and starts in turn.
+  // Only a drain may issue while the drain queue is full, so admission is part of the choice.
+  always_comb begin
+    pick_cfg = qpc_retx_cfg_valid && issue_open;
+    pick_drain = !pick_cfg && drain_front_valid && drain_issue_open;
+    pick_timer = !pick_cfg && !pick_drain && timer_front_valid && issue_open;
+    pick_rsp   = !pick_cfg && !pick_drain && !pick_timer && rx_retx_hdr_valid && issue_open &&
+        (rsp_turn_q || !sched_retx_start_valid);
+    pick_start = !pick_cfg && !pick_drain && !pick_timer && !pick_rsp &&
+        sched_retx_start_valid && issue_open;
+  end
+
+  assign pick_valid = pick_cfg || pick_drain || pick_timer || pick_rsp || pick_start;
+
+  // Issue to the PSN slice once the state slice takes the op ahead of it
+  assign state_take = state_pending_q && state_front_op_ready;
+  assign front_psn_op_valid = pick_valid && (!state_pending_q || state_take);
+  assign front_psn_op_qpn = pick_op.qpn;
+  assign front_accept = front_psn_op_valid && psn_front_op_ready;
+
+  assign retx_qpc_cfg_ready = front_accept && pick_cfg;
+  assign front_drain_ready = front_accept && pick_drain;
+  assign front_timer_ready = front_accept && pick_timer;
+  assign retx_rx_hdr_ready = front_accept && pick_rsp;
+  assign retx_sched_start_ready = front_accept && pick_start;
+
+  // Alternate responses and starts when both wait
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_turn_q <= 1'b1;
+    end else if (front_accept && (pick_rsp || pick_start)) begin
+      rsp_turn_q <= pick_start;
+    end
+  end
+
+  // Build the op from the chosen source
+  always_comb begin
+    pick_op = '0;
+    if (pick_cfg) begin
+      pick_op.kind = OP_CFG;
+      pick_op.qpn = qpc_retx_cfg.qpn;
+      pick_op.gen = qpc_retx_cfg.gen;
+      pick_op.tag = qpc_retx_cfg.flush_tag;
+      pick_op.cfg_kind = qpc_retx_cfg.kind;
+      pick_op.cfg_state = qpc_retx_cfg.state;
+      pick_op.cfg_timeout = qpc_retx_cfg.attr.timeout;
+      pick_op.cfg_retry_cnt = qpc_retx_cfg.attr.retry_cnt;
+      pick_op.cfg_rnr_retry = qpc_retx_cfg.attr.rnr_retry;
+      pick_op.cfg_pmtu = qpc_retx_cfg.attr.pmtu;
+      pick_op.cfg_sq_log_size = qpc_retx_cfg.queues.sq_log_size;
+      pick_op.cfg_sq_psn = psn_t'(qpc_retx_cfg.attr.sq_psn);
+    end else if (pick_drain) begin
+      pick_op.kind = OP_DRAIN;
+      pick_op.qpn  = drain_front_op.qpn;
+      pick_op.gen  = drain_front_op.gen;
+      pick_op.tag  = drain_front_op.tag;
+      pick_op.psn  = drain_front_op.psn;
+    end else if (pick_timer) begin
+      pick_op.kind = OP_TIMER;
+      pick_op.qpn = timer_front_event.qpn;
+      pick_op.timer_seq = timer_front_event.seq;
+      pick_op.timer_rnr = timer_front_event.rnr;
+    end else if (pick_rsp) begin
+      pick_op.kind = OP_RSP;
+      pick_op.qpn = rx_retx_hdr.qpn;
+      pick_op.gen = rx_retx_hdr.gen;
+      pick_op.tag = rx_retx_hdr.tag;
+      pick_op.psn = psn_t'(rx_retx_hdr.psn);
+      pick_op.opcode = rx_retx_hdr.opcode;
+      pick_op.syndrome = rx_retx_hdr.syndrome;
+      pick_op.msn = rx_retx_hdr.msn;
+      pick_op.payload_length = rx_retx_hdr.payload_length;
+    end else begin
+      pick_op.kind = OP_START;
+      pick_op.qpn = sched_retx_start.qpn;
+      pick_op.gen = sched_retx_start.gen;
+      pick_op.start_flush = sched_retx_start.flush;
+      pick_op.start_rebind = sched_retx_start.rebind;
+      pick_op.flush_status = sched_retx_start.flush_status;
+      pick_op.start_count = group_count_t'(sched_retx_start.count);
+      for (int entry = 0; entry < GROUP_WQES; entry++) begin
+        pick_op.start_entries[entry].slot = sched_retx_start.entries[entry].slot;
+        pick_op.start_entries[entry].wqe_idx = sched_retx_start.entries[entry].wqe_idx;
+        pick_op.start_entries[entry].first_psn = psn_t'(sched_retx_start.entries[entry].first_psn);
+        pick_op.start_entries[entry].length = sched_retx_start.entries[entry].length;
+        case (sched_retx_start.entries[entry].opcode)
+          WQE_OP_READ: pick_op.start_entries[entry].opcode = RING_READ;
+          WQE_OP_SEND: pick_op.start_entries[entry].opcode = RING_SEND;
+          default: pick_op.start_entries[entry].opcode = RING_WRITE;
+        endcase
+        if (32'(entry + 1) == 32'(sched_retx_start.count)) begin
+          pick_op.start_last_packets = psn_t'(sched_retx_start.entries[entry].packets);
+        end
+      end
+    end
+  end
+
+  // Track the op the state slice has not taken yet
+  // The QPN is reset too, because the slice decodes its bank from it even while idle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_pending_q <= 1'b0;
+      state_qpn_q <= '0;
+    end else begin
+      if (front_accept || state_take) begin
+        state_pending_q <= front_accept;
+      end
+      if (front_accept) begin
+        state_qpn_q <= pick_op.qpn;
+      end
+    end
+  end
+
+  assign front_state_op_valid = state_pending_q;
+  assign front_state_op_qpn   = state_qpn_q;
+
+  // Register the accepted op
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_s1 <= 1'b0;
+      op_valid_s2 <= 1'b0;
+    end else begin
+      op_valid_s1 <= front_accept;
+      op_valid_s2 <= op_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (front_accept) begin
+      op_s1 <= pick_op;
+    end
+  end
+
+  // Decode the response and prepare the compare points
+  always_comb begin
+    logic [2:0] syndrome_type;
+    logic [4:0] syndrome_code;
+    decoded_s1 = op_s1;
+    syndrome_type = op_s1.syndrome[7:5];
+    syndrome_code = op_s1.syndrome[4:0];
+
+    decoded_s1.rsp = RSP_OTHER;
+    decoded_s1.nak_status = WC_BAD_RESP_ERR;
+    decoded_s1.nak_cause = ERR_CAUSE_BAD_RESP;
+    if (op_s1.opcode == OP_ACKNOWLEDGE) begin
+      if (syndrome_type == AETH_ACK) begin
+        decoded_s1.rsp = (op_s1.payload_length == '0) ? RSP_ACK : RSP_ACK_DATA;
+      end else if (syndrome_type == AETH_RNR_NAK) begin
+        decoded_s1.rsp = RSP_NAK_RNR;
+      end else if (syndrome_type == AETH_NAK && syndrome_code == NAK_PSN_SEQ_ERR) begin
+        decoded_s1.rsp = RSP_NAK_SEQ;
+      end else begin
+        decoded_s1.rsp = RSP_NAK_ERR;
+        if (syndrome_type == AETH_NAK) begin
+          case (syndrome_code)
+            NAK_INVALID_REQ: begin
+              decoded_s1.nak_status = WC_REM_INV_REQ_ERR;
+              decoded_s1.nak_cause  = ERR_CAUSE_REM_INV_REQ;
+            end
+            NAK_REMOTE_ACCESS: begin
+              decoded_s1.nak_status = WC_REM_ACCESS_ERR;
+              decoded_s1.nak_cause  = ERR_CAUSE_REM_ACCESS;
+            end
+            NAK_REMOTE_OP_ERR: begin
+              decoded_s1.nak_status = WC_REM_OP_ERR;
+              decoded_s1.nak_cause  = ERR_CAUSE_REM_OP;
+            end
+            default: begin
+              decoded_s1.nak_status = WC_BAD_RESP_ERR;
+              decoded_s1.nak_cause  = ERR_CAUSE_BAD_RESP;
+            end
+          endcase
+        end
+      end
+    end else if (op_s1.opcode == OP_READ_RESP_FIRST || op_s1.opcode == OP_READ_RESP_MIDDLE ||
+                 op_s1.opcode == OP_READ_RESP_LAST || op_s1.opcode == OP_READ_RESP_ONLY) begin
+      decoded_s1.rsp = RSP_READ;
+    end
+
+    // An ACK covers its own PSN, so compare one past it
+    decoded_s1.x = op_s1.psn;
+    if (op_s1.kind == OP_RSP && decoded_s1.rsp == RSP_ACK) begin
+      decoded_s1.x = psn_add(op_s1.psn, psn_t'(1));
+    end
+    decoded_s1.x_next = psn_add(decoded_s1.x, psn_t'(1));
+
+    // Credits from an ACK or a Read response AETH
+    decoded_s1.lsn_candidate = msn_t'(op_s1.msn + msn_t'(credit_decode(syndrome_code)));
+    decoded_s1.lsn_valid = op_s1.kind == OP_RSP && syndrome_type == AETH_ACK &&
+        syndrome_code != CREDIT_INVALID &&
+        (decoded_s1.rsp == RSP_ACK ||
+         (decoded_s1.rsp == RSP_READ && opcode_has_aeth(op_s1.opcode)));
+
+    // Next PSN after the newest started WQE
+    decoded_s1.start_next_psn = op_s1.start_last_packets;
+    for (int entry = 0; entry < GROUP_WQES; entry++) begin
+      if (32'(entry + 1) == 32'(op_s1.start_count)) begin
+        decoded_s1.start_next_psn =
+            psn_add(op_s1.start_entries[entry].first_psn, op_s1.start_last_packets);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid_s1) begin
+      op_s2 <= decoded_s1;
+    end
+  end
+
+endmodule

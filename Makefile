@@ -57,7 +57,12 @@ LINT_BUILDS := \
   rtl/rcz_check.f:rcz_retx:NUM_QP=64 \
   rtl/rcz_check.f:rcz_retx:NUM_QP=4096 \
   rtl/rcz_check.f:rcz_retx:WQE_INFLIGHT=4 \
-  rtl/rcz_check.f:rcz_retx:WQE_INFLIGHT=64
+  rtl/rcz_check.f:rcz_retx:WQE_INFLIGHT=64 \
+  rtl/rcz_check.f:rcz_sq_sched \
+  rtl/rcz_check.f:rcz_sq_sched:NUM_QP=64 \
+  rtl/rcz_check.f:rcz_sq_sched:NUM_QP=4096 \
+  rtl/rcz_check.f:rcz_sq_sched:WQE_INFLIGHT=4 \
+  rtl/rcz_check.f:rcz_sq_sched:WQE_INFLIGHT=64
 
 # An elaboration top is FILE_LIST:TOP
 ELAB_TOPS := \
@@ -74,7 +79,8 @@ ELAB_TOPS := \
   rtl/rcz.f:rcz_resp \
   rtl/rcz.f:rcz_qpc \
   rtl/rcz.f:rcz_csr \
-  rtl/rcz.f:rcz_retx
+  rtl/rcz.f:rcz_retx \
+  rtl/rcz.f:rcz_sq_sched
 
 # Check the whole design alone once its top is in the file list
 ifneq ($(shell grep -x rcz_top.sv rtl/rcz.f),)
@@ -219,7 +225,7 @@ clean:
 FORCE:
 
 # Run the mutant table's rows of the units that have joined CI, each on a copy of the tree
-MUTANT_UNITS ?= qpc_slice fifo icrc dma_rd tx_build rx resp dma_wr cq rresp qpc retx
+MUTANT_UNITS ?= qpc_slice fifo icrc dma_rd tx_build rx resp dma_wr cq rresp qpc retx sq_sched
 MUTANT_JOBS ?= 4
 
 .PHONY: mutants

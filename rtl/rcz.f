@@ -4,6 +4,7 @@ rcz_tx_pkg.sv
 rcz_rx_pkg.sv
 rcz_resp_pkg.sv
 rcz_retx_pkg.sv
+rcz_sq_pkg.sv
 rcz_icrc.sv
 rcz_ipv4_csum.sv
 rcz_dma_rd_split.sv
@@ -45,3 +46,12 @@ rcz_retx_emit.sv
 rcz_retx_compl.sv
 rcz_retx_timer.sv
 rcz_retx.sv
+rcz_sq_pool.sv
+rcz_sq_fetch.sv
+rcz_sq_walk.sv
+rcz_sq_emit.sv
+rcz_sq_flush.sv
+rcz_sq_plan.sv
+rcz_sq_modify.sv
+rcz_sq_lists.sv
+rcz_sq_sched.sv

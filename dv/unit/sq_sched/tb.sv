@@ -1,0 +1,2082 @@
+// Send scheduler unit testbench
+
+module tb
+  import rcz_pkg::*;
+#(
+    parameter int NUM_QP = 1024,
+    parameter int WQE_INFLIGHT = 16
+);
+
+  localparam int MaxErrors = 20;
+  localparam longint PsnMask = (64'd1 << PSN_W) - 1;
+  localparam int PoolSlots = POOL_SLOTS;
+
+  // ---------------------------------------------------------------------------
+  // Model types
+  // ---------------------------------------------------------------------------
+
+  // One posted WQE as the host wrote it
+  typedef struct {
+    int opcode;
+    bit inline_flag;
+    longint length;
+    longint local_addr;
+    longint remote_addr;
+    int rkey;
+    logic [511:0] inline_data;
+    int packets;
+    int first_psn;
+    bit host_error;
+    int expect_status;
+  } wqe_t;
+
+  // One WQE in the tracker model's ring
+  typedef struct {
+    int idx;
+    int first_psn;
+    int packets;
+    int opcode;
+    int slot;
+    bit bound;
+  } entry_t;
+
+  // A request packet on the modelled link
+  typedef struct {
+    int qpn;
+    int gen;
+    int psn;
+    int count;
+    bit message_end;
+    bit is_send;
+    bit first_of_send;
+    longint due;
+  } packet_t;
+
+  // An acknowledgement on its way back
+  typedef struct {
+    int qpn;
+    int gen;
+    int kind;
+    int psn;
+    int msn;
+    int credits;
+    longint due;
+  } ack_t;
+
+  // A WQE read the host model owes
+  typedef struct {
+    logic [63:0] addr;
+    int beats;
+    int sent;
+    int tag;
+    int error_from;
+    longint due;
+  } wqe_read_t;
+
+  localparam int AckPlain = 0;
+  localparam int AckSeqNak = 1;
+  localparam int AckRnrNak = 2;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+  global_cfg_t global_cfg;
+  logic init_done;
+  logic qpc_sched_cfg_valid;
+  logic sched_qpc_cfg_ready;
+  qp_cfg_t qpc_sched_cfg;
+  logic csr_sched_db_valid;
+  logic sched_csr_db_ready;
+  doorbell_t csr_sched_db;
+  logic sched_csr_db_refused;
+  logic sched_csr_stale_event;
+  logic sched_csr_event_valid;
+  logic csr_sched_event_ready;
+  async_event_t sched_csr_event;
+  logic sched_qpc_err_valid;
+  logic qpc_sched_err_ready;
+  qp_err_t sched_qpc_err;
+  logic sched_dma_wqe_req_valid;
+  logic dma_sched_wqe_req_ready;
+  dma_rd_req_t sched_dma_wqe_req;
+  logic dma_sched_wqe_beat_valid;
+  logic sched_dma_wqe_beat_ready;
+  dma_rd_beat_t dma_sched_wqe_beat;
+  logic sched_dma_pay_req_valid;
+  logic dma_sched_pay_req_ready;
+  dma_rd_req_t sched_dma_pay_req;
+  logic sched_dma_retx_pay_req_valid;
+  logic dma_sched_retx_pay_req_ready;
+  dma_rd_req_t sched_dma_retx_pay_req;
+  logic sched_build_new_valid;
+  logic build_sched_new_ready;
+  tx_req_desc_t sched_build_new_desc;
+  logic sched_build_retx_valid;
+  logic build_sched_retx_ready;
+  tx_req_desc_t sched_build_retx_desc;
+  logic sched_build_epoch_valid;
+  epoch_update_t sched_build_epoch;
+  logic sched_retx_start_valid;
+  logic retx_sched_start_ready;
+  wqe_start_t sched_retx_start;
+  logic retx_sched_rewind_valid;
+  logic sched_retx_rewind_ready;
+  rewind_t retx_sched_rewind;
+  logic retx_sched_progress_valid;
+  logic sched_retx_progress_ready;
+  progress_t retx_sched_progress;
+  logic retx_sched_flushed_valid;
+  logic sched_retx_flushed_ready;
+  qpn_t retx_sched_flushed_qpn;
+  gen_t retx_sched_flushed_gen;
+  slot_t retx_sched_slot;
+  addr_t sched_retx_slot_local_addr;
+  len_t sched_retx_slot_length;
+
+  rcz_sq_sched #(
+      .NUM_QP(NUM_QP),
+      .WQE_INFLIGHT(WQE_INFLIGHT)
+  ) dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .global_cfg                  (global_cfg),
+      .init_done                   (init_done),
+      .qpc_sched_cfg_valid         (qpc_sched_cfg_valid),
+      .sched_qpc_cfg_ready         (sched_qpc_cfg_ready),
+      .qpc_sched_cfg               (qpc_sched_cfg),
+      .csr_sched_db_valid          (csr_sched_db_valid),
+      .sched_csr_db_ready          (sched_csr_db_ready),
+      .csr_sched_db                (csr_sched_db),
+      .sched_csr_db_refused        (sched_csr_db_refused),
+      .sched_csr_stale_event       (sched_csr_stale_event),
+      .sched_csr_event_valid       (sched_csr_event_valid),
+      .csr_sched_event_ready       (csr_sched_event_ready),
+      .sched_csr_event             (sched_csr_event),
+      .sched_qpc_err_valid         (sched_qpc_err_valid),
+      .qpc_sched_err_ready         (qpc_sched_err_ready),
+      .sched_qpc_err               (sched_qpc_err),
+      .sched_dma_wqe_req_valid     (sched_dma_wqe_req_valid),
+      .dma_sched_wqe_req_ready     (dma_sched_wqe_req_ready),
+      .sched_dma_wqe_req           (sched_dma_wqe_req),
+      .dma_sched_wqe_beat_valid    (dma_sched_wqe_beat_valid),
+      .sched_dma_wqe_beat_ready    (sched_dma_wqe_beat_ready),
+      .dma_sched_wqe_beat          (dma_sched_wqe_beat),
+      .sched_dma_pay_req_valid     (sched_dma_pay_req_valid),
+      .dma_sched_pay_req_ready     (dma_sched_pay_req_ready),
+      .sched_dma_pay_req           (sched_dma_pay_req),
+      .sched_dma_retx_pay_req_valid(sched_dma_retx_pay_req_valid),
+      .dma_sched_retx_pay_req_ready(dma_sched_retx_pay_req_ready),
+      .sched_dma_retx_pay_req      (sched_dma_retx_pay_req),
+      .sched_build_new_valid       (sched_build_new_valid),
+      .build_sched_new_ready       (build_sched_new_ready),
+      .sched_build_new_desc        (sched_build_new_desc),
+      .sched_build_retx_valid      (sched_build_retx_valid),
+      .build_sched_retx_ready      (build_sched_retx_ready),
+      .sched_build_retx_desc       (sched_build_retx_desc),
+      .sched_build_epoch_valid     (sched_build_epoch_valid),
+      .sched_build_epoch           (sched_build_epoch),
+      .sched_retx_start_valid      (sched_retx_start_valid),
+      .retx_sched_start_ready      (retx_sched_start_ready),
+      .sched_retx_start            (sched_retx_start),
+      .retx_sched_rewind_valid     (retx_sched_rewind_valid),
+      .sched_retx_rewind_ready     (sched_retx_rewind_ready),
+      .retx_sched_rewind           (retx_sched_rewind),
+      .retx_sched_progress_valid   (retx_sched_progress_valid),
+      .sched_retx_progress_ready   (sched_retx_progress_ready),
+      .retx_sched_progress         (retx_sched_progress),
+      .retx_sched_flushed_valid    (retx_sched_flushed_valid),
+      .sched_retx_flushed_ready    (sched_retx_flushed_ready),
+      .retx_sched_flushed_qpn      (retx_sched_flushed_qpn),
+      .retx_sched_flushed_gen      (retx_sched_flushed_gen),
+      .retx_sched_slot             (retx_sched_slot),
+      .sched_retx_slot_local_addr  (sched_retx_slot_local_addr),
+      .sched_retx_slot_length      (sched_retx_slot_length)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Knobs of the running phase
+  // ---------------------------------------------------------------------------
+
+  string phase_name;
+  int errors;
+  longint cycle;
+  bit model_on;
+  int sink_ready_percent;
+  bit sink_paced;
+  int pay_ready_percent;
+  int start_ready_percent;
+  int wqe_req_ready_percent;
+  int wqe_beat_gap_percent;
+  int wqe_latency_min;
+  int wqe_latency_max;
+  int link_delay;
+  int ack_delay;
+  int drop_permille;
+  int rnr_permille;
+  int rnr_wait_cycles;
+  int timeout_cycles;
+  int host_error_permille;
+  int credits_initial;
+  int credit_period;
+  int sqd_since[NUM_QP];
+
+  // Per-QP model state
+  bit qp_live[NUM_QP];
+  int qp_state[NUM_QP];
+  int qp_gen[NUM_QP];
+  int qp_pmtu[NUM_QP];
+  int qp_max_rd[NUM_QP];
+  longint qp_sq_base[NUM_QP];
+  int qp_log_size[NUM_QP];
+  int qp_sq_psn[NUM_QP];
+  int posted[NUM_QP];
+  int doorbell_pi[NUM_QP];
+  int next_first_psn[NUM_QP];
+
+  // Host memory
+  wqe_t wqes[longint];
+  logic [511:0] host_mem[longint];
+  bit host_error_lines[longint];
+  wqe_read_t wqe_reads[$];
+
+  // Tracker model
+  entry_t ring[NUM_QP][$];
+  int next_start[NUM_QP];
+  int completed[NUM_QP];
+  int una[NUM_QP];
+  int hi_psn[NUM_QP];
+  int lsn[NUM_QP];
+  int reads_out[NUM_QP];
+  bit rnr_wait[NUM_QP];
+  longint rnr_until[NUM_QP];
+  int rnr_psn[NUM_QP];
+  longint last_progress[NUM_QP];
+  bit flushing[NUM_QP];
+  bit unbound_starts[NUM_QP];
+  bit reopening[NUM_QP];
+  bit flushed_sent[NUM_QP];
+  int flush_next[NUM_QP];
+  int comp_status[longint];
+  bit progress_pending[NUM_QP];
+  int progress_reads[NUM_QP];
+  int progress_queue[$];
+  rewind_t rewind_queue[$];
+  progress_t stale_progress_queue[$];
+  longint stale_strobes;
+  int flushed_queue[$];
+  int una_sent[NUM_QP];
+  int oi_sent[NUM_QP];
+  int lsn_sent[NUM_QP];
+  int reads_done_sent[NUM_QP];
+  int reads_started[NUM_QP];
+
+  // Peer model
+  packet_t link_queue[$];
+  ack_t ack_queue[$];
+  int epsn[NUM_QP];
+  int peer_msn[NUM_QP];
+  int peer_credits[NUM_QP];
+  bit peer_silent[NUM_QP];
+
+  // Wire checks
+  int exp_psn[NUM_QP];
+  bit exp_known[NUM_QP];
+  int sink_epoch[NUM_QP];
+  bit epoch_moved[NUM_QP];
+  typedef struct {
+    int psn;
+    longint sent;
+  } recent_t;
+  recent_t recent_rewinds[NUM_QP][$];
+  int wire_hi[NUM_QP];
+  tx_req_desc_t new_descs[$];
+  tx_req_desc_t retx_descs[$];
+  dma_rd_req_t new_pays[$];
+  dma_rd_req_t retx_pays[$];
+  int sink_gap;
+
+  // Counts
+  longint packets_sent;
+  longint packets_stale;
+  longint starts_seen;
+  longint rebinds_seen;
+  longint flushes_seen;
+  longint rewinds_sent;
+  longint events_seen;
+  longint refused_strobes;
+  longint err_events_seen;
+  int expected_events;
+  qp_err_t err_reports[$];
+  int slot_check_qp;
+  bit slot_check_valid;
+  int slot_check_idx;
+  int slot_drive_qp;
+  bit slot_drive_valid;
+  int slot_drive_idx;
+  wqe_t slot_drive_wqe;
+  wqe_t slot_check_wqe;
+  int live_qpns[$];
+  longint slot_checks;
+
+  // Throughput window
+  longint window_start;
+  longint window_end;
+  longint window_packets;
+  longint latency_sum;
+  longint latency_count;
+  longint latency_max;
+  longint ring_block_progress[NUM_QP];
+  bit measure_latency;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  task automatic fail(input string message);
+    errors++;
+    $display("[%0d] %s: ERROR %s", cycle, phase_name, message);
+    if (errors >= MaxErrors) begin
+      $fatal(1, "FAIL sq_sched: stopped after %0d errors", errors);
+      $finish;
+    end
+  endtask
+
+  function automatic int pmask(input longint value);
+    return int'(value & PsnMask);
+  endfunction
+
+  // a strictly before b in PSN order
+  function automatic bit psn_before(input int a, input int b);
+    return (((a - b) & PsnMask) >> (PSN_W - 1)) != 0;
+  endfunction
+
+  function automatic int pdiff(input int a, input int b);
+    return pmask(longint'(a) - longint'(b));
+  endfunction
+
+  // WQEs and completions of one QP generation
+  function automatic longint key(input int qpn, input int idx);
+    return (longint'(qp_gen[qpn]) << 40) | (longint'(qpn) << 24) | longint'(idx & 24'hFFFFFF);
+  endfunction
+
+  function automatic int pmtu_bytes(input int qpn);
+    return 1 << (qp_pmtu[qpn] + 7);
+  endfunction
+
+  // Packets of a message, computed without the RTL's shifts
+  function automatic int packets_of(input longint length, input int pmtu);
+    if (length == 0) return 1;
+    return int'((length + pmtu - 1) / pmtu);
+  endfunction
+
+  function automatic int psn_count(input wqe_t w, input int offset);
+    return (w.opcode == int'(WQE_OP_READ)) ? w.packets - offset : 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Command port and doorbells
+  // ---------------------------------------------------------------------------
+
+  task automatic send_cfg(input int qpn, input cfg_kind_e kind, input qp_state_e state);
+    qp_cfg_t cfg;
+    cfg = '0;
+    cfg.kind = kind;
+    cfg.qpn = qpn_t'(qpn);
+    cfg.gen = gen_t'(qp_gen[qpn]);
+    cfg.state = state;
+    cfg.attr.pmtu = pmtu_e'(qp_pmtu[qpn]);
+    cfg.attr.max_rd_atomic = 5'(qp_max_rd[qpn]);
+    cfg.attr.sq_psn = wire_psn_t'(qp_sq_psn[qpn]);
+    cfg.queues.sq_base = addr_t'(qp_sq_base[qpn]);
+    cfg.queues.sq_log_size = 4'(qp_log_size[qpn]);
+    @(posedge clk);
+    qpc_sched_cfg_valid <= 1'b1;
+    qpc_sched_cfg <= cfg;
+    do @(posedge clk); while (!sched_qpc_cfg_ready);
+    qpc_sched_cfg_valid <= 1'b0;
+    if (kind != CFG_ATTR) qp_state[qpn] = int'(state);
+    sqd_since[qpn] = int'(cycle);
+    if (state == QPS_ERR && kind == CFG_STATE) begin
+      flushing[qpn] = 1'b1;
+    end
+  endtask
+
+  task automatic ring_doorbell(input int qpn, input int pi);
+    @(posedge clk);
+    csr_sched_db_valid <= 1'b1;
+    csr_sched_db <= '{qpn: qpn_t'(qpn), producer_index: wqe_idx_t'(pi)};
+    do @(posedge clk); while (!sched_csr_db_ready);
+    csr_sched_db_valid <= 1'b0;
+  endtask
+
+  // Create a QP and bring it to RTS
+  task automatic open_qp(input int qpn, input int pmtu, input int max_rd, input int log_size);
+    if (!qp_live[qpn]) live_qpns.push_back(qpn);
+    // A QP created again ignores its old traffic until the row reset is applied
+    reopening[qpn] = 1'b1;
+    qp_gen[qpn] = (qp_gen[qpn] + 1) & 8'hFF;
+    qp_pmtu[qpn] = pmtu;
+    qp_max_rd[qpn] = max_rd;
+    qp_log_size[qpn] = log_size;
+    qp_sq_base[qpn] = (longint'(qpn) << 24) | (64'h1 << 40) | (longint'($urandom_range(0, 7)) << 7);
+    qp_sq_psn[qpn] = $urandom_range(0, 1) ? pmask($urandom) :
+        pmask(PsnMask - $urandom_range(0, 40));
+    send_cfg(qpn, CFG_ROW_RESET, QPS_RST);
+    // The epoch update follows the command by a cycle; until the sink has it, old descriptors
+    // of the QP would look current
+    repeat (2) @(posedge clk);
+    reopening[qpn] = 1'b0;
+    qp_live[qpn] = 1'b1;
+    posted[qpn] = 0;
+    doorbell_pi[qpn] = 0;
+    next_first_psn[qpn] = qp_sq_psn[qpn];
+    ring[qpn].delete();
+    next_start[qpn] = 0;
+    completed[qpn] = 0;
+    una[qpn] = qp_sq_psn[qpn];
+    hi_psn[qpn] = qp_sq_psn[qpn];
+    lsn[qpn] = credits_initial;
+    reads_out[qpn] = 0;
+    rnr_wait[qpn] = 1'b0;
+    last_progress[qpn] = cycle;
+    unbound_starts[qpn] = 1'b0;
+    flushing[qpn] = 1'b0;
+    flushed_sent[qpn] = 1'b0;
+    flush_next[qpn] = 0;
+    progress_pending[qpn] = 1'b0;
+    progress_reads[qpn] = 0;
+    una_sent[qpn] = qp_sq_psn[qpn];
+    oi_sent[qpn] = 0;
+    lsn_sent[qpn] = 0;
+    reads_done_sent[qpn] = 0;
+    reads_started[qpn] = 0;
+    epsn[qpn] = qp_sq_psn[qpn];
+    peer_msn[qpn] = 0;
+    peer_credits[qpn] = credits_initial;
+    peer_silent[qpn] = 1'b0;
+    exp_psn[qpn] = qp_sq_psn[qpn];
+    exp_known[qpn] = 1'b1;
+    epoch_moved[qpn] = 1'b0;
+    recent_rewinds[qpn].delete();
+    wire_hi[qpn] = qp_sq_psn[qpn];
+    send_cfg(qpn, CFG_ATTR, QPS_RST);
+    send_cfg(qpn, CFG_STATE, QPS_INIT);
+    send_cfg(qpn, CFG_STATE, QPS_RTR);
+    send_cfg(qpn, CFG_ATTR, QPS_RTR);
+    send_cfg(qpn, CFG_STATE, QPS_RTS);
+  endtask
+
+  // Write one WQE into the host SQ
+  task automatic post_wqe(input int qpn, input int opcode, input longint length, input bit inl,
+                          input bit host_error);
+    wqe_t w;
+    longint addr;
+    sq_wqe_ctrl_t ctrl;
+    int idx;
+    idx = posted[qpn];
+    w.opcode = opcode;
+    w.inline_flag = inl;
+    w.length = length;
+    w.local_addr = {$urandom, $urandom} & 64'h0000_7FFF_FFFF_FFFF;
+    w.remote_addr = {$urandom, $urandom};
+    w.rkey = $urandom;
+    w.inline_data = {16{$urandom}};
+    w.host_error = host_error;
+    w.packets = packets_of(length, pmtu_bytes(qpn));
+    w.expect_status = int'(WC_SUCCESS);
+    if (opcode != int'(WQE_OP_WRITE) && opcode != int'(WQE_OP_SEND) &&
+        opcode != int'(WQE_OP_READ)) begin
+      w.expect_status = int'(WC_LOC_QP_OP_ERR);
+    end else if (length > 64'h8000_0000 || w.packets > (1 << (PSN_W - 2)) ||
+                 (inl && opcode != int'(WQE_OP_READ) && length > 64)) begin
+      w.expect_status = int'(WC_LOC_LEN_ERR);
+    end else if (opcode == int'(WQE_OP_READ) && qp_max_rd[qpn] == 0) begin
+      w.expect_status = int'(WC_LOC_QP_OP_ERR);
+    end
+    if (host_error) w.expect_status = int'(WC_HOST_ERR);
+    w.first_psn = next_first_psn[qpn];
+    if (w.expect_status == int'(WC_SUCCESS)) begin
+      next_first_psn[qpn] = pmask(next_first_psn[qpn] + w.packets);
+    end
+    wqes[key(qpn, idx)] = w;
+    ctrl = '0;
+    ctrl.opcode = 8'(opcode);
+    ctrl.flags = {7'd0, inl};
+    ctrl.length = len_t'(length);
+    ctrl.local_addr = addr_t'(w.local_addr);
+    ctrl.remote_addr = addr_t'(w.remote_addr);
+    ctrl.rkey = w.rkey;
+    addr = qp_sq_base[qpn] + longint'(idx % (1 << qp_log_size[qpn])) * 128;
+    host_mem[addr>>6] = ctrl;
+    host_mem[(addr>>6)+1] = w.inline_data;
+    if (host_error_lines.exists(addr >> 6)) host_error_lines.delete(addr >> 6);
+    if (host_error) host_error_lines[addr>>6] = 1'b1;
+    posted[qpn]++;
+  endtask
+
+  // Pick a WQE from the phase's mix
+  task automatic post_random(input int qpn, input int mix);
+    int pick;
+    int opcode;
+    longint length;
+    bit inl;
+    pick = $urandom_range(0, 99);
+    opcode = (pick < 35) ? int'(WQE_OP_WRITE) : (pick < 70) ? int'(WQE_OP_SEND) : int'(WQE_OP_READ);
+    if (mix == 1) opcode = int'(WQE_OP_WRITE);
+    if (qp_max_rd[qpn] == 0 && opcode == int'(WQE_OP_READ)) opcode = int'(WQE_OP_SEND);
+    pick = $urandom_range(0, 99);
+    if (pick < 10) length = 0;
+    else if (pick < 45) length = $urandom_range(1, 64);
+    else if (pick < 60) length = pmtu_bytes(qpn) * $urandom_range(1, 3);
+    else if (pick < 90) length = $urandom_range(65, 3 * pmtu_bytes(qpn) + 17);
+    else length = $urandom_range(1, 40000);
+    inl = (length <= 64) && ($urandom_range(0, 1) == 1) && opcode != int'(WQE_OP_READ);
+    if (mix == 1) begin
+      length = 64;
+      inl = 1'b1;
+    end
+    post_wqe(qpn, opcode, length, inl, host_error_permille != 0 && $urandom_range(0, 999
+             ) < host_error_permille);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tracker model
+  // ---------------------------------------------------------------------------
+
+  // Remember the newest state and send it once the port is free
+  task automatic queue_progress(input int qpn);
+    if (!progress_pending[qpn]) begin
+      progress_pending[qpn] = 1'b1;
+      progress_queue.push_back(qpn);
+    end
+  endtask
+
+  // Complete ring entries whose last PSN is acknowledged
+  task automatic complete_acked(input int qpn);
+    while (ring[qpn].size() != 0) begin
+      entry_t head;
+      int last_psn;
+      head = ring[qpn][0];
+      last_psn = pmask(head.first_psn + head.packets - 1);
+      if (!psn_before(last_psn, una[qpn])) break;
+      void'(ring[qpn].pop_front());
+      if (comp_status.exists(key(qpn, head.idx))) begin
+        fail($sformatf("QP %0d WQE %0d completed twice", qpn, head.idx));
+      end
+      comp_status[key(qpn, head.idx)] = int'(WC_SUCCESS);
+      completed[qpn] = head.idx + 1;
+      if (head.opcode == int'(WQE_OP_READ)) begin
+        reads_out[qpn]--;
+        progress_reads[qpn]++;
+      end
+    end
+  endtask
+
+  function automatic int find_entry(input int qpn, input int psn);
+    for (int index = 0; index < ring[qpn].size(); index++) begin
+      if (!psn_before(
+              psn, ring[qpn][index].first_psn
+          ) && psn_before(
+              psn, pmask(ring[qpn][index].first_psn + ring[qpn][index].packets)
+          )) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Send a rewind to psn, and mark slots the scheduler gives back
+  task automatic rewind_to(input int qpn, input int psn, input rewind_reason_e reason);
+    int index;
+    rewind_t rw;
+    index = find_entry(qpn, psn);
+    if (index < 0) return;
+    if (reason == REWIND_TIMEOUT || reason == REWIND_RNR || !ring[qpn][index].bound) begin
+      for (int later = index; later < ring[qpn].size(); later++) ring[qpn][later].bound = 1'b0;
+      unbound_starts[qpn] = 1'b1;
+    end
+    rw = '0;
+    rw.qpn = qpn_t'(qpn);
+    rw.gen = gen_t'(qp_gen[qpn]);
+    rw.reason = reason;
+    rw.wqe_idx = wqe_idx_t'(ring[qpn][index].idx);
+    rw.slot = slot_t'(ring[qpn][index].slot);
+    rw.psn = wire_psn_t'(psn);
+    rw.packet_offset = 24'(pdiff(psn, ring[qpn][index].first_psn));
+    rewind_queue.push_back(rw);
+    rewinds_sent++;
+    recent_rewinds[qpn].push_back('{psn: psn, sent: cycle});
+    last_progress[qpn] = cycle;
+  endtask
+
+  // An ACK or NAK reaches the tracker
+  task automatic tracker_ack(input ack_t ack);
+    int qpn;
+    qpn = ack.qpn;
+    if (!qp_live[qpn] || flushing[qpn] || ack.gen != qp_gen[qpn]) return;
+    lsn[qpn] = pmask(ack.msn + ack.credits);
+    if (ack.kind == AckPlain) begin
+      if (!psn_before(ack.psn, una[qpn]) && psn_before(ack.psn, hi_psn[qpn])) begin
+        una[qpn] = pmask(ack.psn + 1);
+        last_progress[qpn] = cycle;
+      end
+      complete_acked(qpn);
+      queue_progress(qpn);
+    end else if (!psn_before(
+            ack.psn, una[qpn]
+        ) && psn_before(
+            ack.psn, hi_psn[qpn]
+        ) && !rnr_wait[qpn]) begin
+      if (ack.psn != una[qpn]) last_progress[qpn] = cycle;
+      una[qpn] = ack.psn;
+      complete_acked(qpn);
+      if (ack.kind == AckRnrNak) begin
+        rnr_wait[qpn]  = 1'b1;
+        rnr_until[qpn] = cycle + rnr_wait_cycles;
+        rnr_psn[qpn]   = ack.psn;
+        for (int index = 0; index < ring[qpn].size(); index++) ring[qpn][index].bound = 1'b0;
+        unbound_starts[qpn] = 1'b1;
+        queue_progress(qpn);
+      end else begin
+        queue_progress(qpn);
+        rewind_to(qpn, ack.psn, REWIND_SEQ_NAK);
+      end
+    end
+  endtask
+
+  // Timers: the RNR wait and the ACK timeout
+  task automatic tracker_timers();
+    foreach (live_qpns[index]) begin
+      int qpn;
+      qpn = live_qpns[index];
+      if (flushing[qpn]) continue;
+      if (credit_period != 0 && cycle % credit_period == 0) peer_credits[qpn]++;
+      if (rnr_wait[qpn]) begin
+        if (cycle >= rnr_until[qpn]) begin
+          rnr_wait[qpn] = 1'b0;
+          queue_progress(qpn);
+          rewind_to(qpn, rnr_psn[qpn], REWIND_RNR);
+        end
+      end else if (timeout_cycles != 0 && una[qpn] != hi_psn[qpn] &&
+                   cycle - last_progress[qpn] > timeout_cycles) begin
+        rewind_to(qpn, una[qpn], REWIND_TIMEOUT);
+      end
+    end
+  endtask
+
+  // Started, rebound and flushed WQEs reach the tracker
+  task automatic tracker_start(input wqe_start_t event_in);
+    int qpn;
+    qpn = int'(event_in.qpn);
+    if (reopening[qpn]) return;
+    for (int index = 0; index < int'(event_in.count); index++) begin
+      wqe_start_entry_t e;
+      wqe_t w;
+      e = event_in.entries[index];
+      if (event_in.flush) begin
+        int status;
+        flushes_seen++;
+        if (!flushing[qpn]) fail($sformatf("QP %0d flush entry outside a flush", qpn));
+        if (int'(e.wqe_idx) != (flush_next[qpn] & 16'hFFFF)) begin
+          fail($sformatf("QP %0d flush of WQE %0d, expected %0d", qpn, e.wqe_idx, flush_next[qpn]));
+        end
+        w = wqes[key(qpn, flush_next[qpn])];
+        status = (w.expect_status != int'(WC_SUCCESS) && flush_next[qpn] == next_start[qpn]) ?
+            w.expect_status : int'(WC_WR_FLUSH_ERR);
+        if (int'(event_in.flush_status) != status) begin
+          fail($sformatf(
+               "QP %0d WQE %0d flush status %0d, expected %0d",
+               qpn,
+               e.wqe_idx,
+               event_in.flush_status,
+               status
+               ));
+        end
+        if (comp_status.exists(key(qpn, flush_next[qpn]))) begin
+          fail($sformatf("QP %0d WQE %0d flushed after completing", qpn, flush_next[qpn]));
+        end
+        comp_status[key(qpn, flush_next[qpn])] = int'(event_in.flush_status);
+        flush_next[qpn]++;
+        continue;
+      end
+      if (event_in.rebind) begin
+        int found;
+        rebinds_seen++;
+        unbound_starts[qpn] = 1'b0;
+        found = 0;
+        for (int pos = 0; pos < ring[qpn].size(); pos++) begin
+          if ((ring[qpn][pos].idx & 16'hFFFF) == int'(e.wqe_idx)) begin
+            ring[qpn][pos].slot = int'(e.slot);
+            ring[qpn][pos].bound = 1'b1;
+            found = 1;
+          end
+        end
+        if (found == 0 && !psn_before(int'(e.wqe_idx), completed[qpn] & 16'hFFFF)) begin
+          fail($sformatf("QP %0d rebind of WQE %0d not in the ring", qpn, e.wqe_idx));
+        end
+        continue;
+      end
+      starts_seen++;
+      if (qp_state[qpn] == int'(QPS_SQD) && cycle > sqd_since[qpn]) begin
+        fail($sformatf("QP %0d started WQE %0d in SQD", qpn, e.wqe_idx));
+      end
+      if (int'(e.wqe_idx) != (next_start[qpn] & 16'hFFFF)) begin
+        fail($sformatf("QP %0d started WQE %0d, expected %0d", qpn, e.wqe_idx, next_start[qpn]));
+        continue;
+      end
+      w = wqes[key(qpn, next_start[qpn])];
+      if (w.expect_status != int'(WC_SUCCESS)) begin
+        fail($sformatf("QP %0d started bad WQE %0d", qpn, next_start[qpn]));
+      end
+      if (int'(e.first_psn) != w.first_psn || int'(e.packets) != w.packets ||
+          int'(e.opcode) != w.opcode || longint'(e.length) != w.length) begin
+        fail($sformatf(
+             "QP %0d WQE %0d start fields psn %0h/%0h packets %0d/%0d",
+             qpn,
+             next_start[qpn],
+             e.first_psn,
+             w.first_psn,
+             e.packets,
+             w.packets
+             ));
+      end
+      // Limits as the tracker last reported them
+      if (ring[qpn].size() >= WQE_INFLIGHT) begin
+        fail($sformatf(
+             "QP %0d started WQE %0d with %0d in flight", qpn, next_start[qpn], ring[qpn].size()));
+      end
+      if (w.opcode == int'(WQE_OP_SEND) && psn_before(
+              lsn_sent[qpn], pmask(next_start[qpn] + 1)
+          ) && oi_sent[qpn] != next_start[qpn]) begin
+        fail($sformatf(
+             "QP %0d Send SSN %0d past LSN %0d while WQE %0d incomplete",
+             qpn,
+             next_start[qpn] + 1,
+             lsn_sent[qpn],
+             oi_sent[qpn]
+             ));
+      end
+      if (w.opcode == int'(WQE_OP_READ)) begin
+        if (reads_started[qpn] - reads_done_sent[qpn] >= qp_max_rd[qpn]) begin
+          fail($sformatf(
+               "QP %0d Read started with %0d outstanding",
+               qpn,
+               reads_started[qpn] - reads_done_sent[qpn]
+               ));
+        end
+        reads_started[qpn]++;
+        reads_out[qpn]++;
+      end
+      // A start that crossed a releasing rewind carries a slot given back since
+      ring[qpn].push_back('{idx: next_start[qpn], first_psn: w.first_psn, packets: w.packets,
+                          opcode: w.opcode, slot: int'(e.slot), bound: !unbound_starts[qpn]});
+      next_start[qpn]++;
+    end
+  endtask
+
+  // Flush the ring in ERR, then report it flushed
+  task automatic tracker_flush();
+    foreach (live_qpns[index]) begin
+      int qpn;
+      qpn = live_qpns[index];
+      if (!flushing[qpn] || flushed_sent[qpn]) continue;
+      while (ring[qpn].size() != 0) begin
+        entry_t head;
+        head = ring[qpn].pop_front();
+        if (!comp_status.exists(key(qpn, head.idx))) begin
+          comp_status[key(qpn, head.idx)] = int'(WC_WR_FLUSH_ERR);
+        end
+      end
+      flush_next[qpn]   = next_start[qpn];
+      flushed_sent[qpn] = 1'b1;
+      flushed_queue.push_back(qpn);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Peer model
+  // ---------------------------------------------------------------------------
+
+  task automatic peer_packet(input packet_t packet);
+    int   qpn;
+    ack_t ack;
+    qpn = packet.qpn;
+    if (packet.gen != qp_gen[qpn] || !qp_live[qpn]) return;
+    ack.qpn = qpn;
+    ack.gen = packet.gen;
+    ack.due = cycle + ack_delay;
+    if (packet.psn == epsn[qpn]) begin
+      if (packet.first_of_send && rnr_permille != 0 && $urandom_range(0, 999) < rnr_permille) begin
+        if (!peer_silent[qpn]) begin
+          ack.kind = AckRnrNak;
+          ack.psn = packet.psn;
+          ack.msn = peer_msn[qpn];
+          ack.credits = peer_credits[qpn];
+          ack_queue.push_back(ack);
+          peer_silent[qpn] = 1'b1;
+        end
+        return;
+      end
+      epsn[qpn] = pmask(epsn[qpn] + packet.count);
+      peer_silent[qpn] = 1'b0;
+      if (packet.message_end) peer_msn[qpn] = pmask(peer_msn[qpn] + 1);
+      if (packet.message_end && packet.is_send && peer_credits[qpn] > 0) peer_credits[qpn]--;
+      ack.kind = AckPlain;
+      ack.psn  = pmask(epsn[qpn] - 1);
+    end else if (psn_before(packet.psn, epsn[qpn])) begin
+      ack.kind = AckPlain;
+      ack.psn  = pmask(epsn[qpn] - 1);
+    end else begin
+      if (peer_silent[qpn]) return;
+      peer_silent[qpn] = 1'b1;
+      ack.kind = AckSeqNak;
+      ack.psn = epsn[qpn];
+    end
+    ack.msn = peer_msn[qpn];
+    ack.credits = peer_credits[qpn];
+    ack_queue.push_back(ack);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Builder sink: every descriptor against an independent segmentation
+  // ---------------------------------------------------------------------------
+
+  // The lowest PSN a rewind may restart from: a recent rewind's PSN, or the oldest
+  // unacknowledged PSN
+  function automatic int rewind_floor(input int qpn);
+    int floor_psn;
+    while (recent_rewinds[qpn].size() != 0 && cycle - recent_rewinds[qpn][0].sent > 4000) begin
+      void'(recent_rewinds[qpn].pop_front());
+    end
+    floor_psn = una_sent[qpn];
+    foreach (recent_rewinds[qpn][index]) begin
+      if (psn_before(recent_rewinds[qpn][index].psn, floor_psn))
+        floor_psn = recent_rewinds[qpn][index].psn;
+    end
+    return floor_psn;
+  endfunction
+
+  // Find the WQE and packet offset holding psn, searching from the oldest incomplete WQE
+  task automatic locate(input int qpn, input int psn, output int idx, output int offset,
+                        output bit found);
+    found = 1'b0;
+    idx = 0;
+    offset = 0;
+    for (
+        int candidate = completed[qpn] > 64 ? completed[qpn] - 64 : 0;
+        candidate < posted[qpn];
+        candidate++
+    ) begin
+      wqe_t w;
+      w = wqes[key(qpn, candidate)];
+      if (w.expect_status != int'(WC_SUCCESS) || psn_before(psn, w.first_psn)) break;
+      if (psn_before(psn, pmask(w.first_psn + w.packets))) begin
+        idx = candidate;
+        offset = pdiff(psn, w.first_psn);
+        found = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  task automatic check_descriptor(input tx_req_desc_t desc, input bit retx);
+    int qpn;
+    int psn;
+    int idx;
+    int offset;
+    bit found;
+    wqe_t w;
+    int pmtu;
+    int count;
+    logic [7:0] opcode;
+    longint byte_offset;
+    longint payload;
+    bit first;
+    bit last;
+    qpn = int'(desc.qpn);
+    psn = int'(desc.psn);
+    if (int'(desc.epoch) != sink_epoch[qpn] || reopening[qpn]) begin
+      packets_stale++;
+      return;
+    end
+    packets_sent++;
+    if (cycle >= window_start && cycle < window_end) window_packets++;
+    if (measure_latency && ring_block_progress[qpn] >= 0) begin
+      longint latency;
+      latency = cycle - ring_block_progress[qpn];
+      latency_sum += latency;
+      latency_count++;
+      if (latency > latency_max) latency_max = latency;
+      if (latency > 11)
+        $display("[%0d] slow: progress at %0d, PSN %0h", cycle, ring_block_progress[qpn], psn);
+      ring_block_progress[qpn] = -1;
+    end
+    locate(qpn, psn, idx, offset, found);
+    if (!found) begin
+      fail($sformatf("QP %0d descriptor PSN %0h belongs to no posted WQE", qpn, psn));
+      return;
+    end
+    w = wqes[key(qpn, idx)];
+    pmtu = pmtu_bytes(qpn);
+    count = psn_count(w, offset);
+
+    // PSN order on the wire
+    if (psn != exp_psn[qpn]) begin
+      bit ok;
+      ok = 1'b0;
+      if (epoch_moved[qpn] && !psn_before(
+              exp_psn[qpn], psn
+          ) && !psn_before(
+              psn, rewind_floor(qpn)
+          )) begin
+        ok = 1'b1;
+      end
+      if (psn_before(exp_psn[qpn], psn) && !psn_before(una_sent[qpn], psn)) ok = 1'b1;
+      if (!ok) begin
+        fail($sformatf(
+             "QP %0d PSN %0h, expected %0h (una %0h)", qpn, psn, exp_psn[qpn], una_sent[qpn]));
+      end
+    end
+    epoch_moved[qpn] = 1'b0;
+    exp_psn[qpn] = pmask(psn + count);
+    if (psn_before(psn, wire_hi[qpn]) && !retx) begin
+      fail($sformatf("QP %0d re-sent PSN %0h on the new-request port", qpn, psn));
+    end
+    if (psn_before(wire_hi[qpn], pmask(psn + count))) wire_hi[qpn] = pmask(psn + count);
+
+    // Window as the tracker last reported it
+    if (!psn_before(psn, una_sent[qpn]) && pdiff(psn, una_sent[qpn]) >= WINDOW_PKTS) begin
+      fail($sformatf("QP %0d PSN %0h beyond the window from %0h", qpn, psn, una_sent[qpn]));
+    end
+
+    // Fields from the segmentation of the WQE
+    byte_offset = longint'(offset) * pmtu;
+    first = offset == 0;
+    last = (w.opcode == int'(WQE_OP_READ)) || (offset == w.packets - 1);
+    if (w.opcode == int'(WQE_OP_READ)) opcode = OP_READ_REQUEST;
+    else if (w.opcode == int'(WQE_OP_SEND))
+      opcode = (first && last) ? OP_SEND_ONLY : first ? OP_SEND_FIRST : last ? OP_SEND_LAST :
+          OP_SEND_MIDDLE;
+    else
+      opcode = (first && last) ? OP_WRITE_ONLY : first ? OP_WRITE_FIRST : last ? OP_WRITE_LAST :
+          OP_WRITE_MIDDLE;
+    payload = (w.opcode == int'(WQE_OP_READ)) ? 0 : last ? w.length - byte_offset : pmtu;
+    if (desc.opcode != opcode) begin
+      fail($sformatf("QP %0d PSN %0h opcode %0h, expected %0h", qpn, psn, desc.opcode, opcode));
+    end
+    if (desc.ack_req != (last || w.opcode == int'(WQE_OP_READ) || (psn % 16) == 15)) begin
+      fail($sformatf("QP %0d PSN %0h AckReq %0d", qpn, psn, desc.ack_req));
+    end
+    if (longint'(desc.payload_length) != payload) begin
+      fail($sformatf(
+           "QP %0d PSN %0h payload %0d, expected %0d", qpn, psn, desc.payload_length, payload));
+    end
+    if (w.opcode == int'(WQE_OP_READ)) begin
+      if (desc.reth_va != addr_t'(w.remote_addr + byte_offset) || desc.reth_rkey != w.rkey ||
+          longint'(desc.reth_length) != w.length - byte_offset) begin
+        fail($sformatf("QP %0d PSN %0h Read RETH %0h/%0d", qpn, psn, desc.reth_va, desc.reth_length
+             ));
+      end
+    end else if (w.opcode == int'(WQE_OP_WRITE) && first) begin
+      if (desc.reth_va != addr_t'(w.remote_addr) || desc.reth_rkey != w.rkey ||
+          longint'(desc.reth_length) != w.length) begin
+        fail($sformatf("QP %0d PSN %0h Write RETH", qpn, psn));
+      end
+    end else if (desc.reth_va != '0 || desc.reth_length != '0) begin
+      fail($sformatf("QP %0d PSN %0h RETH on a packet without one", qpn, psn));
+    end
+    if (w.inline_flag && w.opcode != int'(WQE_OP_READ)) begin
+      if (!desc.payload_inline || desc.inline_data != w.inline_data) begin
+        fail($sformatf("QP %0d PSN %0h inline data", qpn, psn));
+      end
+    end else if (desc.payload_inline) begin
+      fail($sformatf("QP %0d PSN %0h marked inline", qpn, psn));
+    end else if (payload != 0 && desc.payload_offset != 6'(w.local_addr + byte_offset)) begin
+      fail($sformatf("QP %0d PSN %0h payload offset", qpn, psn));
+    end
+
+    // Hand the packet to the link, which may lose it
+    if (psn_before(hi_psn[qpn], pmask(psn + count))) hi_psn[qpn] = pmask(psn + count);
+    if (drop_permille != 0 && $urandom_range(0, 999) < drop_permille) return;
+    link_queue.push_back('{qpn: qpn, gen: qp_gen[qpn], psn: psn, count: count,
+                         message_end: last, is_send: w.opcode == int'(WQE_OP_SEND),
+                         first_of_send: w.opcode == int'(WQE_OP_SEND) && first,
+                         due: cycle + link_delay});
+  endtask
+
+  // Pair each descriptor with its payload read on the same client
+  task automatic pair_payloads(ref tx_req_desc_t descs[$], ref dma_rd_req_t pays[$],
+                               input string port);
+    while (descs.size() != 0) begin
+      tx_req_desc_t desc;
+      desc = descs[0];
+      if (desc.payload_inline || desc.payload_length == '0) begin
+        void'(descs.pop_front());
+        continue;
+      end
+      if (pays.size() == 0) break;
+      if (pays[0].length != desc.payload_length || pays[0].addr[5:0] != desc.payload_offset) begin
+        fail($sformatf(
+             "%s payload read %0h/%0d for PSN %0h of QP %0d",
+             port,
+             pays[0].addr,
+             pays[0].length,
+             desc.psn,
+             desc.qpn
+             ));
+      end else if (int'(desc.epoch) == sink_epoch[int'(desc.qpn)]) begin
+        int idx;
+        int offset;
+        bit found;
+        locate(int'(desc.qpn), int'(desc.psn), idx, offset, found);
+        if (found && pays[0].addr != addr_t'(wqes[key(
+                int'(desc.qpn), idx
+            )].local_addr + longint'(offset) * pmtu_bytes(
+                int'(desc.qpn)
+            ))) begin
+          fail($sformatf("%s payload address %0h for PSN %0h", port, pays[0].addr, desc.psn));
+        end
+      end
+      void'(descs.pop_front());
+      void'(pays.pop_front());
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Cycle model
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // Optional trace of one QP for debugging: +trace=QPN
+  int trace_qpn;
+  initial if (!$value$plusargs("trace=%d", trace_qpn)) trace_qpn = -1;
+  always @(posedge clk) begin
+    if (trace_qpn >= 0 && rst_n) begin
+      if (dut.mod_valid && int'(dut.stage_s2_q.op.qpn) == trace_qpn) begin
+        $display(
+            "[%0d] trace op %s sched %0d park %0d send %0d/%0d psn %0h fetch %0d pi %0d start %0d oi %0d una %0h epoch %0d slotv %0d",
+            cycle, dut.stage_s2_q.op.kind.name(), dut.mod_row_new.sched, dut.mod_row_new.park,
+            dut.mod_row_new.send_wqe, dut.mod_row_new.send_offset, dut.mod_row_new.next_psn,
+            dut.mod_row_new.fetch_idx, dut.mod_row_new.pi, dut.mod_row_new.started_end,
+            dut.mod_row_new.oldest_incomplete, dut.mod_row_new.una, dut.mod_row_new.epoch,
+            dut.mod_row_new.send_slot_valid);
+        $display(
+            "[%0d] trace pushes active %0d visit %0d load %0d rewind %0d slot_wait %0d walk %0d/%0d+%0d %0d/%0d+%0d head %0d/%0d known %0d busy %0d slot %0d tail %0d",
+            cycle, dut.active_push, dut.visit_push, dut.load_valid, dut.rewind_push,
+            dut.slot_wait_push, dut.walk_push.first.valid, dut.walk_push.first.start,
+            dut.walk_push.first.count, dut.walk_push.second.valid, dut.walk_push.second.start,
+            dut.walk_push.second.count, dut.mod_row_new.head_wqe, dut.mod_row_new.head_slot,
+            dut.mod_row_new.head_known, dut.mod_row_new.walk_busy, dut.mod_row_new.send_slot,
+            dut.mod_row_new.tail_slot);
+      end
+      if (sched_build_new_valid && build_sched_new_ready && int'(sched_build_new_desc.qpn) == trace_qpn)
+        $display(
+            "[%0d] trace new psn %0h epoch %0d op %0h",
+            cycle,
+            sched_build_new_desc.psn,
+            sched_build_new_desc.epoch,
+            sched_build_new_desc.opcode
+        );
+      if (sched_build_retx_valid && build_sched_retx_ready && int'(sched_build_retx_desc.qpn) == trace_qpn)
+        $display(
+            "[%0d] trace retx psn %0h epoch %0d op %0h",
+            cycle,
+            sched_build_retx_desc.psn,
+            sched_build_retx_desc.epoch,
+            sched_build_retx_desc.opcode
+        );
+      if (sched_build_epoch_valid && int'(sched_build_epoch.qpn) == trace_qpn)
+        $display("[%0d] trace epoch %0d", cycle, sched_build_epoch.epoch);
+      if (retx_sched_rewind_valid && sched_retx_rewind_ready && int'(retx_sched_rewind.qpn) == trace_qpn)
+        $display(
+            "[%0d] trace rewind %s wqe %0d psn %0h offset %0d slot %0d",
+            cycle,
+            retx_sched_rewind.reason.name(),
+            retx_sched_rewind.wqe_idx,
+            retx_sched_rewind.psn,
+            retx_sched_rewind.packet_offset,
+            retx_sched_rewind.slot
+        );
+      if (retx_sched_progress_valid && sched_retx_progress_ready && int'(retx_sched_progress.qpn) == trace_qpn)
+        $display(
+            "[%0d] trace progress una %0h oi %0d rnr %0d lsn %0h",
+            cycle,
+            retx_sched_progress.oldest_unacked_psn,
+            retx_sched_progress.oldest_incomplete,
+            retx_sched_progress.rnr_wait,
+            retx_sched_progress.lsn
+        );
+      if (dut.u_emit.take && int'(dut.u_emit.ld_q.qpn) == trace_qpn)
+        $display(
+            "[%0d] trace take rewind %0d halt %0d",
+            cycle,
+            dut.u_emit.ld_q.rewind_visit,
+            dut.u_emit.ld_q.halt
+        );
+      if (dut.u_emit.action == 1 && int'(dut.u_emit.qpn_q) == trace_qpn)
+        $display(
+            "[%0d] trace end %s slot %0d valid %0d state %0d data %0d wqe %0d fetch %0d",
+            cycle,
+            dut.u_emit.end_reason.name(),
+            dut.u_emit.ctx_q.send_slot,
+            dut.u_emit.ctx_q.send_slot_valid,
+            dut.u_emit.pool_emit_state,
+            dut.u_emit.data_valid_q,
+            dut.u_emit.ctx_q.send_wqe,
+            dut.u_emit.ctx_q.fetch_idx
+        );
+      if (sched_retx_start_valid && retx_sched_start_ready && int'(sched_retx_start.qpn) == trace_qpn)
+        $display(
+            "[%0d] trace start count %0d first %0d rebind %0d flush %0d",
+            cycle,
+            sched_retx_start.count,
+            sched_retx_start.entries[0].wqe_idx,
+            sched_retx_start.rebind,
+            sched_retx_start.flush
+        );
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !model_on) begin
+      build_sched_new_ready <= 1'b0;
+      build_sched_retx_ready <= 1'b0;
+      dma_sched_pay_req_ready <= 1'b0;
+      dma_sched_retx_pay_req_ready <= 1'b0;
+      retx_sched_start_ready <= 1'b0;
+      dma_sched_wqe_req_ready <= 1'b0;
+      dma_sched_wqe_beat_valid <= 1'b0;
+      retx_sched_progress_valid <= 1'b0;
+      retx_sched_rewind_valid <= 1'b0;
+      retx_sched_flushed_valid <= 1'b0;
+      csr_sched_event_ready <= 1'b1;
+      qpc_sched_err_ready <= 1'b1;
+      retx_sched_slot <= '0;
+    end else begin
+      // Epoch updates first, so a descriptor of the new epoch counts
+      if (sched_build_epoch_valid) begin
+        sink_epoch[int'(sched_build_epoch.qpn)]  = int'(sched_build_epoch.epoch);
+        epoch_moved[int'(sched_build_epoch.qpn)] = 1'b1;
+      end
+
+      // Builder sink
+      if (sched_build_retx_valid && build_sched_retx_ready) begin
+        check_descriptor(sched_build_retx_desc, 1'b1);
+        retx_descs.push_back(sched_build_retx_desc);
+      end
+      if (sched_build_new_valid && build_sched_new_ready) begin
+        check_descriptor(sched_build_new_desc, 1'b0);
+        new_descs.push_back(sched_build_new_desc);
+      end
+      if (sched_dma_pay_req_valid && dma_sched_pay_req_ready) new_pays.push_back(sched_dma_pay_req);
+      if (sched_dma_retx_pay_req_valid && dma_sched_retx_pay_req_ready) begin
+        retx_pays.push_back(sched_dma_retx_pay_req);
+      end
+      pair_payloads(new_descs, new_pays, "request payload");
+      pair_payloads(retx_descs, retx_pays, "retransmit payload");
+
+      // Tracker inputs
+      if (sched_retx_start_valid && retx_sched_start_ready) tracker_start(sched_retx_start);
+      if (retx_sched_progress_valid && sched_retx_progress_ready &&
+          int'(retx_sched_progress.gen) == qp_gen[int'(retx_sched_progress.qpn)]) begin
+        int qpn;
+        qpn = int'(retx_sched_progress.qpn);
+        // Only a QP that waits for nothing but its ring counts, so no WQE read may be pending
+        if (((next_start[qpn] - oi_sent[qpn]) & 16'hFFFF) >= WQE_INFLIGHT && wqe_reads.size() == 0 &&
+            int'(retx_sched_progress.oldest_incomplete) != oi_sent[qpn]) begin
+          ring_block_progress[qpn] = cycle;
+        end
+        una_sent[qpn] = int'(retx_sched_progress.oldest_unacked_psn);
+        oi_sent[qpn]  = int'(retx_sched_progress.oldest_incomplete);
+        lsn_sent[qpn] = int'(retx_sched_progress.lsn);
+        reads_done_sent[qpn] += int'(retx_sched_progress.completed_reads);
+      end
+      if (sched_csr_event_valid && csr_sched_event_ready) begin
+        events_seen++;
+        if (sched_csr_event.event_type != EV_SQ_DB_REFUSED) fail("unexpected event type");
+      end
+      if (sched_csr_db_refused) refused_strobes++;
+      if (sched_csr_stale_event) stale_strobes++;
+      if (sched_qpc_err_valid && qpc_sched_err_ready) begin
+        err_events_seen++;
+        err_reports.push_back(sched_qpc_err);
+      end
+
+      // Slot address table: an incomplete WQE's slot still holds it; data follows the slot by
+      // one cycle, so it is compared one sampling edge later
+      if (slot_check_valid) begin
+        slot_checks++;
+        if (sched_retx_slot_local_addr != addr_t'(slot_check_wqe.local_addr) ||
+            longint'(sched_retx_slot_length) != slot_check_wqe.length) begin
+          fail($sformatf(
+               "QP %0d WQE %0d slot address %0h/%0d, expected %0h/%0d",
+               slot_check_qp,
+               slot_check_idx,
+               sched_retx_slot_local_addr,
+               sched_retx_slot_length,
+               slot_check_wqe.local_addr,
+               slot_check_wqe.length
+               ));
+        end
+      end
+      slot_check_valid = slot_drive_valid;
+      slot_check_qp = slot_drive_qp;
+      slot_check_idx = slot_drive_idx;
+      slot_check_wqe = slot_drive_wqe;
+      slot_drive_valid = 1'b0;
+      if (live_qpns.size() != 0) begin
+        int qpn;
+        qpn = live_qpns[$urandom_range(0, live_qpns.size()-1)];
+        if (!flushing[qpn] && !reopening[qpn] && ring[qpn].size() != 0) begin
+          int pos;
+          pos = $urandom_range(0, ring[qpn].size() - 1);
+          if (ring[qpn][pos].bound && ring[qpn][pos].idx >= oi_sent[qpn]) begin
+            slot_drive_valid = 1'b1;
+            slot_drive_qp = qpn;
+            slot_drive_idx = ring[qpn][pos].idx;
+            slot_drive_wqe = wqes[key(qpn, ring[qpn][pos].idx)];
+            retx_sched_slot <= slot_t'(ring[qpn][pos].slot);
+          end
+        end
+      end
+
+      // Handshakes of the tracker outputs
+      if (retx_sched_progress_valid && sched_retx_progress_ready) retx_sched_progress_valid <= 1'b0;
+      if (retx_sched_rewind_valid && sched_retx_rewind_ready) retx_sched_rewind_valid <= 1'b0;
+      if (retx_sched_flushed_valid && sched_retx_flushed_ready) retx_sched_flushed_valid <= 1'b0;
+
+      // Link and peer
+      while (link_queue.size() != 0 && link_queue[0].due <= cycle) begin
+        peer_packet(link_queue.pop_front());
+      end
+      while (ack_queue.size() != 0 && ack_queue[0].due <= cycle) begin
+        tracker_ack(ack_queue.pop_front());
+      end
+      tracker_timers();
+      tracker_flush();
+
+      // Tracker outputs
+      if (!(retx_sched_progress_valid && !sched_retx_progress_ready) &&
+          stale_progress_queue.size() != 0) begin
+        retx_sched_progress <= stale_progress_queue.pop_front();
+        retx_sched_progress_valid <= 1'b1;
+      end else if (!(retx_sched_progress_valid && !sched_retx_progress_ready) && progress_queue.size() != 0)
+      begin
+        int qpn;
+        progress_t p;
+        qpn = progress_queue.pop_front();
+        progress_pending[qpn] = 1'b0;
+        p = '0;
+        p.qpn = qpn_t'(qpn);
+        p.gen = gen_t'(qp_gen[qpn]);
+        p.oldest_unacked_psn = wire_psn_t'(una[qpn]);
+        p.oldest_incomplete = wqe_idx_t'(completed[qpn]);
+        p.completed_reads = 7'(progress_reads[qpn]);
+        p.lsn = msn_t'(lsn[qpn]);
+        p.rnr_wait = rnr_wait[qpn];
+        p.idle = ring[qpn].size() == 0;
+        progress_reads[qpn] = 0;
+        retx_sched_progress <= p;
+        retx_sched_progress_valid <= 1'b1;
+      end
+      if (!(retx_sched_rewind_valid && !sched_retx_rewind_ready) && rewind_queue.size() != 0) begin
+        retx_sched_rewind <= rewind_queue.pop_front();
+        retx_sched_rewind_valid <= 1'b1;
+      end
+      if (!(retx_sched_flushed_valid && !sched_retx_flushed_ready) && flushed_queue.size() != 0)
+      begin
+        int qpn;
+        qpn = flushed_queue.pop_front();
+        retx_sched_flushed_qpn   <= qpn_t'(qpn);
+        retx_sched_flushed_gen   <= gen_t'(qp_gen[qpn]);
+        retx_sched_flushed_valid <= 1'b1;
+      end
+
+      // Backpressure
+      if (sink_paced) begin
+        if ((sched_build_new_valid && build_sched_new_ready) ||
+            (sched_build_retx_valid && build_sched_retx_ready)) begin
+          sink_gap = 3;
+        end else if (sink_gap != 0) begin
+          sink_gap--;
+        end
+        build_sched_new_ready <= sink_gap == 0 && !((sched_build_new_valid && build_sched_new_ready) ||
+                                                    (sched_build_retx_valid && build_sched_retx_ready));
+        build_sched_retx_ready <= sink_gap == 0 &&
+            !((sched_build_new_valid && build_sched_new_ready) ||
+              (sched_build_retx_valid && build_sched_retx_ready));
+      end else begin
+        build_sched_new_ready  <= $urandom_range(0, 99) < sink_ready_percent;
+        build_sched_retx_ready <= $urandom_range(0, 99) < sink_ready_percent;
+      end
+      dma_sched_pay_req_ready <= $urandom_range(0, 99) < pay_ready_percent;
+      dma_sched_retx_pay_req_ready <= $urandom_range(0, 99) < pay_ready_percent;
+      retx_sched_start_ready <= $urandom_range(0, 99) < start_ready_percent;
+      csr_sched_event_ready <= $urandom_range(0, 3) != 0;
+      qpc_sched_err_ready <= $urandom_range(0, 3) != 0;
+
+      // Host SQ reads
+      if (sched_dma_wqe_req_valid && dma_sched_wqe_req_ready) begin
+        wqe_read_t r;
+        r.addr = sched_dma_wqe_req.addr;
+        r.beats = int'(sched_dma_wqe_req.length) / 64;
+        r.sent = 0;
+        r.tag = int'(sched_dma_wqe_req.tag);
+        r.error_from = -1;
+        r.due = cycle + $urandom_range(wqe_latency_min, wqe_latency_max);
+        if (sched_dma_wqe_req.addr[6:0] != 7'd0 || sched_dma_wqe_req.length == '0 ||
+            sched_dma_wqe_req.length > 13'd2048 || sched_dma_wqe_req.length[6:0] != 7'd0) begin
+          fail($sformatf("bad WQE read %0h/%0d", sched_dma_wqe_req.addr, sched_dma_wqe_req.length));
+        end
+        wqe_reads.push_back(r);
+      end
+      dma_sched_wqe_req_ready <= $urandom_range(0, 99) < wqe_req_ready_percent;
+      if (!(dma_sched_wqe_beat_valid && !sched_dma_wqe_beat_ready)) begin
+        int ready_reads[$];
+        ready_reads.delete();
+        dma_sched_wqe_beat_valid <= 1'b0;
+        for (int index = 0; index < wqe_reads.size(); index++) begin
+          if (wqe_reads[index].due <= cycle) ready_reads.push_back(index);
+        end
+        if (ready_reads.size() != 0 && $urandom_range(0, 99) >= wqe_beat_gap_percent) begin
+          int pick;
+          dma_rd_beat_t beat;
+          longint line;
+          pick = ready_reads[$urandom_range(0, ready_reads.size()-1)];
+          line = longint'(wqe_reads[pick].addr >> 6) + wqe_reads[pick].sent;
+          beat.data = host_mem.exists(line) ? host_mem[line] : {16{32'hDEADBEEF}};
+          beat.tag = 16'(wqe_reads[pick].tag);
+          beat.beat = 6'(wqe_reads[pick].sent);
+          beat.last = wqe_reads[pick].sent == wqe_reads[pick].beats - 1;
+          beat.error = 1'b0;
+          if (host_error_lines.exists(line)) wqe_reads[pick].error_from = wqe_reads[pick].sent;
+          if (wqe_reads[pick].error_from >= 0) beat.error = 1'b1;
+          dma_sched_wqe_beat <= beat;
+          dma_sched_wqe_beat_valid <= 1'b1;
+          wqe_reads[pick].sent++;
+          if (wqe_reads[pick].sent == wqe_reads[pick].beats) wqe_reads.delete(pick);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase control
+  // ---------------------------------------------------------------------------
+
+  // A doorbell may wait at the port from the first cycle after reset
+  task automatic reset_all(input bit early_access = 1'b0);
+    model_on = 1'b0;
+    rst_n <= 1'b0;
+    qpc_sched_cfg_valid <= 1'b0;
+    csr_sched_db_valid <= 1'b0;
+    qpc_sched_cfg <= '0;
+    csr_sched_db <= '0;
+    repeat (3) @(posedge clk);
+    for (int qpn = 0; qpn < NUM_QP; qpn++) begin
+      qp_live[qpn]   = 1'b0;
+      reopening[qpn] = 1'b0;
+      qp_state[qpn]  = int'(QPS_RST);
+      ring[qpn].delete();
+      sink_epoch[qpn] = 0;
+      progress_pending[qpn] = 1'b0;
+      flushing[qpn] = 1'b0;
+      ring_block_progress[qpn] = -1;
+    end
+    wqes.delete();
+    host_mem.delete();
+    host_error_lines.delete();
+    wqe_reads.delete();
+    comp_status.delete();
+    progress_queue.delete();
+    rewind_queue.delete();
+    stale_progress_queue.delete();
+    flushed_queue.delete();
+    link_queue.delete();
+    ack_queue.delete();
+    new_descs.delete();
+    retx_descs.delete();
+    new_pays.delete();
+    retx_pays.delete();
+    err_reports.delete();
+    slot_check_valid = 1'b0;
+    slot_drive_valid = 1'b0;
+    live_qpns.delete();
+    sink_gap = 0;
+    rst_n <= 1'b1;
+    if (early_access) begin
+      csr_sched_db_valid <= 1'b1;
+      csr_sched_db <= '{qpn: qpn_t'(0), producer_index: wqe_idx_t'(7)};
+    end
+    @(posedge clk);
+    while (!init_done) begin
+      if (sched_csr_db_ready || sched_qpc_cfg_ready || sched_retx_progress_ready ||
+          sched_retx_rewind_ready) begin
+        fail("a port accepted a transfer during the init sweep");
+      end
+      @(posedge clk);
+    end
+    model_on = 1'b1;
+    if (early_access) begin
+      while (!sched_csr_db_ready) @(posedge clk);
+      csr_sched_db_valid <= 1'b0;
+    end
+  endtask
+
+  // Default knobs: moderate backpressure, no faults
+  task automatic default_knobs();
+    sink_ready_percent = 70;
+    sink_paced = 1'b0;
+    pay_ready_percent = 80;
+    start_ready_percent = 80;
+    wqe_req_ready_percent = 80;
+    wqe_beat_gap_percent = 20;
+    wqe_latency_min = 5;
+    wqe_latency_max = 60;
+    link_delay = 10;
+    ack_delay = 10;
+    drop_permille = 0;
+    rnr_permille = 0;
+    rnr_wait_cycles = 300;
+    timeout_cycles = 0;
+    host_error_permille = 0;
+    credits_initial = 1 << 20;
+    credit_period = 0;
+    global_cfg = '0;
+    global_cfg.drr_quantum = 16'd4096;
+    window_start = 0;
+    window_end = 0;
+    window_packets = 0;
+  endtask
+
+  function automatic bit all_done();
+    for (int qpn = 0; qpn < NUM_QP; qpn++) begin
+      if (!qp_live[qpn]) continue;
+      if (flushing[qpn]) begin
+        if (!flushed_sent[qpn] || flush_next[qpn] != posted[qpn]) return 1'b0;
+      end else if (completed[qpn] != posted[qpn]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Run until every posted WQE completed or was flushed
+  task automatic drain(input longint limit);
+    longint start;
+    start = cycle;
+    while (!all_done() && cycle - start < limit) begin
+      // Act as the command engine: a QP error moves the QP to ERR
+      if (err_reports.size() != 0) begin
+        qp_err_t report_in;
+        report_in = err_reports.pop_front();
+        check_error_report(report_in);
+        if (qp_live[int'(report_in.qpn)] && qp_state[int'(report_in.qpn)] != int'(QPS_ERR)) begin
+          send_cfg(int'(report_in.qpn), CFG_STATE, QPS_ERR);
+        end
+      end else begin
+        @(posedge clk);
+      end
+    end
+    if (!all_done()) begin
+      for (int qpn = 0; qpn < NUM_QP; qpn++) begin
+        if (qp_live[qpn] && completed[qpn] != posted[qpn] && !flushing[qpn]) begin
+          fail($sformatf(
+               "QP %0d hangs: posted %0d started %0d completed %0d una %0h hi %0h",
+               qpn,
+               posted[qpn],
+               next_start[qpn],
+               completed[qpn],
+               una[qpn],
+               hi_psn[qpn]
+               ));
+          $display(
+              "  loader %0d/%0d segmenter %0d/%0d ending %0d visits %0d/%0d rewinds %0d list %0d",
+              dut.loader_valid, dut.loader_qpn, dut.emit_active, dut.emit_qpn, dut.u_emit.ending_q,
+              dut.visit_pop_valid, dut.visit_pop_qpn, dut.rewind_pop_valid, dut.active_count);
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Every slot is back in the free list once traffic stops
+  task automatic check_pool_empty();
+    int free_slots;
+    repeat (300) @(posedge clk);
+    free_slots = int'(dut.u_pool.free_count) + int'(dut.u_pool.ring_count_q);
+    if (free_slots != PoolSlots) begin
+      fail($sformatf("pool holds %0d slots after traffic", PoolSlots - free_slots));
+    end
+  endtask
+
+  task automatic report(input string name);
+    $display(
+        "[%0d] %s: %0d packets, %0d stale, %0d starts, %0d rebinds, %0d flushed, %0d rewinds, %0d slot checks",
+        cycle, name, packets_sent, packets_stale, starts_seen, rebinds_seen, flushes_seen,
+        rewinds_sent, slot_checks);
+  endtask
+
+  // Post n WQEs per QP in doorbell batches of up to batch
+  task automatic post_and_ring(input int qpns[$], input int count, input int batch, input int mix);
+    int left[$];
+    longint start;
+    start = cycle;
+    foreach (qpns[index]) left.push_back(count);
+    while (cycle - start < 400000) begin
+      bit any;
+      any = 1'b0;
+      foreach (qpns[index]) begin
+        int qpn;
+        int now;
+        qpn = qpns[index];
+        if (left[index] == 0) continue;
+        any = 1'b1;
+        // Keep the SQ within its size
+        if (posted[qpn] - completed[qpn] + batch > (1 << qp_log_size[qpn])) continue;
+        now = (left[index] < batch) ? left[index] : $urandom_range(1, batch);
+        for (int k = 0; k < now; k++) post_random(qpn, mix);
+        left[index] -= now;
+        doorbell_pi[qpn] = posted[qpn];
+        ring_doorbell(qpn, posted[qpn] & 16'hFFFF);
+      end
+      if (!any) break;
+      @(posedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  // The QP error names the cause of the first bad WQE
+  task automatic check_error_report(input qp_err_t report_in);
+    int   qpn;
+    int   idx;
+    wqe_t w;
+    qpn = int'(report_in.qpn);
+    if (int'(report_in.gen) != qp_gen[qpn]) fail($sformatf("QP %0d error with old gen", qpn));
+    // The report may pass the started events, so look from the oldest WQE not started
+    idx = next_start[qpn];
+    while (idx < posted[qpn] && wqes[key(qpn, idx)].expect_status == int'(WC_SUCCESS)) idx++;
+    if (idx == posted[qpn]) begin
+      fail($sformatf("QP %0d error report with no bad WQE", qpn));
+      return;
+    end
+    w = wqes[key(qpn, idx)];
+    if ((w.expect_status == int'(WC_HOST_ERR)) != (report_in.cause == ERR_CAUSE_HOST_READ)) begin
+      fail($sformatf("QP %0d error cause %0d for status %0d", qpn, report_in.cause, w.expect_status
+           ));
+    end
+  endtask
+
+  // QPNs spread over the table
+  function automatic void pick_qpns(input int qps, ref int qpns[$]);
+    int stride;
+    qpns.delete();
+    if (qps > NUM_QP - 2) qps = NUM_QP - 2;
+    stride = (NUM_QP - 2) / qps;
+    for (int index = 0; index < qps; index++) qpns.push_back(2 + index * stride);
+  endfunction
+
+  task automatic open_all(input int qpns[$], input int log_size);
+    foreach (qpns[index]) begin
+      open_qp(qpns[index], $urandom_range(1, 5), $urandom_range(1, 16), log_size);
+    end
+  endtask
+
+  task automatic finish_phase(input string name);
+    check_pool_empty();
+    report(name);
+  endtask
+
+  task automatic phase_basic(input int qps, input int count, input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    reset_all();
+    pick_qpns(qps, qpns);
+    open_all(qpns, 10);
+    post_and_ring(qpns, count, 12, 0);
+    drain(400000);
+    finish_phase(name);
+  endtask
+
+  // Many QPs, small rings that wrap, small quanta, heavy backpressure
+  task automatic phase_many(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    sink_ready_percent = 40;
+    pay_ready_percent = 50;
+    start_ready_percent = 50;
+    wqe_latency_max = 300;
+    global_cfg.drr_quantum = 16'($urandom_range(64, 3000));
+    reset_all();
+    pick_qpns(48, qpns);
+    open_all(qpns, 5);
+    post_and_ring(qpns, 70, 10, 0);
+    drain(800000);
+    finish_phase(name);
+  endtask
+
+  // Window, ring, Read and LSN limits under slow acknowledgements
+  task automatic phase_limits(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    ack_delay = 250;
+    sink_ready_percent = 90;
+    reset_all();
+    pick_qpns(4, qpns);
+    // Long Writes at PMTU 256 fill the window
+    open_qp(qpns[0], 1, 4, 10);
+    for (int k = 0; k < 6; k++) post_wqe(qpns[0], int'(WQE_OP_WRITE), 256 * 100 + k, 1'b0, 1'b0);
+    ring_doorbell(qpns[0], posted[qpns[0]]);
+    // Empty Sends fill the ring
+    open_qp(qpns[1], 3, 4, 10);
+    for (int k = 0; k < 60; k++) post_wqe(qpns[1], int'(WQE_OP_SEND), 0, 1'b0, 1'b0);
+    ring_doorbell(qpns[1], posted[qpns[1]]);
+    // Reads with one outstanding at a time
+    open_qp(qpns[2], 2, 1, 10);
+    for (int k = 0; k < 20; k++)
+      post_wqe(qpns[2], int'(WQE_OP_READ), $urandom_range(0, 3000), 1'b0, 1'b0);
+    ring_doorbell(qpns[2], posted[qpns[2]]);
+    // Sends without credits go one at a time as credit probes, Writes are not held
+    credits_initial = 0;
+    open_qp(qpns[3], 3, 2, 10);
+    for (int k = 0; k < 30; k++) begin
+      post_wqe(qpns[3], (k % 3 == 2) ? int'(WQE_OP_WRITE) : int'(WQE_OP_SEND), $urandom_range(
+               0, 2000), 1'b0, 1'b0);
+    end
+    ring_doorbell(qpns[3], posted[qpns[3]]);
+    drain(400000);
+    finish_phase(name);
+  endtask
+
+  // Credits that arrive over time release Sends held at LSN
+  task automatic phase_credits(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    credits_initial = 1;
+    credit_period = 150;
+    ack_delay = 40;
+    reset_all();
+    pick_qpns(6, qpns);
+    open_all(qpns, 8);
+    post_and_ring(qpns, 50, 16, 0);
+    drain(800000);
+    finish_phase(name);
+  endtask
+
+  // Lost packets, sequence NAKs, timeouts and RNR waits
+  task automatic phase_faults(input string name, input int drops, input int rnr, input int qps);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    drop_permille = drops;
+    rnr_permille = rnr;
+    rnr_wait_cycles = $urandom_range(100, 600);
+    timeout_cycles = 600;
+    link_delay = $urandom_range(2, 30);
+    ack_delay = $urandom_range(2, 30);
+    wqe_latency_max = 200;
+    reset_all();
+    pick_qpns(qps, qpns);
+    open_all(qpns, 9);
+    post_and_ring(qpns, 60, 12, 0);
+    drain(2000000);
+    finish_phase(name);
+  endtask
+
+  // SQD stops new WQEs, RTS resumes them
+  task automatic phase_sqd(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    drop_permille  = 10;
+    timeout_cycles = 800;
+    reset_all();
+    pick_qpns(6, qpns);
+    open_all(qpns, 10);
+    fork
+      post_and_ring(qpns, 80, 16, 0);
+    join_none
+    repeat ($urandom_range(200, 600)) @(posedge clk);
+    foreach (qpns[index]) if (index % 2 == 0) send_cfg(qpns[index], CFG_STATE, QPS_SQD);
+    repeat (2000) @(posedge clk);
+    foreach (qpns[index]) begin
+      if (index % 2 == 0) begin
+        if (completed[qpns[index]] != next_start[qpns[index]]) begin
+          fail($sformatf("QP %0d has started WQEs left in SQD", qpns[index]));
+        end
+        send_cfg(qpns[index], CFG_STATE, QPS_RTS);
+      end
+    end
+    wait fork;
+    drain(1000000);
+    finish_phase(name);
+  endtask
+
+  // Modify to ERR flushes every remaining WQE in order
+  task automatic phase_flush(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    ack_delay = 60;
+    wqe_latency_max = 400;
+    reset_all();
+    pick_qpns(8, qpns);
+    open_all(qpns, 9);
+    fork
+      post_and_ring(qpns, 90, 16, 0);
+    join_none
+    repeat ($urandom_range(100, 1500)) @(posedge clk);
+    foreach (qpns[index]) begin
+      if (index % 2 == 1) begin
+        send_cfg(qpns[index], CFG_STATE, QPS_ERR);
+        repeat ($urandom_range(0, 40)) @(posedge clk);
+      end
+    end
+    wait fork;
+    drain(1000000);
+    finish_phase(name);
+  endtask
+
+  // Bad WQEs and host read errors complete with their status and move the QP to ERR
+  task automatic phase_bad(input string name);
+    int qpns  [$];
+    int kinds;
+    phase_name = name;
+    default_knobs();
+    reset_all();
+    pick_qpns(7, qpns);
+    open_all(qpns, 9);
+    qp_max_rd[qpns[4]] = 0;
+    send_cfg(qpns[4], CFG_ATTR, QPS_RTS);
+    // A message of more than 2^(PSN_W-2) packets at PMTU 256; a new PMTU counts for WQEs
+    // fetched after it
+    qp_pmtu[qpns[5]] = 1;
+    send_cfg(qpns[5], CFG_ATTR, QPS_RTS);
+    foreach (qpns[index]) begin
+      int qpn;
+      qpn = qpns[index];
+      for (int k = 0; k < 8; k++) post_random(qpn, 0);
+      case (index)
+        0: post_wqe(qpn, 7, 100, 1'b0, 1'b0);
+        1: post_wqe(qpn, int'(WQE_OP_SEND), 65, 1'b1, 1'b0);
+        2: post_wqe(qpn, int'(WQE_OP_WRITE), 64'h8000_0001, 1'b0, 1'b0);
+        3: post_wqe(qpn, int'(WQE_OP_WRITE), 500, 1'b0, 1'b1);
+        4: post_wqe(qpn, int'(WQE_OP_READ), 500, 1'b0, 1'b0);
+        5: post_wqe(qpn, int'(WQE_OP_READ), (64'd1 << (PSN_W + 6)) + 1, 1'b0, 1'b0);
+        default: post_wqe(qpn, int'(WQE_OP_SEND), 10, 1'b0, 1'b1);
+      endcase
+      for (int k = 0; k < 8; k++) post_random(qpn, 0);
+      ring_doorbell(qpn, posted[qpn]);
+    end
+    drain(400000);
+    kinds = 0;
+    foreach (qpns[index]) if (qp_state[qpns[index]] == int'(QPS_ERR)) kinds++;
+    if (kinds != qpns.size()) fail($sformatf("%0d of %0d QPs reached ERR", kinds, qpns.size()));
+    finish_phase(name);
+  endtask
+
+  // Doorbells outside RTS and SQD, or for QPNs outside the table, are refused
+  task automatic phase_doorbells(input string name);
+    int qpns[$];
+    int refused;
+    longint events_before;
+    longint strobes_before;
+    phase_name = name;
+    default_knobs();
+    events_before  = events_seen;
+    strobes_before = refused_strobes;
+    // The first access after reset: a doorbell for QP 0, held until the init sweep ends
+    reset_all(1'b1);
+    refused = 1;
+    ring_doorbell(0, 5);
+    refused++;
+    ring_doorbell(1, 5);
+    refused++;
+    if (NUM_QP < 4096) begin
+      ring_doorbell(NUM_QP, 3);
+      refused++;
+      ring_doorbell(4095, 3);
+      refused++;
+    end
+    pick_qpns(3, qpns);
+    // Never created, in RST
+    ring_doorbell(qpns[0], 4);
+    refused++;
+    // Created, in INIT and RTR
+    qp_live[qpns[1]] = 1'b0;
+    qp_gen[qpns[1]] = (qp_gen[qpns[1]] + 1) & 8'hFF;
+    qp_pmtu[qpns[1]] = 3;
+    qp_max_rd[qpns[1]] = 4;
+    qp_log_size[qpns[1]] = 6;
+    qp_sq_base[qpns[1]] = 64'h10_0000_0000;
+    send_cfg(qpns[1], CFG_ROW_RESET, QPS_RST);
+    ring_doorbell(qpns[1], 2);
+    refused++;
+    send_cfg(qpns[1], CFG_STATE, QPS_INIT);
+    ring_doorbell(qpns[1], 2);
+    refused++;
+    send_cfg(qpns[1], CFG_STATE, QPS_RTR);
+    ring_doorbell(qpns[1], 2);
+    refused++;
+    // ERR after some traffic, then RST
+    open_qp(qpns[2], 3, 4, 8);
+    for (int k = 0; k < 5; k++) post_random(qpns[2], 0);
+    ring_doorbell(qpns[2], posted[qpns[2]]);
+    drain(100000);
+    send_cfg(qpns[2], CFG_STATE, QPS_ERR);
+    ring_doorbell(qpns[2], posted[qpns[2]] + 3);
+    refused++;
+    drain(100000);
+    repeat (50) @(posedge clk);
+    if (events_seen - events_before != refused || refused_strobes - strobes_before != refused) begin
+      fail($sformatf(
+           "%0d events and %0d counts for %0d refused doorbells",
+           events_seen - events_before,
+           refused_strobes - strobes_before,
+           refused
+           ));
+    end
+    finish_phase(name);
+  endtask
+
+  // Progress and a rewind of the QP's previous generation change nothing and are counted
+  task automatic inject_stale(input int qpn);
+    progress_t p;
+    rewind_t rw;
+    longint stale_before;
+    stale_before = stale_strobes;
+    p = '0;
+    p.qpn = qpn_t'(qpn);
+    p.gen = gen_t'(qp_gen[qpn] - 1);
+    p.oldest_unacked_psn = wire_psn_t'(qp_sq_psn[qpn] + 1000);
+    p.oldest_incomplete = wqe_idx_t'(500);
+    p.rnr_wait = 1'b1;
+    stale_progress_queue.push_back(p);
+    rw = '0;
+    rw.qpn = qpn_t'(qpn);
+    rw.gen = gen_t'(qp_gen[qpn] - 1);
+    rw.reason = REWIND_TIMEOUT;
+    rw.psn = wire_psn_t'(qp_sq_psn[qpn]);
+    rewind_queue.push_back(rw);
+    repeat (20) @(posedge clk);
+    if (stale_strobes - stale_before != 2) begin
+      fail($sformatf("QP %0d: %0d stale events counted of 2", qpn, stale_strobes - stale_before));
+    end
+  endtask
+
+  // Modify to RST in mid-traffic, then the QP starts afresh
+  task automatic phase_row_reset(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    wqe_latency_min = 100;
+    wqe_latency_max = 500;
+    ack_delay = 40;
+    reset_all();
+    pick_qpns(6, qpns);
+    open_all(qpns, 9);
+    fork
+      post_and_ring(qpns, 40, 16, 0);
+    join_none
+    repeat ($urandom_range(300, 900)) @(posedge clk);
+    disable fork;
+    foreach (qpns[index]) begin
+      if (index % 2 == 0) begin
+        int qpn;
+        qpn = qpns[index];
+        open_qp(qpn, $urandom_range(1, 5), $urandom_range(1, 16), 9);
+        inject_stale(qpn);
+        for (int k = 0; k < 30; k++) post_random(qpn, 0);
+        ring_doorbell(qpn, posted[qpn]);
+      end
+    end
+    foreach (qpns[index]) begin
+      if (index % 2 == 1) begin
+        for (int k = 0; k < 10; k++) post_random(qpns[index], 0);
+        ring_doorbell(qpns[index], posted[qpns[index]]);
+      end
+    end
+    drain(1000000);
+    finish_phase(name);
+  endtask
+
+  // Reset of the whole unit in mid-traffic
+  task automatic phase_reset(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    reset_all();
+    pick_qpns(6, qpns);
+    open_all(qpns, 9);
+    fork
+      post_and_ring(qpns, 40, 16, 0);
+    join_none
+    repeat ($urandom_range(100, 1500)) @(posedge clk);
+    disable fork;
+    reset_all();
+    pick_qpns(3, qpns);
+    open_all(qpns, 9);
+    post_and_ring(qpns, 30, 16, 0);
+    drain(400000);
+    finish_phase(name);
+  endtask
+
+  // 64-byte inline Writes: one packet per 4 cycles on one QP and across many
+  task automatic phase_perf(input string name, input int qps, input longint cycles,
+                            input bit paced = 1'b1);
+    int qpns[$];
+    longint start;
+    real rate;
+    real target;
+    int ahead;
+    phase_name = name;
+    default_knobs();
+    sink_paced = paced;
+    sink_ready_percent = 100;
+    pay_ready_percent = 100;
+    start_ready_percent = 100;
+    wqe_req_ready_percent = 100;
+    wqe_beat_gap_percent = 0;
+    wqe_latency_min = 400;
+    wqe_latency_max = 400;
+    // Descriptor at the builder to progress at the scheduler: 49 cycles of the 64-cycle loop
+    link_delay = 24;
+    ack_delay = 23;
+    reset_all();
+    pick_qpns(qps, qpns);
+    foreach (qpns[index]) open_qp(qpns[index], 5, 16, 12);
+    // One QP needs its fetches far ahead; many QPs need only a doorbell's worth each
+    ahead = (qps == 1) ? 256 : 48;
+    start = cycle;
+    window_start = start + 2000;
+    window_end = window_start + cycles;
+    fork
+      begin
+        while (cycle < window_end) begin
+          foreach (qpns[index]) begin
+            int qpn;
+            qpn = qpns[index];
+            if (posted[qpn] - completed[qpn] <= ahead - 16) begin
+              for (int k = 0; k < 16; k++) post_random(qpn, 1);
+              ring_doorbell(qpn, posted[qpn]);
+            end
+          end
+          @(posedge clk);
+        end
+      end
+    join
+    // One packet per 4 cycles is specified with 16 WQEs in flight; fewer allow one ring of WQEs
+    // per 64-cycle round trip
+    rate   = real'(window_packets) / real'(cycles);
+    target = (qps > 1 || WQE_INFLIGHT >= 16) ? 0.25 : real'(WQE_INFLIGHT) / 64.0;
+    if (!paced) target = 0.25;
+    $display("[%0d] %s: %0d packets in %0d cycles, %0.3f packets per cycle (target %0.3f)", cycle,
+             name, window_packets, cycles, rate, target);
+    if (rate < target * 0.98) begin
+      fail($sformatf("rate %0.3f below the target %0.3f", rate, target));
+    end
+    drain(400000);
+    finish_phase(name);
+  endtask
+
+  // Progress accepted to the next descriptor at the builder, one QP held by its ring
+  task automatic phase_latency(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    sink_ready_percent = 100;
+    pay_ready_percent = 100;
+    start_ready_percent = 100;
+    link_delay = 40;
+    ack_delay = 40;
+    latency_sum = 0;
+    latency_count = 0;
+    latency_max = 0;
+    reset_all();
+    pick_qpns(1, qpns);
+    open_qp(qpns[0], 5, 16, 10);
+    // Fewer WQEs than a QP may fetch ahead, fetched quickly, so only the ring holds the QP
+    wqe_latency_min = 20;
+    wqe_latency_max = 20;
+    for (int k = 0; k < 120; k++) post_random(qpns[0], 1);
+    ring_doorbell(qpns[0], posted[qpns[0]]);
+    measure_latency = 1'b1;
+    drain(400000);
+    measure_latency = 1'b0;
+    $display(
+        "[%0d] %s: progress to descriptor at the builder %0.1f cycles on average, %0d at most, over %0d (PSN assigned one cycle earlier)",
+        cycle, name, real'(latency_sum) / real'(latency_count), latency_max, latency_count);
+    if ((latency_count == 0 && WQE_INFLIGHT == 16) || latency_max > 11) begin
+      fail($sformatf("progress to PSN over 10 cycles (%0d to the builder)", latency_max));
+    end
+    finish_phase(name);
+  endtask
+
+  initial begin
+    int qps_perf;
+    string only;
+    errors = 0;
+    cycle = 0;
+    model_on = 1'b0;
+    rst_n = 1'b0;
+    packets_sent = 0;
+    packets_stale = 0;
+    starts_seen = 0;
+    rebinds_seen = 0;
+    flushes_seen = 0;
+    rewinds_sent = 0;
+    events_seen = 0;
+    refused_strobes = 0;
+    stale_strobes = 0;
+    slot_checks = 0;
+    measure_latency = 1'b0;
+    for (int qpn = 0; qpn < NUM_QP; qpn++) qp_gen[qpn] = 0;
+    default_knobs();
+    qps_perf = (NUM_QP - 2 < 256) ? NUM_QP - 2 : 256;
+    if (!$value$plusargs("phase=%s", only)) only = "all";
+    if (only == "all" || only == "basic") begin
+      phase_basic(1, 40, "basic_one_qp");
+      phase_basic(8, 60, "basic_8qp");
+    end
+    if (only == "all" || only == "many") phase_many("many_qps");
+    if (only == "all" || only == "limits") phase_limits("limits");
+    if (only == "all" || only == "credits") phase_credits("credits");
+    if (only == "all" || only == "faults") begin
+      phase_faults("seq_naks", 20, 0, 6);
+      phase_faults("rnr_timeouts", 15, 60, 6);
+    end
+    if (only == "all" || only == "sqd") phase_sqd("sqd");
+    if (only == "all" || only == "flush") phase_flush("err_flush");
+    if (only == "all" || only == "bad") phase_bad("bad_wqe");
+    if (only == "all" || only == "doorbells") phase_doorbells("doorbells");
+    if (only == "all" || only == "row_reset") phase_row_reset("row_reset");
+    if (only == "all" || only == "reset") phase_reset("unit_reset");
+    if (only == "all" || only == "latency") phase_latency("latency_one_qp");
+    if (only == "all" || only == "perf") begin
+      phase_perf("perf_one_qp", 1, 6000);
+      phase_perf("perf_many_qps", qps_perf, 20000);
+      // Without the builder's pace, as a measure of headroom
+      phase_perf("perf_many_qps_unpaced", qps_perf, 4000, 1'b0);
+    end
+    if (errors == 0) $display("PASS sq_sched");
+    else $fatal(1, "FAIL sq_sched: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,142 @@
+// Send scheduler flush hand-over and WQE started output
+
+module rcz_sq_flush
+  import rcz_pkg::*;
+  import rcz_sq_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       modify_flush_push_valid,
+    input  flush_job_t modify_flush_push,
+    output logic       flush_sched_space,
+    input  logic       emit_flush_start_valid,
+    output logic       flush_emit_start_ready,
+    input  wqe_start_t emit_flush_start,
+    output logic       sched_retx_start_valid,
+    input  logic       retx_sched_start_ready,
+    output wqe_start_t sched_retx_start,
+    output logic       flush_sched_idle
+);
+
+  localparam int JobDepth = 4;
+
+  // Job queue
+  logic job_pop_valid;
+  logic job_pop_ready;
+  flush_job_t job_pop;
+  logic [$clog2(JobDepth+1)-1:0] job_count;
+
+  // Space is reserved for every op in flight before it issues
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic job_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Hand-over in progress
+  logic active_q;
+  flush_job_t job_q;
+  wqe_idx_t remaining;
+  wqe_idx_t error_distance;
+  logic error_ahead;
+  logic at_error;
+  logic [START_W-1:0] group;
+  wqe_start_t flush_event;
+
+  // Output register
+  logic out_valid_q;
+  wqe_start_t out_q;
+  logic out_free;
+  logic take_emit;
+  logic take_flush;
+
+  rcz_fifo #(
+      .WIDTH($bits(flush_job_t)),
+      .DEPTH(JobDepth)
+  ) u_jobs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(modify_flush_push_valid),
+      .push_ready(job_push_ready),
+      .push_data (modify_flush_push),
+      .pop_valid (job_pop_valid),
+      .pop_ready (job_pop_ready),
+      .pop_data  (job_pop),
+      .count     (job_count)
+  );
+
+  assign flush_sched_space = job_count <= ($clog2(JobDepth + 1))'(JobDepth - 3);
+
+  // Group the next WQEs, the errored WQE alone with its own status
+  assign remaining = job_q.to - job_q.from;
+  assign error_distance = job_q.err_wqe - job_q.from;
+  assign error_ahead = job_q.err_valid && (error_distance < remaining);
+  assign at_error = error_ahead && (error_distance == '0);
+
+  always_comb begin
+    group = START_W'(WQE_PER_START);
+    if (at_error) begin
+      group = START_W'(1);
+    end else if (error_ahead && error_distance < wqe_idx_t'(WQE_PER_START)) begin
+      group = START_W'(error_distance);
+    end else if (remaining < wqe_idx_t'(WQE_PER_START)) begin
+      group = START_W'(remaining);
+    end
+  end
+
+  always_comb begin
+    flush_event = '0;
+    flush_event.qpn = job_q.qpn;
+    flush_event.gen = job_q.gen;
+    flush_event.flush = 1'b1;
+    flush_event.flush_status = at_error ? job_q.err_status : WC_WR_FLUSH_ERR;
+    flush_event.count = group;
+    for (int index = 0; index < WQE_PER_START; index++) begin
+      if (START_W'(index) < group) begin
+        flush_event.entries[index].wqe_idx = job_q.from + wqe_idx_t'(index);
+        flush_event.entries[index].opcode  = WQE_OP_WRITE;
+      end
+    end
+  end
+
+  // Started events of the segmenter go first
+  assign out_free = !out_valid_q || retx_sched_start_ready;
+  assign take_emit = out_free && emit_flush_start_valid;
+  assign take_flush = out_free && !emit_flush_start_valid && active_q && (remaining != '0);
+  assign flush_emit_start_ready = out_free;
+  assign job_pop_ready = !active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (!active_q) begin
+        active_q <= job_pop_valid;
+      end else if (remaining == '0) begin
+        active_q <= 1'b0;
+      end
+      if (take_emit || take_flush) begin
+        out_valid_q <= 1'b1;
+      end else if (retx_sched_start_ready) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!active_q && job_pop_valid) begin
+      job_q <= job_pop;
+    end else if (take_flush) begin
+      job_q.from <= job_q.from + wqe_idx_t'(group);
+    end
+    if (take_emit) begin
+      out_q <= emit_flush_start;
+    end else if (take_flush) begin
+      out_q <= flush_event;
+    end
+  end
+
+  assign sched_retx_start_valid = out_valid_q;
+  assign sched_retx_start = out_q;
+  assign flush_sched_idle = !active_q && !job_pop_valid;
+
+endmodule

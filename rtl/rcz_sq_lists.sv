@@ -1,0 +1,192 @@
+// Send scheduler lists and event queues
+
+module rcz_sq_lists
+  import rcz_pkg::*;
+#(
+    parameter int NUM_QP = 1024
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  qpn_t                                 modify_lists_qpn,
+    input  logic                                 modify_lists_refuse,
+    input  logic                                 modify_lists_active,
+    input  logic                                 modify_lists_visit,
+    input  logic                                 modify_lists_rewind,
+    input  logic                                 modify_lists_slot_wait,
+    input  logic                                 modify_lists_err,
+    input  qp_err_t                              modify_lists_err_data,
+    input  logic                                 modify_lists_epoch,
+    input  epoch_t                               modify_lists_epoch_data,
+    input  logic                                 modify_lists_stale,
+    input  logic                                 sched_lists_active_pop,
+    input  logic                                 sched_lists_visit_pop,
+    input  logic                                 sched_lists_rewind_pop,
+    input  logic                                 sched_lists_slot_pop,
+    output logic                                 lists_sched_active_valid,
+    output qpn_t                                 lists_sched_active_qpn,
+    output logic          [$clog2(NUM_QP+1)-1:0] lists_sched_active_count,
+    output logic                                 lists_sched_visit_valid,
+    output qpn_t                                 lists_sched_visit_qpn,
+    output logic                                 lists_sched_visit_space,
+    output logic                                 lists_sched_rewind_valid,
+    output qpn_t                                 lists_sched_rewind_qpn,
+    output logic                                 lists_sched_rewind_space,
+    output logic                                 lists_sched_slot_valid,
+    output qpn_t                                 lists_sched_slot_qpn,
+    output logic                                 lists_sched_event_space,
+    output logic                                 lists_sched_err_space,
+    output logic                                 sched_csr_event_valid,
+    input  logic                                 csr_sched_event_ready,
+    output async_event_t                         sched_csr_event,
+    output logic                                 sched_qpc_err_valid,
+    input  logic                                 qpc_sched_err_ready,
+    output qp_err_t                              sched_qpc_err,
+    output logic                                 sched_build_epoch_valid,
+    output epoch_update_t                        sched_build_epoch,
+    output logic                                 sched_csr_db_refused,
+    output logic                                 sched_csr_stale_event
+);
+
+  localparam int ListWidth = QPN_W;
+  localparam int VisitDepth = 8;
+  localparam int RewindDepth = 8;
+  localparam int EventDepth = 4;
+  localparam int ErrDepth = 4;
+
+  logic [$clog2(RewindDepth+1)-1:0] rewind_count;
+  logic [$clog2(EventDepth+1)-1:0] event_count;
+  logic [$clog2(ErrDepth+1)-1:0] err_count;
+  async_event_t event_data;
+
+  // The lists hold each QP once and the other queues are reserved before issue
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic active_push_ready;
+  logic slot_push_ready;
+  logic rewind_push_ready;
+  logic event_push_ready;
+  logic err_push_ready;
+  logic [$clog2(NUM_QP+1)-1:0] slot_count;
+  logic [$clog2(VisitDepth+1)-1:0] visit_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Active list, a FIFO in RAM that bypasses its RAM when empty
+  rcz_fifo #(
+      .WIDTH(ListWidth),
+      .DEPTH(NUM_QP)
+  ) u_active (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(modify_lists_active),
+      .push_ready(active_push_ready),
+      .push_data (modify_lists_qpn),
+      .pop_valid (lists_sched_active_valid),
+      .pop_ready (sched_lists_active_pop),
+      .pop_data  (lists_sched_active_qpn),
+      .count     (lists_sched_active_count)
+  );
+
+  // Visits waiting for the segmenter, and rewinds ahead of them
+  rcz_fifo #(
+      .WIDTH(ListWidth),
+      .DEPTH(VisitDepth)
+  ) u_visit (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(modify_lists_visit),
+      .push_ready(lists_sched_visit_space),
+      .push_data (modify_lists_qpn),
+      .pop_valid (lists_sched_visit_valid),
+      .pop_ready (sched_lists_visit_pop),
+      .pop_data  (lists_sched_visit_qpn),
+      .count     (visit_count)
+  );
+
+  rcz_fifo #(
+      .WIDTH(ListWidth),
+      .DEPTH(RewindDepth)
+  ) u_rewind (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(modify_lists_rewind),
+      .push_ready(rewind_push_ready),
+      .push_data (modify_lists_qpn),
+      .pop_valid (lists_sched_rewind_valid),
+      .pop_ready (sched_lists_rewind_pop),
+      .pop_data  (lists_sched_rewind_qpn),
+      .count     (rewind_count)
+  );
+
+  // QPs waiting for free slots
+  rcz_fifo #(
+      .WIDTH(ListWidth),
+      .DEPTH(NUM_QP)
+  ) u_slot_wait (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(modify_lists_slot_wait),
+      .push_ready(slot_push_ready),
+      .push_data (modify_lists_qpn),
+      .pop_valid (lists_sched_slot_valid),
+      .pop_ready (sched_lists_slot_pop),
+      .pop_data  (lists_sched_slot_qpn),
+      .count     (slot_count)
+  );
+
+  // Refused doorbells become events
+  assign event_data = '{event_type: EV_SQ_DB_REFUSED, qpn: modify_lists_qpn};
+
+  rcz_fifo #(
+      .WIDTH($bits(async_event_t)),
+      .DEPTH(EventDepth)
+  ) u_event (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(modify_lists_refuse),
+      .push_ready(event_push_ready),
+      .push_data (event_data),
+      .pop_valid (sched_csr_event_valid),
+      .pop_ready (csr_sched_event_ready),
+      .pop_data  (sched_csr_event),
+      .count     (event_count)
+  );
+
+  rcz_fifo #(
+      .WIDTH($bits(qp_err_t)),
+      .DEPTH(ErrDepth)
+  ) u_err (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(modify_lists_err),
+      .push_ready(err_push_ready),
+      .push_data (modify_lists_err_data),
+      .pop_valid (sched_qpc_err_valid),
+      .pop_ready (qpc_sched_err_ready),
+      .pop_data  (sched_qpc_err),
+      .count     (err_count)
+  );
+
+  // Space for the three ops that may push before the next issue
+  assign lists_sched_rewind_space = rewind_count <= ($clog2(RewindDepth + 1))'(RewindDepth - 3);
+  assign lists_sched_event_space = event_count <= ($clog2(EventDepth + 1))'(EventDepth - 3);
+  assign lists_sched_err_space = err_count <= ($clog2(ErrDepth + 1))'(ErrDepth - 3);
+
+  // Epoch updates and counter strobes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_build_epoch_valid <= 1'b0;
+      sched_csr_db_refused <= 1'b0;
+      sched_csr_stale_event <= 1'b0;
+    end else begin
+      sched_build_epoch_valid <= modify_lists_epoch;
+      sched_csr_db_refused <= modify_lists_refuse;
+      sched_csr_stale_event <= modify_lists_stale;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (modify_lists_epoch) begin
+      sched_build_epoch <= '{qpn: modify_lists_qpn, epoch: modify_lists_epoch_data};
+    end
+  end
+
+endmodule

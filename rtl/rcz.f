@@ -55,3 +55,4 @@ rcz_sq_plan.sv
 rcz_sq_modify.sv
 rcz_sq_lists.sv
 rcz_sq_sched.sv
+rcz_top.sv

@@ -115,11 +115,11 @@ The engine runs on one clock (``clk``, 400 MHz, 2,500 ps) with one active-low as
 (``rst_n``). Only rcz_top synchronizes the reset, and the units receive the synchronized copy.
 While reset is asserted no port accepts a transfer.
 
-After reset an init sweep writes each context row and fills the QPN free list, which takes
-about NUM_QP cycles. During the sweep STATUS.INIT_BUSY is set, register reads work, writes to
-SQ_DOORBELL, RQ_DOORBELL and CMD_CTRL answer SLVERR, the receive stream holds tready low, and the
-DMA ports stay idle. Context RAMs have no reset, and the sweep is what makes their contents
-known.
+After reset an init sweep writes each context row, fills the QPN free list and clears the
+builder's send epoch table, which takes about NUM_QP cycles. During the sweep STATUS.INIT_BUSY
+is set, register reads work, writes to SQ_DOORBELL, RQ_DOORBELL and CMD_CTRL answer SLVERR, the
+receive stream holds tready low, and the DMA ports stay idle. Context RAMs have no reset, and
+the sweep is what makes their contents known.
 
 .. list-table::
    :header-rows: 1
@@ -181,10 +181,14 @@ attributes its owner needs. A datapath operation is then one row read and one ro
      - rcz_sq_sched
      - 1 op per cycle in bursts, 0.5 sustained
      - 350 bits
-   * - tracker slice (ring and state)
+   * - tracker PSN slice (first PSN of each ring entry)
      - rcz_retx
-     - 0.75 op per cycle
-     - 800 bits at WQE_INFLIGHT 16
+     - 1 op per cycle
+     - 430 bits at WQE_INFLIGHT 16
+   * - tracker state slice (ring entries and QP state)
+     - rcz_retx
+     - 1 op per cycle
+     - 1,170 bits at WQE_INFLIGHT 16
    * - timer table
      - rcz_retx
      - NUM_QP entries per 1,024 cycles plus updates
@@ -241,9 +245,10 @@ can stall, and only for an op that needs a RAM read while its bank's buffer is f
 performs the init sweep of its rows after reset.
 
 An op that misses forwarding and writes back uses its bank's port twice, so a bank sustains one
-such op per two cycles. A slice reaches its full rate only when the QPs in use spread over the
-banks. QPNs come from
-the free list in order, which spreads them in normal use.
+such op per two cycles. A slice therefore sustains one op per cycle only when consecutive ops
+hit different banks or forward. The scheduler and the tracker, which need more than the others,
+use 8 banks, and the responder and the completion rings use 4. QPNs come from the free list in
+order, which spreads them over the banks in normal use.
 
 Generations and stale events
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -278,23 +283,45 @@ Command engine
 rcz_qpc runs one command at a time, because commands carry no throughput target. The commands
 and their registers are listed under "Commands" in the Rochlitz-RDMA interface specification.
 
-A command writes the attributes into the slices through the context broadcast (``qp_cfg_t``)
-and writes the state last, so no datapath unit sees a half-configured QP. Create and Modify to
-RST use a row reset, which sets the new generation, clears the dynamic fields and writes the
-attributes and state together. Datapath units do not write the state field. They send an error
-event (QPN, generation, cause) to the command engine, which moves the QP to ERR and broadcasts
-the new state.
+A command writes the attributes into the slices through the context broadcast (``qp_cfg_t``) and
+writes the state last, so no datapath unit sees a half-configured QP. Create and Modify to RST
+use a row reset, which sets the new generation, clears the dynamic fields and writes the
+attributes and state together. RST to RST is a full Modify with a row reset and a new
+generation, and ERR to ERR a full Modify with a fresh flush tag. Destroy sends no broadcast. MR
+invalidate writes an all-zero entry into the MR table.
 
-On a change into ERR or RST the command engine records the newest receive arrival tag and
-carries it in the broadcast. The flush completions of the QP and the completion of the command
-itself wait for two things:
+Datapath units do not write the state field. They send an error event (QPN, generation, cause)
+to the command engine, which moves the QP to ERR, broadcasts the new state and pushes one async
+event chosen by the cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Error cause
+     - Async event
+   * - HOST_READ, HOST_WRITE
+     - EV_QP_FATAL
+   * - LOC_INV_REQ
+     - EV_QP_REQ_ERR
+   * - LOC_ACCESS
+     - EV_QP_ACCESS_ERR
+   * - every other cause
+     - EV_QP_ERR
+
+On a change into ERR or RST the command engine records a flush tag, arrival_next - 1 sampled
+after the RX state table write, so it names the last frame that can still have been classified
+in the old state. The state broadcast carries it, also when an error event caused the change.
+The flush completions of the QP and the completion of the command itself wait for two things:
 
 * the receive drain has passed the recorded tag, and
 * every host write queued up to then has received its write response.
 
 The second condition uses the same write-fence counters as the read-response engine. Together
 they make sure that no payload write lands in a buffer that software already got back with a
-flush or reset completion.
+flush or reset completion. The command engine applies both conditions to the command's own
+completion. The owners of the flush completions (rcz_retx and rcz_resp) put the broadcast's tag
+on each of them, and rcz_cq holds them until the drain has passed it.
 
 Transitions follow "RDMA: Queue Pair", section "QP state machine".
 
@@ -319,7 +346,9 @@ Transitions follow "RDMA: Queue Pair", section "QP state machine".
      - in SQD a started WQE finishes and no new one starts
    * - SQD
      - RTS, SQD
-     - the tracker raises EV_SQ_DRAINED once nothing is in flight
+     - the tracker reports the SQ drained to the command engine once nothing is in flight,
+       and the command engine raises EV_SQ_DRAINED. SQD to SQD with attributes answers BUSY
+       until then
    * - any state
      - RST, ERR
      - completes after the drain tag and write fence above
@@ -353,14 +382,18 @@ A visit may issue one fetch of up to 16 consecutive WQEs into free pool slots. T
 advances when the fetch is issued, which lets several fetches of one QP be in flight. A QP holds at
 most POOL_SLOTS/2 fetched but unstarted WQEs and fetches only WQEs it could start under its
 current limits. The visit enters the visit FIFO only if the QP's next WQE is in the pool or on
-its way. Otherwise the QP leaves the list and waits for a free slot.
+its way. Otherwise the QP leaves the list and waits for a free slot. A QP whose next WQE is
+still being fetched when the segmenter reaches it parks, and the landing of the fetch batch
+wakes it.
 
 WQE pool
 ~~~~~~~~
 
-The pool holds 256 WQEs of 128 bytes. A WQE stays in its slot after it starts, because the
-tracker reads a Read's local address from it and a rewind re-enters the WQE without reading the
-host SQ again. Each slot is in one of four states.
+The pool holds 256 WQEs of 128 bytes. A WQE stays in its slot after it starts, because a rewind
+re-enters the WQE without reading the host SQ again, and the tracker reads a Read's local
+address and length through the scheduler's slot address table (a read port with slot in,
+address and length out, latency 1). The slots of each QP form a linked chain in SQ order, which
+freeing and release walk one slot per cycle. Each slot is in one of four states.
 
 .. list-table::
    :header-rows: 1
@@ -384,7 +417,7 @@ host SQ again. Each slot is in one of four states.
 
 Each slot is freed once. In normal operation the scheduler frees slots in SQ order, and only for
 WQEs that are both completed (as tracker progress reports) and behind the QP's send position.
-Three other cases release slots:
+These cases release slots as well:
 
 .. list-table::
    :header-rows: 1
@@ -395,8 +428,10 @@ Three other cases release slots:
    * - blocking on LSN or SQD
      - the fetched but unstarted WQEs, and the fetch index rolls back
    * - RNR wait, or a rewind after an ACK timeout
-     - every WQE from the rewind point onward, started or not, and the fetch index rolls back
-       to that WQE
+     - the whole chain from the rewind point onward, started or not, and the fetch index rolls
+       back to that WQE
+   * - a sequence NAK or Read rewind into a WQE that is not bound to a slot again yet
+     - as for a timeout
    * - Modify to RST
      - every slot of the QP
 
@@ -411,12 +446,15 @@ Segmenter
 ~~~~~~~~~
 
 The segmenter serves the rewind queue first and the visit FIFO second, in order. It resumes a QP
-from the position in its SQ slice (current WQE and byte offset) rather than from the batch a visit
-fetched. The WQEs of a QP thus leave in SQ order whichever visit sends them. It waits until the
-WQE's slot is FILLED and then emits packets. For each packet it assigns the PSN, updates the SQ
-slice, sends a descriptor to the builder and, for a payload that is not inline, issues a payload
-read. A Read WQE consumes as many PSNs as it has response packets. A visit ends when its quantum is
-spent or a limit blocks the QP.
+from the position in its SQ slice (current WQE and byte offset) rather than from the batch a
+visit fetched. The WQEs of a QP thus leave in SQ order whichever visit sends them. It loads the
+QP's SQ row once per visit, sends up to one packet per cycle from its own copy and writes the
+row back once when the visit ends. A rewind, entry into RNR wait, and a change into ERR or RST
+bump the QP's send epoch and abort a visit in progress. The segmenter sends only from a FILLED
+slot. For each packet it assigns the PSN, updates the SQ slice, sends a descriptor to the
+builder and, for a payload that is not inline, issues a payload read. A Read WQE consumes as
+many PSNs as it has response packets. A visit ends when its quantum is spent or a limit blocks
+the QP.
 
 The SQ slice keeps the index of the newest WQE ever started. Only a WQE past that index gets a
 new SSN and goes to the tracker in a WQE started event, which carries up to four WQEs of one QP.
@@ -470,10 +508,14 @@ table. Request descriptors carry the epoch, and the builder drops those of an ol
 reading out and discarding their payload beats (CNT_TX_STALE_DROPS). A row reset also moves the
 epoch on, and descriptors from before a reset are dropped in the same way.
 
-Until the QP catches up with the send position it had when the rewind arrived, and for as long
-as any of its descriptors still waits in the retransmit queue, every packet it sends goes through
-the retransmit descriptor queue. Its stale new-request descriptors are dropped by epoch. Per-QP PSN order therefore holds across the two queues. Payload reads of
-re-sent packets use the retransmit read client, which keeps issue priority in the read DMA.
+A packet goes to the retransmit descriptor queue if its PSN is below the highest PSN the QP has
+ever sent, or if the QP's previous packet went there and the retransmit queue is not empty yet.
+Its stale new-request descriptors are dropped by epoch. Per-QP PSN order therefore holds across
+the two queues, and no new packet of the QP overtakes a re-sent one. Payload reads of re-sent
+packets use the retransmit read client, which keeps issue priority in the read DMA.
+
+An epoch update that the builder accepts in cycle t applies to every request frame that starts
+in cycle t or later.
 
 Transmit builder
 ~~~~~~~~~~~~~~~~
@@ -502,7 +544,8 @@ The builder serves four descriptor queues.
 
 While the retransmit head waits for its payload, the builder keeps serving new requests and read
 responses. Their frames drain the ROB, the retransmit read finds space in the end, and a
-full ROB cannot deadlock the retransmission.
+full ROB cannot deadlock the retransmission. The builder takes a retransmit descriptor from its
+port only in the cycle it starts that frame.
 
 A frame with a host payload starts once its first TX_START beats (8 after reset), or the whole
 payload if shorter, are in the ROB. If the host then stalls and a beat is missing when due, the
@@ -510,27 +553,40 @@ builder ends the frame at once with tuser set, so the MAC sends it with a bad FC
 abort in CNT_TX_ABORTS and discards the rest of that payload as it arrives. The peer does not
 accept the aborted frame, and go-back-N recovers it like a lost packet.
 
-After an aborted frame the builder doubles its working start threshold, up to the whole payload,
-and a re-sent packet waits for its whole payload before it starts, so a retry cannot abort again.
-After 64 frames without an underrun the threshold steps back toward TX_START. A host slower than
-one beat per cycle therefore costs latency but still lets large frames through.
+After a frame aborted by an underrun the builder doubles its working start threshold, up to the
+whole payload. While the threshold is raised, a re-sent packet waits for its whole payload
+before it starts, so a retry cannot abort again. Otherwise re-sent packets use the register
+threshold. After 64 frames without an underrun the threshold steps back toward TX_START. A host
+slower than one beat per cycle therefore costs latency but still lets large frames through.
+
+A payload beat marked with a host read error also aborts the frame and counts in CNT_TX_ABORTS,
+but leaves the threshold alone, because a read error says nothing about the host's speed. For a
+read-response frame the builder reports the abort to rcz_rresp, which moves the QP to ERR with
+cause HOST_READ.
 
 For each frame the builder reads the TX header table (destination MAC, IPv4 address, UDP source
 port, destination QPN), builds the headers, computes the IPv4 checksum, shifts the payload behind
 the headers with one byte rotator that also removes the host address offset, pads to four bytes
-and appends the ICRC over the masked fields. The ICRC and the checksum adder tree are split over
-two stages. When the last frame of a read job has been sent, the builder reports it to rcz_rresp.
+and appends the ICRC over the masked fields. The header table's read address comes straight
+from the descriptor, and the table answers one cycle later. Inline payload starts at byte 0 of
+the descriptor's inline data, and the payload offset is ignored for it. The ICRC and the
+checksum adder tree are split over two stages. The ICRC is inserted on the output side of the
+builder's output queue, so mac_tx_tdata is not registered at the port. When the last frame of a
+read job has been sent, the builder reports it to rcz_rresp.
+
+A descriptor with host payload always passes through its queue before it starts, so its first
+beat is valid 7 cycles after the descriptor is accepted, 6 after it reaches the queue head.
+Frames without host payload start 6 cycles after acceptance.
 
 Receive path
 ------------
 
 rcz_rx writes every frame into a 16 KiB store-and-forward buffer and checks the ICRC and the IPv4
-checksum as the frame arrives. mac_rx_tready falls only while the buffer is full. A frame's header
-is released for processing only after its last beat has been checked. A bad ICRC, a bad checksum
-or a frame the MAC marked bad is dropped and counted (CNT_RX_ICRC_DROPS, CNT_RX_CSUM_DROPS,
-CNT_RX_MAC_BAD). This one check serves both the responder and the requester side.
-
-Every released frame gets a 16-bit arrival tag, and classification reads the RX state table.
+checksum as the frame arrives. mac_rx_tready falls only while the buffer is full. A frame the MAC
+marked bad, or one longer than 66 beats, is removed by rewinding the buffer's write pointer and
+gets no tag. Every other frame reaches classification after its last beat has been checked and
+gets a 16-bit arrival tag there, whatever its fate. This one check serves both the responder and
+the requester side. Classification reads the RX state table.
 
 .. list-table::
    :header-rows: 1
@@ -542,6 +598,8 @@ Every released frame gets a 16-bit arrival tag, and classification reads the RX 
      - rcz_resp
    * - RC response (ACK, NAK, Read response) for a QP in RTS or SQD
      - rcz_retx
+   * - bad ICRC or bad IPv4 checksum
+     - dropped, CNT_RX_ICRC_DROPS or CNT_RX_CSUM_DROPS
    * - any frame for a QP in RST, INIT or ERR, or a response for a QP in RTR
      - dropped, CNT_RX_STATE_DROPS
    * - QP0, QP1, a QPN not allocated or at least NUM_QP, a non-RC opcode, a frame that is not
@@ -549,7 +607,10 @@ Every released frame gets a 16-bit arrival tag, and classification reads the RX 
      - exception stream
 
 The unit that takes a frame writes its disposition into the disposition table, indexed by tag.
-rcz_rx writes the dispositions of the frames it drops or sends to the exception stream itself.
+rcz_rx writes DISP_DROP for the frames it drops or sends to the exception stream itself. The
+responder and the tracker each have a valid and ready disposition port. After both ports deliver
+DISP_WRITE in the same cycle, their ready falls for one cycle. A DISP_WRITE with zero payload
+length is treated as DISP_NO_PAYLOAD.
 
 .. list-table::
    :header-rows: 1
@@ -564,16 +625,22 @@ rcz_rx writes the dispositions of the frames it drops or sends to the exception 
    * - DISP_DROP
      - discard the frame, including a stale one
 
-Frames that classification sent to the exception stream are copied there by the drain in their
-turn. The receive drain executes dispositions in arrival order. It publishes the drain tag, the tag
-up to which every frame's payload writes have entered the host write queue. The drain tag advances
-when the write-queue entry is reserved, not when the write finishes, and it is the commit point of
-the receive side. An ACK, a receive completion, a read job or a send completion that depends on a
-frame carries that frame's tag and is held until the drain has passed it. No completion, ACK or
-Read can therefore overtake the data it covers.
+The receive drain executes dispositions in arrival order. It publishes drain_next, the oldest
+tag not yet drained, beside arrival_next, the next tag to be given, and tag_passed in rcz_pkg
+decides from the two exactly whether the drain has passed a tag. The drain moves past a frame
+when the write-queue entry of its payload is reserved, not when the write finishes, and that
+move is the commit point of the receive side. An ACK, a receive completion, a read job or a send
+completion that depends on a frame carries that frame's tag and is held until the drain has
+passed it. No completion, ACK or Read can therefore overtake the data it covers.
 
-The exception stream has a FIFO of one maximum frame. A frame that does not fit is dropped and
-counted (CNT_EXC_DROPS). Firmware cannot stall the receive path this way.
+An exception frame is copied out of the buffer into the exception FIFO when it is classified,
+not in drain order. The FIFO holds one maximum frame. A frame that does not fit is dropped and
+counted (CNT_EXC_DROPS), so firmware cannot stall the receive path. With exc_tready high,
+back-to-back maximum exception frames are never dropped.
+
+The headers handed to the responder and the tracker give payload_offset as the offset of the
+first payload byte within its beat, and carry zero in the RETH and AETH fields of opcodes that
+have no such header.
 
 Responder
 ---------
@@ -595,26 +662,43 @@ expected PSN (ePSN).
        cancelled
    * - any other value
      - out of sequence. The first one of a gap sends one PSN sequence error NAK and sets a flag
-       that silences further NAKs until ePSN arrives
+       that silences further NAKs until ePSN advances
 
 Sends consume the RQ WQE at the head of a two-entry cache in the responder slice. RQ WQE fetches
 refill it on doorbells and after each consumption. Fetch returns are ops in the responder
-pipeline like any other, and the cache has one writer. An empty RQ gives an RNR NAK carrying
-min_rnr_timer and sets the same silence flag, so a gap or an RNR wait draws one NAK. A Send whose
-WQE is posted but not yet fetched stalls new request ops, but not fetch returns, until the WQE
-arrives. This limits back-to-back small Sends on one QP.
+pipeline like any other, and the cache has one writer. A Send at ePSN that finds the RQ empty
+gives an RNR NAK carrying min_rnr_timer, even while silenced, and sets the same silence flag, so
+out-of-sequence packets behind it stay silent. A Send whose WQE is posted but not yet fetched
+stalls new request ops, but not fetch returns, until the WQE arrives. This limits back-to-back
+small Sends on one QP.
 
 Writes and Read requests check the rkey against the MR table: valid, key tag, PD, access right,
-and bounds over the whole message. A Write keeps its host address cursor in the slice. Middle
-and last packets land at the right place, including those re-sent after go-back-N.
+and bounds over the whole message. An MR write stores the region's end and its host offset,
+computed once at the write, and a request checked in the cycle after the MR write sees the new
+entry. A Write keeps its host address cursor in the slice. Middle and last packets land at the
+right place, including those re-sent after go-back-N.
+
+Each QP has a ring of 32 read jobs in its slice row, new and duplicate together. A Read request
+that finds the ring full stalls new request ops like a Send waiting for its WQE, and is neither
+dropped nor NAKed. A read job carries the credit code of the moment it was made, which its
+responses put in their AETH.
 
 MSN advances when a message completes. The credit count is the number of free RQ WQEs, encoded
 with the AETH credit table. ACKs are coalesced. An accepted or duplicate Send or Write sets an
-ACK-pending flag and queues the QPN once, and the ACK generator later reads the newest ePSN, MSN
-and credits. An accepted Read request sets no ACK-pending, because its responses carry their own
-AETH. While a QP has read jobs outstanding, its ACKs and NAKs are held so that they cannot leave
-ahead of read responses with lower PSNs. A read job stays outstanding until the builder has sent
-its last response frame.
+ACK-pending flag and queues the QPN once, with a snapshot of ePSN, MSN and NAK state as of that
+frame. When the drain has passed the frame, the ACK op sends the snapshot and, if newer frames
+have marked the QP since, queues the QP again with the newer state. A continuous stream on one
+QP thus still gets ACKs. A sequence or RNR NAK snapshot that newer state has superseded is
+dropped, and a pending NAK takes the place of a pending ACK. The credit code is taken from the
+free RQ WQEs when the ACK is built. An accepted Read request sets no ACK-pending, because its
+responses carry their own AETH. While a QP has read jobs outstanding, its ACKs and NAKs are held
+so that they cannot leave ahead of read responses with lower PSNs. A read job stays outstanding
+until the builder has sent its last response frame.
+
+After a responder error, or a read error on an RQ WQE, the responder drops the QP's later
+requests until the broadcast of its ERR state arrives. An error NAK is still sent, after the
+QP's outstanding read jobs. Receive completions carry the RQ ring index of their WQE, as send
+completions carry the SQ ring index.
 
 .. list-table::
    :header-rows: 1
@@ -644,21 +728,35 @@ In ERR the responder completes the posted receive WQEs with flush status.
 Retransmission tracker
 ----------------------
 
-The tracker ring of a QP is one slice row with WQE_INFLIGHT entries of first PSN, pool slot and
-opcode, and one op sees all WQEs in flight. The last PSN of an entry is the next entry's first
-PSN minus one, or the QP's next PSN for the newest entry. The window compares of all entries are
-split over two stages. The tracker issues one op per cycle for different QPs and holds a same-QP
-follower for one cycle, which gives one ACK per two cycles on one QP.
+The tracker keeps a QP in two slices. The PSN slice holds the first PSN of each of the
+WQE_INFLIGHT ring entries and the QP's next PSN. The state slice holds the rest of each entry
+(pool slot, opcode, WQE index, length) and the QP's tracking state. An op reads the PSN slice
+first and compares the response PSN with every entry there, in stage 1. It reads the state slice
+one cycle later and applies the result in stage 2. One op therefore sees all WQEs in flight, and
+each slice forwards its own result to a same-QP follower, so the tracker takes one op per cycle
+on one QP as on many. The last PSN of an entry is the next entry's first PSN minus one, or the
+QP's next PSN for the newest entry.
+
+One op completes at most 4 WQEs. When more complete at once (a coalesced ACK over more than 4
+WQEs, or an ERR flush of up to 64), the tracker issues internal drain ops through the same
+pipeline, which finish them in SSN order. Completions carry the tag of the frame they depend on,
+and rcz_cq holds them until the drain has passed it, so the tracker never waits on the drain.
 
 ACK and NAK processing
 ~~~~~~~~~~~~~~~~~~~~~~
 
 An ACK or NAK is processed in one op. WQEs whose last PSN it covers complete in SSN order. A Read
-WQE completes only when its last response packet has been written, that is, when the drain has
-passed that packet's tag. A Read response is checked against the expected response PSN of the
-oldest outstanding Read, and its payload goes to the Read's local address (from the pool slot)
-plus the offset. The AETH updates LSN. A ghost ACK, behind the oldest unacknowledged PSN, only
-updates LSN.
+WQE completes only with its last response packet, whose tag its completion carries. A Read
+response is checked against the expected response PSN of the oldest outstanding Read, and its
+payload goes to the Read's local address (from the slot address table) plus the offset. A Read
+re-requested in mid-message gets its responses starting again with First, so the tracker takes
+First at any offset but the last, and Only at the last. A Read response that arrives while the
+Read's ring entry has no bound slot is dropped. The AETH updates LSN. A ghost ACK, behind the
+oldest unacknowledged PSN, only updates LSN.
+
+A response never moves the oldest unacknowledged PSN past an outstanding Read's expected
+response PSN. An ACK inside the Read's range completes only the WQEs before the Read and does not
+rewind. A NAK whose PSN lies past the Read's first PSN acts at the Read's expected response PSN.
 
 Go-back-N
 ~~~~~~~~~
@@ -688,24 +786,26 @@ Go-back-N
 
 The tracker finds the ring entry that contains the target PSN and sends a rewind with the WQE
 index, slot, PSN and packet offset to the scheduler. Forward progress reloads both counters. An
-RNR retry count of 7 means unlimited. A counter that reaches zero completes the WQE with
-WC_RETRY_EXC_ERR or WC_RNR_RETRY_EXC_ERR and moves the QP to ERR. A remote access, invalid
-request or remote operational NAK completes the WQE with its error status and moves the QP to
-ERR.
+RNR retry count of 7 means unlimited. Forward progress in an op reloads both counters before
+that op decrements one. A counter that has reached zero completes the oldest incomplete WQE with
+WC_RETRY_EXC_ERR or WC_RNR_RETRY_EXC_ERR, and the rest flush in SSN order as the QP moves to
+ERR. A remote access, invalid request or remote operational NAK completes the WQE with its error
+status and moves the QP to ERR.
 
-A rewind sets a rewind-pending flag in the tracker slice. The flag clears when the PSN it
-rewound to is acknowledged or answered, or when the timer fires. While it is set, further
-out-of-sequence Read responses, ACKs that pass the Read and sequence NAKs for the same PSN are
-dropped without another rewind or retry count. A single lost Read response therefore costs one
-duplicate Read request.
+A rewind sets a rewind-pending flag in the tracker slice. The flag clears when an ACK or Read
+response moves past the PSN it rewound to. A timeout rewinds regardless and sets the flag again.
+While it is set, further out-of-sequence Read responses, ACKs that pass the Read and sequence
+NAKs for the same PSN are dropped without another rewind or retry count. A single lost Read
+response therefore costs one duplicate Read request.
 
 RNR wait
 ~~~~~~~~
 
 An RNR NAK puts the QP into RNR wait. The timer table is armed in RNR mode with the NAK's timer
 value, and the scheduler releases the pool slots of all WQEs from the NAKed one onward, started
-or not, and rolls the fetch index back to the NAKed WQE. While the QP waits, sequence NAKs for the
-waiting PSN are ignored, and only the RNR timer releases it.
+or not, and rolls the fetch index back to the NAKed WQE. While the QP waits, the ACK timer is off
+and sequence and RNR NAKs are ignored, while ACKs are still processed. Only the RNR timer
+releases the QP, and the rewind that follows counts no retry.
 
 When the timer expires, the tracker sends a rewind. The scheduler fetches the WQEs again from the
 host SQ and binds them again to their tracker entries, which keep their SSN, first PSN and
@@ -714,11 +814,14 @@ opcode. You must therefore not change a posted WQE before its CQE has been writt
 Timer scan
 ~~~~~~~~~~
 
-The timer table holds, per QP, an armed flag, a mode (ACK timeout or RNR wait) and a deadline in
-scan ticks. Several QPs share a row. The scan visits every QP once per 1,024 cycles, which is one
-tick (2.56 us), and uses at most half of the table's read bandwidth. Timeouts are rounded up to
-whole ticks, and a timeout code of 0 disables the ACK timer. An expired entry queues a timer
-event for the tracker pipeline and counts CNT_TIMEOUTS.
+The timer table holds, per QP, an armed flag, a mode (ACK timeout or RNR wait), a 6-bit arming
+sequence and a deadline in scan ticks (34 bits wide, so the longest ACK timeout fits a modular
+compare). A row holds 4 QPs, or NUM_QP/256 from 1,024 QPs up, so there are at most 256 rows. The
+scan reads one row every other cycle and so visits every QP once per 1,024 cycles, which is one
+tick (2.56 us), on half of the table's read bandwidth. Timeouts are rounded up to whole ticks,
+and a timeout code of 0 disables the ACK timer. An expired entry queues a timer event with its
+arming sequence for the tracker pipeline, which discards the event if the QP has been armed
+again since. An expiry that meets a completion drain of its QP is deferred to the next tick.
 
 Flush
 ~~~~~
@@ -730,15 +833,23 @@ complete at once. All send flush completions thus leave from one source in SSN o
 Read-response engine
 --------------------
 
-rcz_rresp takes read jobs in order. A job first waits until the drain has passed its tag and then
-for the write fence, so a Read sees every earlier Write of the same QP. It then issues payload
-reads through the response read client and emits response descriptors (first, middle, last or
-only, with an AETH on first, last and only). When the builder reports the job's last frame sent,
-the engine reports the job done to the responder, which then releases the held ACKs of that QP.
+rcz_rresp takes read jobs in order, up to 32 in flight, and retires them in order. A job first
+waits until the drain has passed its tag and then for the write fence, so a Read sees every
+earlier Write. It then issues payload reads through the response read client and emits response
+descriptors (first, middle, last or only, with an AETH on first, last and only). When the
+builder reports the job's last frame sent, the engine reports the job done to the responder,
+which then releases the held ACKs of that QP.
+
+rcz_rresp also receives the context broadcast. On a row reset or a change out of RTR, RTS or SQD
+it stops the QP's jobs at the next packet boundary and reports a stopped job done at once,
+without waiting for the builder. When the builder reports a response frame aborted by a host
+read error, rcz_rresp sends the command engine a QP error with cause HOST_READ.
 
 The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A
-waiter records the issued count when its condition begins and waits until the response count
-reaches it. The command engine uses the same fence for changes into ERR and RST.
+write counts as issued when its request is taken into the write queue, on the same edge as the
+drain moves past its frame, so a fence sampled when a tag passes covers every write queued
+before it. A waiter records the issued count when its condition begins and waits until the
+response count reaches it. The command engine uses the same fence for changes into ERR and RST.
 
 Host DMA
 --------
@@ -768,18 +879,42 @@ rcz_dma_rd serves five clients.
      - rcz_rresp
      - rcz_tx_build through the ROB
 
-Bursts are INCR, at most 64 beats, and never cross a 4 KiB boundary. Each outstanding burst has
-its own ARID, 16 in all. The ROB is allocated per 64-byte beat when a read is issued and freed
-per beat as the builder reads it out, and it delivers data in issue order per client. An error
-response marks the data. The consumer completes the WQE with an error and moves the QP to ERR,
-and a packet with bad payload is not sent.
+Bursts are INCR and never cross a 4 KiB boundary. Each outstanding burst has its own ARID, 16 in
+all. WQE reads go up to 64 beats a burst. Payload reads are cut at 32 beats
+(PAYLOAD_BURST_BEATS), because with 64-beat bursts a new burst waits for a whole 4 KiB of free
+ROB space, and aligned 4 KiB reads then fell to 279 bits per cycle.
+
+Issue arbitration serves the retransmit payload client strictly first and the other four
+clients round robin. A payload burst reserves ROB space for all its beats when it is issued.
+Its beats take their slots as they arrive and free them as the builder reads them out, and the
+ROB delivers data in issue order per client. A payload client short of space takes a token that
+keeps the other payload clients out of freed space until it issues, and the retransmit client
+can take the token over.
+
+WQE data takes no ROB space. Each WQE client has an output queue two entries deep, and while one
+is full the read DMA holds m_axi_rready low, so payload beats behind a stalled WQE consumer wait
+as well. The WQE consumers (the scheduler and the responder) must therefore drain in bounded
+time. The last flag of a WQE beat marks the burst's highest-numbered beat, which is not always
+the last one delivered. Payload beat indices wrap at 64.
+
+An error response marks the affected beat and every later beat of the request, in request order
+for payload clients and in delivery order for WQE clients. The consumer completes the WQE with
+an error and moves the QP to ERR, and a packet with bad payload is not sent or is aborted.
+
+Each payload client also gets a registered ready-beat count, the number of beats the read DMA
+will deliver on consecutive cycles, saturating at 127. The builder uses it to decide when a frame
+may start. To keep the count true, a client whose consumer took a beat in the previous cycle is
+served first by the ROB read.
 
 rcz_dma_wr takes payload writes from the receive drain and CQE writes from rcz_cq into one
 in-order queue and issues them on AWID 0, aligning bytes with WSTRB. Because the fabric keeps
 same-ID writes in order, as a PCIe bridge does with posted writes, a CQE is never visible before
 its payload. The ACK for a Write leaves once its payload is in this queue, not after the write
-response. A later payload write error therefore cannot be reported to the peer. It moves the QP to
-ERR with EV_QP_FATAL instead. A CQE write error sets STATUS.FATAL.
+response. A later payload write error therefore cannot be reported to the peer. rcz_dma_wr sends
+it to the command engine as a QP error with cause HOST_WRITE instead, which moves the QP to ERR
+with EV_QP_FATAL. A CQE write error sets STATUS.FATAL, and rcz_dma_wr raises EV_DEVICE_FATAL
+itself. A CQE request carries the whole 32-byte CQE in one handshake and becomes one write of 32
+aligned bytes.
 
 Completions
 -----------
@@ -787,10 +922,11 @@ Completions
 rcz_cq keeps a send and a receive completion ring per QP, each as deep as its work queue. One
 CQE per WQE cannot overflow a ring as long as software reuses a WQE slot only after reading its
 CQE. Completions arrive from rcz_retx (send side) and rcz_resp (receive side), each with the tag
-of the frame it depends on, and rcz_cq holds each one until the drain has passed that tag. A CQE
-is 32 bytes, written in one beat, and carries the WQE index, QPN, opcode, status, byte count and
-a phase bit. Its layout is given under "Host memory formats" in the Rochlitz-RDMA interface
-specification.
+of the frame it depends on, and rcz_cq holds each one until the drain has passed that tag.
+rcz_cq takes a row reset only once no CQE of that QP is between its slice and the write DMA, so
+the command's write fence covers every CQE of the old QP. A CQE is 32 bytes, written in one
+beat, and carries the WQE index, QPN, opcode, status, byte count and a phase bit. Its layout is
+given under "Host memory formats" in the Rochlitz-RDMA interface specification.
 
 Events between units
 --------------------
@@ -826,17 +962,22 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - tx_hdr_t
      - rcz_qpc (TX header table)
      - rcz_tx_build
-     - table read port, fixed latency
+     - table read port. The address comes combinationally from the descriptor, and the data
+       one cycle later
    * - global_cfg_t
      - rcz_csr
      - all units
      - level, register contents
    * - qp_err_t
-     - rcz_sq_sched, rcz_retx, rcz_resp, rcz_rresp
+     - rcz_sq_sched, rcz_retx, rcz_resp, rcz_rresp, rcz_dma_wr
      - rcz_qpc
-     - valid and ready through one arbiter
+     - valid and ready per producer, arbitrated in rcz_qpc
+   * - SQ drained report (QPN and generation)
+     - rcz_retx
+     - rcz_qpc
+     - valid and ready. rcz_qpc raises EV_SQ_DRAINED
    * - async_event_t
-     - rcz_qpc, rcz_sq_sched, rcz_retx
+     - rcz_qpc, rcz_sq_sched, rcz_dma_wr
      - rcz_csr
      - valid and ready into the event FIFO, which drops and counts on overflow
    * - doorbell_t
@@ -850,23 +991,34 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - dma_rd_beat_t
      - rcz_dma_rd
      - each read client
-     - valid and ready per client. Payload in issue order, WQE beats tagged
+     - valid and ready per client. Payload in issue order with a ready-beat count per
+       client, WQE beats tagged
    * - dma_wr_req_t, dma_wr_beat_t
      - rcz_rx (drain), rcz_cq
      - rcz_dma_wr
-     - valid and ready, request before its beats
-   * - dma_wr_status_t
+     - valid and ready. A payload request comes before its beats, and a CQE request carries
+       its 32 bytes in one handshake
+   * - write fence counters
      - rcz_dma_wr
-     - rcz_qpc (payload error, handled as a QP error), rcz_csr (CQE error)
-     - valid and ready, one per write
+     - rcz_rresp, rcz_qpc
+     - level, writes issued and write responses received
+   * - drain_next, arrival_next
+     - rcz_rx
+     - rcz_qpc, rcz_resp, rcz_rresp, rcz_cq
+     - level, oldest tag not yet drained and next tag to be given
    * - tx_req_desc_t
      - rcz_sq_sched
      - rcz_tx_build
-     - valid and ready, new-request and retransmit queues
+     - valid and ready, new-request and retransmit queues. Inline payload starts at byte 0
+       of inline_data
    * - epoch_update_t
      - rcz_sq_sched
      - rcz_tx_build
      - valid, written into the epoch table before any descriptor of the new epoch
+   * - slot address table
+     - rcz_sq_sched
+     - rcz_retx
+     - read port, slot in, local address and length out, latency 1
    * - tx_ack_desc_t
      - rcz_resp
      - rcz_tx_build
@@ -874,8 +1026,8 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - tx_rsp_desc_t
      - rcz_rresp
      - rcz_tx_build
-     - valid and ready, read-response queue. The builder returns the job number of a sent last
-       frame
+     - valid and ready, read-response queue, carrying the generation. The builder returns the
+       job number of a sent last frame, and reports a response frame aborted by a read error
    * - wqe_start_t
      - rcz_sq_sched
      - rcz_retx
@@ -900,7 +1052,7 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - disposition_t
      - rcz_resp, rcz_retx, rcz_rx
      - rcz_rx (disposition table)
-     - valid and ready, one per released tag
+     - valid and ready, exactly one per tag
    * - read_job_t
      - rcz_resp
      - rcz_rresp
@@ -912,7 +1064,8 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - completion_t
      - rcz_retx (send), rcz_resp (receive)
      - rcz_cq
-     - valid and ready, held in rcz_cq until the drain passes its tag
+     - valid and ready, held in rcz_cq until the drain passes its tag. wqe_idx is the ring
+       index on both sides
 
 Budgets
 -------
@@ -931,7 +1084,8 @@ The figures below were recomputed from the rates above. All are measured at the 
      - A beat holds ROB space from issue to read-out, about 400 + 8 + 30 = 440 cycles, so the
        16 KiB ROB (131,072 bits) carries about 298 bits per cycle. With the threshold raised to a
        whole 64-beat payload it is about 494 cycles and 265 bits per cycle. No ROB space is
-       reserved for retransmission, because that would miss the figure
+       reserved for retransmission, because that would miss the figure. Payload bursts of 32
+       beats keep a new burst from waiting for a whole 4 KiB of free space
    * - 64-byte Writes, 256 QPs
      - 1 packet per 4 cycles per direction
      - A Write Only frame is 138 bytes (3 beats) and an ACK 62 bytes (1 beat), so 4 beats per
@@ -952,7 +1106,7 @@ The figures below were recomputed from the rates above. All are measured at the 
        wait up to one frame time (about 124 cycles at line rate) for ROB space
    * - ACK and NAK processing
      - one per two cycles
-     - one op per cycle across QPs, one per two cycles on one QP, 0.75 op per cycle with WQE
+     - one op per cycle across QPs and on one QP, against a need of 0.75 op per cycle with WQE
        started events included
    * - timer scan
      - every QP each 1,024 cycles
@@ -961,6 +1115,41 @@ The figures below were recomputed from the rates above. All are measured at the 
      - 400 MHz in ASAP7
      - A 32-bit add takes about 1.1 ns of the 2.5 ns period. Byte rotators, the 512-bit CRC, the
        checksum adder tree and the tracker's window compares are each split over two stages
+
+The unit testbenches measure these figures of the units alone, each against its line of the
+one-QP round trip budget in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Unit
+     - Figure
+     - Measured
+   * - rcz_rx
+     - last beat accepted to header at the responder or tracker, ICRC check included
+     - 6 cycles
+   * - rcz_rx
+     - disposition to the drain moving past the frame
+     - 3 cycles
+   * - rcz_retx
+     - response header to progress event
+     - 5 cycles
+   * - rcz_retx
+     - ACK ops
+     - 1 per cycle across QPs and on one QP
+   * - rcz_sq_sched
+     - PSN assigned to descriptor at the builder
+     - 1 cycle
+   * - rcz_sq_sched
+     - progress event to the next PSN assigned
+     - at most 8 cycles
+   * - rcz_sq_sched
+     - 64-byte inline Writes, on one QP and on 256 QPs
+     - 0.25 packets per cycle, the limit of the test's builder model
+   * - rcz_tx_build
+     - descriptor accepted to first beat valid
+     - 7 cycles with host payload, 6 without
 
 Limits
 ------

@@ -7,8 +7,10 @@ reported only faults they could show with a failing case. Each fault below was f
 and "Rochlitz-RDMA architecture" describes the fixed design. A second review covered the changes
 that the first one caused, in the same way.
 
-Most units are not built yet. A test marked planned does not exist yet, and "Rochlitz-RDMA
-verification plan" tracks its status.
+Most units have a testbench of their own under dv/unit, and the last column names the unit tests
+that check each fix. The top-level tests in dv/top are written and are being brought up
+against the engine, so they are marked in progress. A test marked planned is not written yet.
+"Rochlitz-RDMA verification plan" tracks the status of each.
 
 First review
 ------------
@@ -30,8 +32,9 @@ First review
      - high
      - An accepted Read request sets no ACK-pending. A read job stays outstanding until the
        builder has sent its last response frame, and the QP's ACKs and NAKs are held until then.
-     - planned: top-level test mixed_order (no link faults, responses and ACKs in PSN order,
-       no rewinds, retries or duplicate Reads)
+     - dv/unit/resp (an accepted Read marks no ACK, and no ACK leaves before the QP's earlier
+       read jobs are reported done) and dv/unit/rresp (a job is reported done only after the
+       builder reports its last frame sent). Top-level test mixed_order, in progress
    * - 2
      - Sixteen QPs each fetch 16 WQEs into the 256-slot pool and then block on zero credits, RNR
        wait with unlimited retries or SQD. The next visit is queued although no slot is free, and
@@ -40,8 +43,10 @@ First review
      - A visit is queued only if the QP's next WQE is in the pool or being fetched. A QP holds at
        most 128 unstarted WQEs and fetches only what it could start. A QP that blocks returns its
        unstarted WQEs and rolls its fetch index back.
-     - planned: top-level test pool_blocked (many QPs blocked on credits and in SQD while
-       others keep full rate, then released)
+     - dv/unit/sq_sched phases limits, credits and sqd (QPs held by the ring, window, Read,
+       LSN and SQD limits, then released), with the rcz_sq_sched checker bounding each QP's
+       fetched, unstarted WQEs at 128. The full pool itself: top-level test pool_blocked, in
+       progress
    * - 3
      - The final ACK of a transfer is lost. The timeout rewinds to the first packet of the newest
        WQE, which the segmenter treats as new. The WQE gets a second SSN, a second ring entry and
@@ -49,7 +54,10 @@ First review
      - high
      - The SQ slice records the newest WQE ever started, and only a WQE past it gets an SSN and
        a WQE started event. A rewind keeps the SSN.
-     - planned: top-level test lost_final_ack (one CQE per WQE, later Sends not held at LSN)
+     - dv/unit/retx scenario lost_ack (final ACK lost, one timeout rewind, one completion per
+       WQE) and dv/unit/sq_sched phases seq_naks and rnr_timeouts (timeout rewinds, and the
+       bench fails a WQE started twice). Top-level tests lost_final_ack and
+       lost_final_ack_timeout, in progress
    * - 4
      - Response 100 of a 16-packet Read is lost. Responses 101 to 115 each start a rewind, 15
        duplicate Read requests go out, and the responder's too-many-Reads check can move the QP
@@ -57,7 +65,8 @@ First review
      - high
      - A rewind-pending flag in the tracker slice suppresses further rewinds and retry counts
        for the same PSN until it is answered or the timer fires.
-     - planned: top-level test lost_read_response (one duplicate Read request, one retry count)
+     - dv/unit/retx scenario lost_read (one response of a 16-packet Read lost, exactly one
+       rewind and one retry count). Top-level test lost_read_response, in progress
    * - 5
      - An RQ WQE fetch return is written straight into the responder slice while a Send op of
        the same QP holds the row. The Send writes back the old row and the fetched WQE is lost.
@@ -65,8 +74,8 @@ First review
      - high
      - RQ WQE fetch returns are ops of the responder pipeline. A Send waiting for a WQE stalls
        only new request ops.
-     - planned: rcz_resp unit test rq_fetch_collision (fetch returns at each pipeline offset
-       from a Send of the same QP)
+     - dv/unit/resp phase rq fetch collision (fetch returns at 17 offsets around a Send of the
+       same QP, and Sends waiting for a WQE not yet fetched)
    * - 6
      - A Write frame with tag 100 waits for the responder while Modify to RST gives the QP a new
        generation. The responder drops the stale event without a disposition, and the in-order
@@ -75,9 +84,10 @@ First review
      - high
      - A stale event loses only its effect on the context. It still gets a drop disposition, its
        ROB beats are read out and discarded, and its pool slots and read jobs are freed.
-     - planned: top-level test reset_mid_traffic (Modify to RST and to ERR, Destroy with QPN
-       reuse, in both directions, then full traffic), and the rcz_rx checker assertion of one
-       disposition per released tag
+     - events of an old generation or send epoch in dv/unit/retx scenario reset, dv/unit/resp
+       phase stale events, dv/unit/sq_sched phase row_reset, dv/unit/rresp and the
+       dv/unit/tx_build rewind phase (stale descriptors with payload). The rcz_rx checker
+       asserts exactly one disposition per tag. Top-level test reset_mid_traffic, in progress
    * - 7
      - A QP with three Read response frames still in the receive buffer moves to ERR. The flush
        CQEs carry no tag and are written before the drain writes the three payloads, which then
@@ -86,8 +96,10 @@ First review
      - high
      - On a change into ERR or RST the command engine records the newest arrival tag. Flush
        completions and the command's own completion wait until the drain has passed it.
-     - planned: top-level test err_flush_16 with payload frames held behind write backpressure,
-       the memory model flagging any write after its buffer's CQE
+     - dv/unit/cq (CQEs held behind a frozen drain) and dv/unit/qpc (Modify into ERR and RST
+       completes only once the drain has passed the recorded tag). Top-level test
+       modify_err_16_inflight (err_flush_16), in progress, with Read response payloads held
+       behind stalled host writes
    * - 8
      - A Write's payload is queued, the ACK leaves and the requester writes a success CQE. About
        400 cycles later the host answers the payload write with SLVERR. A remote operational NAK
@@ -95,8 +107,10 @@ First review
      - high
      - A payload write error moves the QP to ERR with an async event and sends no NAK. A CQE
        write error sets STATUS.FATAL.
-     - planned: top-level test host_errors (error responses on WQE fetch, payload read, payload
-       write and CQE write, each against the specified outcome)
+     - dv/unit/dma_wr (a payload write error becomes a QP error with cause HOST_WRITE, a CQE
+       write error sets the fatal status and raises DEVICE_FATAL) and dv/unit/qpc (each cause
+       moves the QP to ERR with its event, fatal status and irq). Top-level test host_errors,
+       planned
    * - 9
      - An 8 KiB Send sent as a credit probe. PSN 20 draws an RNR NAK and PSN 21 then draws a
        sequence NAK for PSN 20. The sequence NAK ends the RNR wait and costs a retry, every
@@ -104,8 +118,9 @@ First review
      - high
      - An RNR NAK sets the responder's NAK silence flag. In RNR wait the tracker ignores
        sequence NAKs for the waiting PSN.
-     - planned: top-level test rnr_multi_packet_send (retry_cnt 1, rnr_retry 7, receives posted
-       later, the Send completes without error)
+     - responder half in dv/unit/resp phase rnr (a three-packet Send to an empty RQ draws one
+       RNR NAK, and its later packets stay silent). The tracker half and the whole case:
+       top-level test rnr_multi_packet_send, planned
    * - 10
      - A NAK names the third packet of a five-packet 4 KiB Write. A store-and-forward builder
        waits for all 64 beats, and the first beat leaves after about 25 + 400 + 63 = 488 cycles
@@ -116,8 +131,9 @@ First review
        have a queue ahead of the visit FIFO, re-sent packets a descriptor queue and a read
        client of their own, and a send epoch drops stale descriptors. The figure is measured
        with no other QP sending.
-     - planned: top-level tests perf_nak_latency and read_stall_abort (host read stalls force
-       aborted frames, recovery checked)
+     - dv/unit/tx_build underrun phase (frames aborted on a missing payload beat). Top-level
+       test perf_nak_retransmit (perf_nak_latency), in progress, and read_stall_abort,
+       planned
    * - 11
      - 64-byte Writes on one QP. Sixteen WQEs in flight at one per 4 cycles allow a 64-cycle
        round trip, but a stage-by-stage count with RAM output registers and FIFO cycles gives
@@ -126,14 +142,19 @@ First review
      - The interface specification carries a cycle-by-cycle budget of the loop. The active list
        and visit FIFO bypass when empty, and the drain tag advances when the write-queue entry
        is reserved.
-     - planned: top-level test perf_write64_one_qp, reporting the round trip beside the rate
+     - each unit's line of the budget in dv/unit/sq_sched (phases latency_one_qp and
+       perf_one_qp), dv/unit/tx_build, dv/unit/rx, dv/unit/resp and dv/unit/retx. The loop
+       itself: top-level test perf_64b_1qp (perf_write64_one_qp), in progress
    * - 12
      - The tracker needs about 0.75 ops per cycle (ACKs at one per 2 cycles and WQE started
        events at one per 4), but the plan issued one op per 2 cycles.
      - medium
-     - One op per cycle across QPs, a same-QP follower held only for the window compare, and up
-       to four WQEs per started event.
-     - planned: rcz_retx unit test ack_rate, and the 64-byte performance tests
+     - One op per cycle across QPs and on one QP. The tracker keeps the ring's first PSNs in a
+       slice of their own, read one stage ahead, so the window compares take a stage without
+       holding a follower. A started event carries up to four WQEs.
+     - dv/unit/retx scenario rate (at least 0.75 ops per cycle with started events
+       interleaved, at least one ACK per two cycles on 12 QPs and on one QP). The 64-byte
+       top-level performance tests, in progress
    * - 13
      - 64-byte Writes over 256 QPs with a 400-cycle read latency. Non-inline Writes need one
        payload read per packet, six times what 16 read IDs allow, and inline WQEs fetched fewer
@@ -141,7 +162,9 @@ First review
      - medium
      - The figure is specified with inline WQEs, at least 16 posted per QP per doorbell and a
        400-cycle latency, and the specification states the non-inline bound.
-     - planned: top-level test perf_write64_256qp under those conditions
+     - dv/unit/sq_sched phase perf_many_qps (one packet per 4 cycles on 256 QPs, inline WQEs,
+       400-cycle WQE read latency). Top-level test perf_64b_256qp (perf_write64_256qp), in
+       progress
 
 Second review
 -------------
@@ -165,8 +188,10 @@ Second review
        through the retransmit queue up to the send position it had at the rewind, and its stale
        new-request descriptors are dropped by epoch. The retransmit read client keeps issue
        priority.
-     - planned: top-level test retx_rob_full (NAK while other QPs fill the ROB behind a slow
-       host), and a checker assertion of per-QP PSN order on the transmit stream
+     - dv/unit/tx_build phase order_retx_rule (a retransmit waiting for its payload lets other
+       frames pass and starts soon after the payload arrives). The rcz_tx_build checker asserts
+       per-QP PSN order within a send epoch. The full ROB itself: top-level test retx_rob_full,
+       planned
    * - 15
      - An ACK arrives late, after a timeout has already rewound the WQE. The tracker completes
        the WQE, its slot is freed and refilled by another QP's fetch, and the segmenter still
@@ -176,8 +201,8 @@ Second review
        the send position. Progress carries the oldest incomplete WQE and the oldest
        unacknowledged PSN with its offset, and a send position that progress has overtaken
        jumps forward to it.
-     - planned: top-level test late_ack_rewind (link delay longer than the ACK timeout), and an
-       rcz_sq_sched checker assertion that the segmenter reads only FILLED slots of its QP
+     - the rcz_sq_sched checker assertion that the segmenter sends only from FILLED slots of
+       its own QP, in every dv/unit/sq_sched run. Top-level test late_ack_rewind, planned
    * - 16
      - Sixteen QPs enter RNR wait with unlimited RNR retries. Each holds its 16 started WQEs in
        pool slots, because blocking returned only unstarted ones, so the whole pool stays taken
@@ -188,8 +213,10 @@ Second review
        and binds them to their tracker entries, which keep SSN, first PSN and opcode. A rewind
        after an ACK timeout releases slots the same way, so a dead peer holds none while it
        waits.
-     - planned: top-level test rnr_pool_hold (16 QPs to empty RQs while others keep full rate,
-       receives posted later, each Send completes once)
+     - dv/unit/sq_sched phase rnr_timeouts (RNR waits give back started WQEs, which are
+       fetched and bound again) and dv/unit/retx scenario rnr (a Read response for an entry
+       without a slot is dropped). Sixteen QPs holding the pool: top-level test rnr_pool_hold,
+       planned
    * - 17
      - A QP resets or blocks while a WQE fetch is in flight. Its slots are freed and handed to
        another QP, then the late data overwrites the new owner's WQE, and the slot is freed a
@@ -198,8 +225,10 @@ Second review
      - Slots have four states: FREE, FETCHING, FILLED and CANCELLED. Reset or blocking frees
        only FILLED slots and marks FETCHING ones CANCELLED. The return of a CANCELLED fetch
        discards its data and frees the slot once.
-     - planned: top-level test reset_during_fetch (Modify to RST and LSN blocking with fetches
-       held by host latency), and an rcz_sq_sched checker assertion of one free per allocation
+     - dv/unit/sq_sched phase row_reset (Modify to RST while WQE fetches are held 100 to 500
+       cycles), with the rcz_sq_sched checker asserting one free per allocation and fetch
+       returns only into FETCHING or CANCELLED slots. Top-level test reset_during_fetch,
+       planned
    * - 18
      - Modify to RST completes while payload writes of the QP are still queued for the host.
        Software reuses the buffers and the old writes land afterwards. The drain tag only
@@ -208,8 +237,9 @@ Second review
      - A change into ERR or RST completes only after the drain has passed the recorded tag and
        every host write queued until then has its write response, using the write-fence
        counters of the read-response engine.
-     - planned: top-level test rst_write_fence (Modify to RST under heavy write backpressure,
-       the memory model flagging writes after the command completes)
+     - dv/unit/qpc flush wait (Modify into RST and into ERR stays busy until the write
+       responses reach the count issued when the drain passed the tag). Top-level test
+       rst_write_fence, planned
    * - 19
      - The host delivers read data slower than one beat per cycle. Every frame longer than the
        start threshold underruns and aborts, and its retransmission starts at the same
@@ -218,5 +248,6 @@ Second review
      - After an abort the builder doubles its start threshold up to the whole payload, and
        re-sent packets start only with their whole payload buffered. After 64 frames without an
        underrun the threshold steps back toward TX_START.
-     - planned: top-level test slow_host (read data at one beat per two cycles, 4 KiB Writes
-       complete, aborts stay bounded)
+     - dv/unit/tx_build underrun phase (the threshold doubles after an abort, a re-sent packet
+       waits for its whole payload while it is raised, and the threshold steps back after clean
+       frames). Top-level test slow_host, planned

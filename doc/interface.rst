@@ -97,6 +97,9 @@ An illegal parameter value stops elaboration. Every other size is fixed.
    * - Async event FIFO
      - 64 events
      -
+   * - Read jobs per QP
+     - 32
+     - New and duplicate Reads together. See "Duplicates".
    * - Timer tick
      - 1,024 cycles
      - 2.56 us at 400 MHz.
@@ -455,10 +458,11 @@ length does not count the padding. The largest frame the engine sends is 4,170 b
 Write First at PMTU 4,096).
 
 If the host stalls a payload read after the engine has started a frame and a payload beat is
-missing when it is due, the engine ends the frame at once. The ending beat has
-``mac_tx_tlast`` and ``mac_tx_tuser`` set, all ``tkeep`` bits set and undefined data. The
-MAC must send such a frame with a bad FCS, so that the peer drops it. The engine then
-recovers the packet by go-back-N as if it had been lost.
+missing when it is due, the engine ends the frame at once. It does the same when a payload
+beat returns with a read error. The ending beat has ``mac_tx_tlast`` and ``mac_tx_tuser``
+set, all ``tkeep`` bits set and undefined data. The MAC must send such a frame with a bad
+FCS, so that the peer drops it. After a stall the engine recovers the packet by go-back-N as
+if it had been lost. After a read error the QP goes to ERR (see "Host errors").
 
 The MAC may drop ``mac_rx_tvalid`` between beats of a frame. The engine accepts received
 frames of any length from 1 byte. A frame longer than 4,224 bytes is dropped and counted in
@@ -468,7 +472,8 @@ Host memory rules
 ~~~~~~~~~~~~~~~~~
 
 * Every burst is INCR with 64-byte beats, starts at a multiple of 64, has at most 64 beats and
-  never crosses a 4 KiB boundary.
+  never crosses a 4 KiB boundary. Payload reads (send payload and Read response data) are cut
+  into bursts of at most 32 beats.
 * Reads fetch whole 64-byte lines. A read can therefore touch up to 63 bytes before or after
   a WQE, ring or buffer, always within the same 4 KiB page. Those bytes must be readable.
 * Each outstanding read burst has its own ARID, so at most 16 read bursts are outstanding.
@@ -1475,8 +1480,10 @@ The transitions have these effects:
 
 A Modify into ERR or into RST completes only after two conditions hold. The receive drain
 must have passed every frame that arrived before the state changed, and every host write
-queued up to then must have its write response. It then pushes a ``CMD_DONE`` event. Every
-other command completes without waiting for traffic.
+queued up to then must have its write response. It then pushes a ``CMD_DONE`` event. RST to
+RST and ERR to ERR are Modifies of this kind too. RST to RST restarts the QP once more, and
+ERR to ERR waits again for the frames that arrived before it. Every other command completes
+without waiting for traffic.
 
 Query
 ~~~~~
@@ -1574,6 +1581,9 @@ in SSN order:
 A Modify into ERR by software follows the same rule with no WQE k. The send CQEs and the
 receive CQEs are independent and may interleave in any order.
 
+When a QP moves into ERR or RST, it stops sending Read responses at the next packet boundary, so
+no response frame is cut short, and its queued read jobs send nothing.
+
 In RST no completion is generated for outstanding WQEs. CQEs generated before the change may
 still be written, always as an in-order prefix. After the Modify into RST has completed, the
 engine makes no host write for the QP and sends no frame for it until the QP is next in RTR.
@@ -1665,8 +1675,8 @@ inline WQE longer than 64 bytes, completes with ``LOC_LEN_ERR``. The packet limi
 outstanding PSN range within a quarter of the PSN space, so modular compares stay exact.
 Either moves the QP to ERR with a ``QP_ERR`` event.
 
-The engine may read a posted WQE more than once, and reads it again after an RNR NAK or an ACK timeout. You
-must not change a posted WQE before its CQE.
+The engine may read a posted WQE more than once, and reads it again after an RNR NAK or an ACK
+timeout. You must not change a posted WQE before its CQE.
 
 Receive queue WQE
 ~~~~~~~~~~~~~~~~~
@@ -2501,11 +2511,16 @@ rule that matches decides the frame.
 Bytes after the IPv4 packet, such as Ethernet padding, are ignored. Frames that go to the
 exception stream at steps 3 to 9 are not ICRC-checked.
 
-An exception frame is copied whole, with its reason code, into the exception FIFO of 66
-beats. A frame that does not fit in the free space when it is classified is dropped and
-counted in ``EXC_DROPS``, so the exception stream can never stall reception. With
-``exc_tready`` held high no exception frame is dropped. Exception frames leave in arrival
-order and ``EXC_FRAMES`` counts them.
+Step 9 takes the extended header length of each opcode from the Opcodes table. For the RC
+opcodes that table leaves out, it uses the standard InfiniBand lengths: 4 bytes for 0x03,
+0x05 and 0x09 (immediate data), 20 bytes for 0x0B (RETH and immediate data) and 12 bytes for
+0x12 (AETH and atomic acknowledge header). Opcodes above 0x12 count as having none.
+
+An exception frame is copied whole, with its reason code, into the exception FIFO of 66 beats
+when it is classified, so it never waits for the receive drain. A frame that does not fit in the
+free space when it is classified is dropped and counted in ``EXC_DROPS``, so the exception
+stream can never stall reception. With ``exc_tready`` held high no exception frame is dropped.
+Exception frames leave in arrival order and ``EXC_FRAMES`` counts them.
 
 Every frame passes through the receive drain in arrival order. The drain writes payloads to
 host memory, and anything that depends on a frame (its ACK, the CQE it completes, a Read
@@ -2566,16 +2581,19 @@ from 0 to 30 gives the value MSN + credits, and the LSN moves to it if that is a
 current LSN. Code 31 leaves the LSN unchanged. Only Sends consume receive WQEs, so only Sends
 wait for the LSN.
 
-The scheduler serves QPs with work by deficit round robin. A visit may send up to
-``DRR_QUANTUM`` bytes of payload, and at least one packet. Order between QPs is otherwise
-free.
+The scheduler serves QPs with work by deficit round robin. A visit sends packets for as long
+as its payload bytes, the next packet included, stay at or below ``DRR_QUANTUM``, so a visit
+whose packets fill the quantum exactly sends all of them. The first packet of a visit is sent
+whatever its length. A visit ends early only when the QP has no fetched work left, a limit
+blocks it, or a rewind or command aimed at that QP stops it. A QP that still has work then
+goes to the tail of the round.
 
 Acknowledgement and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Let u be the oldest unacknowledged PSN and n the next PSN of a QP. An ACK with PSN a
 acknowledges a and everything before it. A NAK with PSN p acknowledges everything before p. A
-Read response with PSN r acknowledges every request PSN before the Read it belongs to.
+Read response acknowledges every request PSN before the Read it belongs to.
 
 .. list-table:: Received responses
    :header-rows: 1
@@ -2584,22 +2602,17 @@ Read response with PSN r acknowledges every request PSN before the Read it belon
    * - Response
      - Effect
    * - ACK, a from u to n - 1
-     - WQEs up to a are acknowledged. The LSN is updated, and both retry counters are
-       reloaded if a new PSN was acknowledged.
+     - WQEs up to a are acknowledged and the LSN is updated.
    * - ACK, a before u (ghost)
      - Only the LSN is updated.
    * - ACK, a at n or later
      - Dropped.
-   * - ACK, a from u to n - 1, at or after the last PSN of a Read whose responses have not
-       all arrived
-     - WQEs before the Read are acknowledged, then a rewind to the Read's expected response
-       PSN, which counts as a sequence error.
    * - PSN sequence error NAK, p from u to n - 1
      - Everything before p is acknowledged, then a rewind to p. The retry counter is
        decremented.
    * - RNR NAK, p from u to n - 1
-     - Everything before p is acknowledged. The QP enters RNR wait for the time of the NAK's
-       timer code, then rewinds to p. The RNR retry counter is decremented unless
+     - Everything before p is acknowledged, and the QP enters RNR wait for the time of the
+       NAK's timer code (see "RNR wait"). The RNR retry counter is decremented unless
        ``rnr_retry`` is 7.
    * - Invalid request, remote access or remote operational error NAK, p from u to n - 1
      - Everything before p is acknowledged. The WQE holding p completes with
@@ -2619,15 +2632,44 @@ Read response with PSN r acknowledges every request PSN before the Read it belon
        a PSN of a Send or Write, or an Acknowledge with payload)
      - The WQE holding the PSN completes with ``BAD_RESP_ERR`` and the QP goes to ERR.
 
-A retry counter that is already 0 when it would be decremented completes the WQE holding the
-rewind PSN with ``RETRY_EXC_ERR`` or ``RNR_RETRY_EXC_ERR`` and moves the QP to ERR instead of
-rewinding. With ``retry_cnt`` r, the requester sends a packet at most r + 1 times before it
-gives up. Both counters are reloaded from ``retry_cnt`` and ``rnr_retry`` whenever a new PSN
-is acknowledged.
+A Read response at the expected PSN fits its Read when its payload is PMTU bytes, or the rest
+of the message at the Read's last PSN, and its opcode suits its position.
+
+.. list-table:: Read response opcodes accepted
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Position in the Read
+     - Opcodes
+   * - only PSN of a one-packet Read
+     - Only
+   * - first PSN of a longer Read
+     - First
+   * - between the first and the last PSN
+     - First or Middle
+   * - last PSN of a longer Read
+     - Last or Only
+
+First and Only are accepted past the first PSN because the responses to a Read Request re-sent
+by go-back-N start again with First, or with Only when one packet remains.
+
+While a Read is outstanding, only its own responses acknowledge its PSNs and those after it. Let
+x be the expected response PSN of the oldest incomplete Read. An ACK whose PSN is at or after x,
+or a NAK whose PSN is after x, acknowledges only the PSNs before x, and the rest of its effect
+applies at x. A sequence NAK then rewinds to x, an RNR NAK starts the RNR wait at x, and an
+error NAK completes the Read with its error status. An ACK at or after the Read's last PSN also
+rewinds to x, which counts as a sequence error. An ACK inside the Read's range does not rewind.
+
+Both retry counters are reloaded from ``retry_cnt`` and ``rnr_retry`` whenever a new PSN is
+acknowledged. A response that acknowledges a new PSN and also counts a retry reloads the
+counters first. A counter that is already 0 when it would be decremented completes the oldest
+incomplete WQE, which holds the rewind PSN, with ``RETRY_EXC_ERR`` or ``RNR_RETRY_EXC_ERR``
+and moves the QP to ERR instead of rewinding (see "QP states" for the other WQEs). With
+``retry_cnt`` r, the requester sends a packet at most r + 1 times before it gives up.
 
 After a rewind the requester ignores further rewind causes for the same PSN (a sequence NAK,
-an out-of-order Read response or an ACK passing the Read) until that PSN is acknowledged or
-answered, or the timer expires. In RNR wait it ignores sequence NAKs for the waiting PSN.
+an out-of-order Read response or an ACK passing the Read), without another rewind or retry
+count, until an ACK or Read response moves u past that PSN. A timeout rewinds in any case.
 
 Send and Write WQEs complete with ``SUCCESS`` once their last PSN is acknowledged. A Read
 completes once its last response has been written to host memory. Completions are written in
@@ -2645,15 +2687,27 @@ Request with PSN p whose RETH address is ``remote_addr + o * PMTU`` and length
 sent again from its first packet with its original PSNs. Request packets built before the
 rewind that have not left are discarded and counted in ``TX_STALE_DROPS``.
 
+After an ACK timeout or an RNR wait, the WQEs from the rewind PSN onward are read again from
+the host SQ, with their SSNs and PSNs unchanged. A Read response that arrives for a Read
+whose WQE is being read again is dropped, and the re-sent Read Request brings it again.
+
+RNR wait
+~~~~~~~~
+
+During RNR wait the requester sends no request packet, its ACK timer is stopped, and it ignores
+sequence and RNR NAKs. It still processes ACKs. When the RNR timer expires, the requester
+rewinds to u, which is the NAKed PSN unless an ACK has moved it since. This rewind counts no
+retry, because the RNR NAK was counted when it arrived.
+
 Timeouts
 ~~~~~~~~
 
 The local ACK timer of a QP runs while any PSN is unacknowledged or any Read response is
-outstanding. It restarts whenever a new PSN is acknowledged and at every rewind. With code
-``timeout`` = t from 1 to 31 it expires after ceil(2\ :sup:`t+3` / 5) ticks (4.096 us
-times 2\ :sup:`t`, rounded up to ticks of 1,024 cycles). Code 0 disables it. The timer is
-checked once per tick, so it fires between T and T + 2 ticks after its last restart, where T
-is the tick count. The RNR wait has the same resolution. On expiry the engine counts
+outstanding, except in RNR wait. It restarts whenever a new PSN is acknowledged and at every
+rewind. With code ``timeout`` = t from 1 to 31 it expires after ceil(2\ :sup:`t+3` / 5) ticks
+(4.096 us times 2\ :sup:`t`, rounded up to ticks of 1,024 cycles). Code 0 disables it. The
+timer is checked once per tick, so it fires between T and T + 2 ticks after its last restart,
+where T is the tick count. The RNR wait has the same resolution. On expiry the engine counts
 ``TIMEOUTS`` and rewinds to u, which counts as a sequence error.
 
 
@@ -2674,8 +2728,8 @@ Let e be the expected PSN. A request with PSN p is:
 
 An expected packet is executed and moves e past its PSNs (one PSN, or the whole response
 range of a Read). The first out-of-sequence packet after an expected one draws one PSN
-sequence error NAK with PSN e. Further out-of-sequence packets are dropped silently until a
-packet with PSN e arrives, so each gap draws exactly one NAK.
+sequence error NAK with PSN e. Further out-of-sequence packets are dropped silently until e
+advances, so each gap draws exactly one NAK.
 
 Sends
 ~~~~~
@@ -2684,7 +2738,9 @@ A Send First or Only consumes the oldest posted receive WQE of the QP, and its p
 written to the WQE's ``addr`` onward. The receive WQE completes with ``RECV``, ``SUCCESS`` and
 the message length once the Last or Only packet is executed. If no receive WQE is posted, the
 packet draws an RNR NAK with PSN e and timer code ``min_rnr_timer``, and e does not move.
-Out-of-sequence packets that follow draw no NAK until PSN e arrives again.
+Every Send First or Only at e that finds no receive WQE draws its own RNR NAK, also while an
+earlier NAK keeps the QP silent. Out-of-sequence packets that follow draw no NAK until e
+advances.
 
 Writes and Reads
 ~~~~~~~~~~~~~~~~
@@ -2718,7 +2774,8 @@ belong. A Read becomes a read job. The job waits until the drain has passed the 
 every host write queued before it has its write response, so the Read sees every Write that
 arrived before it, on any QP. It then reads the data and sends responses with PSNs from the
 request's PSN onward, First, Middle and Last or Only, with an AETH on the First, Last and Only
-packets. That AETH carries the ACK syndrome with the current credit code and the MSN.
+packets. That AETH carries the ACK syndrome with the MSN and with the credit code as it stood
+when the Read Request was executed.
 
 Acknowledgements
 ~~~~~~~~~~~~~~~~
@@ -2727,10 +2784,17 @@ The MSN starts at 0 and increments when the last or only packet of a Send or Wri
 executed and when a Read Request is executed. Read responses carry the MSN that includes
 their Read.
 
-ACKs are coalesced. Each executed or duplicate Send or Write packet marks the QP for an ACK,
-and the engine later sends one ACK carrying PSN e - 1, the current MSN and the credit code of
-the number of posted and unconsumed receive WQEs. An executed Read Request marks no ACK,
-because its responses carry their own. ACKs and NAKs of a QP never leave before a Read
+ACKs are coalesced. Each executed or duplicate Send or Write packet marks the QP for an ACK.
+An executed Read Request marks no ACK, because its responses carry their own. An ACK carries
+PSN e - 1 and the MSN as they stood right after one of the frames that marked the QP. If
+frames marked the QP after that one, a further ACK follows with their state, so a continuous
+stream of requests on one QP keeps drawing ACKs. The PSN and MSN of a QP's successive ACKs
+never go backwards. The credit code counts the receive WQEs posted and not consumed when the
+ACK is built.
+
+Every NAK carries the value of e at the time it leaves. A sequence or RNR NAK that has not left
+when e advances is cancelled, and the ACK that follows carries the new e. When a NAK and an ACK
+are both due for a QP, only the NAK is sent. ACKs and NAKs of a QP never leave before a Read
 response of that QP with a lower PSN.
 
 Duplicates
@@ -2741,6 +2805,9 @@ counted in ``DUP_REQUESTS``. A duplicate Read Request is executed again from its
 new read job, with the memory-region checks and responses from its own PSN that carry the
 current MSN. It is counted in ``DUP_READS``. The earlier job is not cancelled. Duplicates are
 not counted against ``max_dest_rd_atomic``.
+
+A QP holds at most 32 read jobs, new and duplicate together. A Read Request that finds 32 jobs
+outstanding waits until one of them finishes. It is never dropped or NAKed for this.
 
 Responder errors
 ~~~~~~~~~~~~~~~~
@@ -2756,7 +2823,7 @@ Responder errors
      - PSN sequence error, once per gap
      - unchanged
    * - Send with no posted receive WQE
-     - RNR, once per wait
+     - RNR, for each such Send at e
      - unchanged
    * - opcode with immediate, opcode out of sequence (a Middle or Last without a First, a
        First or Only inside a message), payload length not allowed for the opcode, Write
@@ -2779,9 +2846,11 @@ Responder errors
      - none
      - ERR, ``QP_FATAL``
 
-An error NAK carries PSN e. A read job stays outstanding until its last response frame has
-been sent. A receive WQE that a failing Send had consumed, other than for a length error,
-completes with ``WR_FLUSH_ERR``.
+From a request that draws an error NAK or meets a host error on, the QP's later requests are
+dropped without a response, also before the QP has reached ERR. The error NAK leaves after the
+responses of the QP's outstanding read jobs. A read job stays outstanding until its last
+response frame has been sent. A receive WQE that a failing Send had consumed, other than for a
+length error, completes with ``WR_FLUSH_ERR``.
 
 
 Ordering
@@ -2835,13 +2904,14 @@ This section states the outcome wherever two requests meet on one address or res
      - Request packets leave with consecutive PSNs between rewinds. A rewind restarts them
        at the rewind PSN. New packets never overtake the re-sent ones.
    * - Aborted frame
-     - The packet is recovered by go-back-N. After an abort the engine raises its start
-       threshold, doubling it up to the whole payload, and starts every re-sent packet only
-       with its whole payload buffered, so a re-sent packet is never aborted again. After 64
-       frames without an abort the threshold steps back toward ``TX_START``.
-   * - RNR wait and the WQE pool
-     - The NAKed WQE and those after it are fetched again from the host SQ when the RNR
-       timer expires, with their SSNs and PSNs unchanged.
+     - A frame aborted for a missing payload beat is recovered by go-back-N. After such an
+       abort the engine raises its start threshold, doubling it up to the whole payload.
+       While the threshold is raised, a re-sent packet starts only with its whole payload
+       buffered, so it cannot be aborted again. After 64 frames without such an abort the
+       threshold steps back toward ``TX_START``. An abort for a read error leaves the
+       threshold unchanged (see "Host errors").
+   * - RNR wait, ACK timeouts and the WQE pool
+     - See "Go-back-N".
    * - WQE fetch and completion
      - Every posted WQE completes exactly once.
 
@@ -2872,7 +2942,8 @@ unanswered and runs out of retries.
        it is dropped. The QP goes to ERR.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of data for a Read response
-     - The response packet is not sent. The QP goes to ERR.
+     - The response packet is not sent, or its frame is aborted if it has started. The QP
+       goes to ERR.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Write of payload (received Send or Write data, or Read response data)
      - The QP goes to ERR. CQEs already queued stand, even ``SUCCESS`` for the failed
@@ -2928,6 +2999,12 @@ Non-inline 64-byte Writes need one payload read per packet, and 16 read IDs at a
 latency allow one read per 25 cycles. Such traffic is bounded to about one packet per 25
 cycles, and this bound is not a target. Under full load a re-sent packet's payload read can
 also wait up to one frame time (about 124 cycles) for reorder buffer space.
+
+Per-QP context sits in banks of single-port RAM selected by the low QPN bits. Operations on
+one QP, back to back, are served by forwarding at full rate. Operations on different QPs
+reach full rate only when the QPs in use are spread over the banks, as QPNs taken in order
+from the free list are. Many active QPs whose QPNs share their low bits can run below the
+figures above.
 
 One-QP round trip budget
 ~~~~~~~~~~~~~~~~~~~~~~~~

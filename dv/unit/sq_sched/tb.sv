@@ -222,6 +222,11 @@ module tb
   int credits_initial;
   int credit_period;
   int sqd_since[NUM_QP];
+  bit sink_hold;
+
+  // A QP moved to ERR or RST sends nothing current from quiet_from on
+  bit quiet[NUM_QP];
+  longint quiet_from[NUM_QP];
 
   // Per-QP model state
   bit qp_live[NUM_QP];
@@ -297,6 +302,16 @@ module tb
   dma_rd_req_t new_pays[$];
   dma_rd_req_t retx_pays[$];
   int sink_gap;
+
+  // Request order at the builder, for the round-robin checks
+  bit order_on;
+  int order_qpn[$];
+  bit order_current[$];
+  int order_retx_qpn[$];
+  int run_qpn;
+  int run_length;
+  int run_count;
+  int drr_left[NUM_QP][$];
 
   // Counts
   longint packets_sent;
@@ -401,6 +416,13 @@ module tb
     do @(posedge clk); while (!sched_qpc_cfg_ready);
     qpc_sched_cfg_valid <= 1'b0;
     if (kind != CFG_ATTR) qp_state[qpn] = int'(state);
+    // The epoch update reaches the sink a cycle after the command completes
+    if (kind == CFG_STATE) begin
+      quiet[qpn] = state == QPS_ERR || state == QPS_RST;
+      quiet_from[qpn] = cycle + 2;
+    end else if (kind == CFG_ROW_RESET) begin
+      quiet[qpn] = 1'b0;
+    end
     sqd_since[qpn] = int'(cycle);
     if (state == QPS_ERR && kind == CFG_STATE) begin
       flushing[qpn] = 1'b1;
@@ -905,6 +927,10 @@ module tb
       packets_stale++;
       return;
     end
+    if (quiet[qpn] && cycle >= quiet_from[qpn]) begin
+      fail($sformatf(
+           "QP %0d PSN %0h sent with the current epoch in state %0d", qpn, psn, qp_state[qpn]));
+    end
     packets_sent++;
     if (cycle >= window_start && cycle < window_end) window_packets++;
     if (measure_latency && ring_block_progress[qpn] >= 0) begin
@@ -1008,6 +1034,19 @@ module tb
                          message_end: last, is_send: w.opcode == int'(WQE_OP_SEND),
                          first_of_send: w.opcode == int'(WQE_OP_SEND) && first,
                          due: cycle + link_delay});
+  endtask
+
+  // Note a new request in the order stream and follow the current run of one QP
+  task automatic record_request(input int qpn, input int epoch);
+    order_qpn.push_back(qpn);
+    order_current.push_back(epoch == sink_epoch[qpn] && !reopening[qpn]);
+    if (qpn == run_qpn) begin
+      run_length++;
+    end else begin
+      run_qpn = qpn;
+      run_length = 1;
+      run_count++;
+    end
   endtask
 
   // Pair each descriptor with its payload read on the same client
@@ -1170,10 +1209,13 @@ module tb
 
       // Builder sink
       if (sched_build_retx_valid && build_sched_retx_ready) begin
+        if (order_on) order_retx_qpn.push_back(int'(sched_build_retx_desc.qpn));
         check_descriptor(sched_build_retx_desc, 1'b1);
         retx_descs.push_back(sched_build_retx_desc);
       end
       if (sched_build_new_valid && build_sched_new_ready) begin
+        if (order_on)
+          record_request(int'(sched_build_new_desc.qpn), int'(sched_build_new_desc.epoch));
         check_descriptor(sched_build_new_desc, 1'b0);
         new_descs.push_back(sched_build_new_desc);
       end
@@ -1302,7 +1344,10 @@ module tb
       end
 
       // Backpressure
-      if (sink_paced) begin
+      if (sink_hold) begin
+        build_sched_new_ready  <= 1'b0;
+        build_sched_retx_ready <= 1'b0;
+      end else if (sink_paced) begin
         if ((sched_build_new_valid && build_sched_new_ready) ||
             (sched_build_retx_valid && build_sched_retx_ready)) begin
           sink_gap = 3;
@@ -1391,6 +1436,7 @@ module tb
       progress_pending[qpn] = 1'b0;
       flushing[qpn] = 1'b0;
       ring_block_progress[qpn] = -1;
+      quiet[qpn] = 1'b0;
     end
     wqes.delete();
     host_mem.delete();
@@ -1412,6 +1458,13 @@ module tb
     slot_drive_valid = 1'b0;
     live_qpns.delete();
     sink_gap = 0;
+    order_on = 1'b0;
+    order_qpn.delete();
+    order_current.delete();
+    order_retx_qpn.delete();
+    run_qpn = -1;
+    run_length = 0;
+    run_count = 0;
     rst_n <= 1'b1;
     if (early_access) begin
       csr_sched_db_valid <= 1'b1;
@@ -1456,6 +1509,7 @@ module tb
     window_start = 0;
     window_end = 0;
     window_packets = 0;
+    sink_hold = 1'b0;
   endtask
 
   function automatic bit all_done();
@@ -2028,6 +2082,250 @@ module tb
     finish_phase(name);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Round-robin order
+  // ---------------------------------------------------------------------------
+
+  // Payload bytes of each packet of a QP's posted Writes and Sends, in SQ order
+  function automatic void packet_sizes(input int qpn, output int sizes[$]);
+    sizes.delete();
+    for (int idx = 0; idx < posted[qpn]; idx++) begin
+      wqe_t w;
+      w = wqes[key(qpn, idx)];
+      for (int index = 0; index < w.packets; index++) begin
+        int size;
+        size = (index == w.packets - 1) ? int'(w.length - longint'(index) * pmtu_bytes(qpn)) :
+            pmtu_bytes(qpn);
+        sizes.push_back(size);
+      end
+    end
+  endfunction
+
+  // A visit sends packets while its payload, the next packet included, stays within the
+  // quantum, and always at least one; a QP with packets left goes back to the tail
+  task automatic drr_expect(input int rotation_in[$], input int quantum, output int expected[$]);
+    int rotation[$];
+    rotation = rotation_in;
+    expected.delete();
+    foreach (rotation[index]) begin
+      int sizes[$];
+      packet_sizes(rotation[index], sizes);
+      drr_left[rotation[index]] = sizes;
+    end
+    while (rotation.size() != 0) begin
+      int qpn;
+      int bytes;
+      int sent;
+      qpn   = rotation.pop_front();
+      bytes = 0;
+      sent  = 0;
+      while (drr_left[qpn].size() != 0 && (sent == 0 || bytes + drr_left[qpn][0] <= quantum)) begin
+        bytes += drr_left[qpn].pop_front();
+        sent++;
+        expected.push_back(qpn);
+      end
+      if (drr_left[qpn].size() != 0) rotation.push_back(qpn);
+    end
+  endtask
+
+  // Runs of one QP as QPN*count
+  function automatic string runs_text(input int stream[$]);
+    string text;
+    int index;
+    text  = "";
+    index = 0;
+    while (index < stream.size()) begin
+      int length;
+      length = 1;
+      while (index + length < stream.size() && stream[index+length] == stream[index]) length++;
+      text = {text, $sformatf(" %0d*%0d", stream[index], length)};
+      index += length;
+    end
+    return text;
+  endfunction
+
+  // Hold the builder until every QP's WQEs are fetched and every QP waits in the round, so the
+  // first request starts a full round
+  task automatic start_ordered(input int qpns[$]);
+    sink_hold = 1'b1;
+    order_on  = 1'b1;
+    foreach (qpns[index]) ring_doorbell(qpns[index], posted[qpns[index]]);
+    repeat (600) @(posedge clk);
+    sink_hold = 1'b0;
+  endtask
+
+  // Compare the requests of the given QPs with the model, the round starting in the order in
+  // which the QPs first appear
+  task automatic check_drr(input int qpns[$]);
+    int observed[$];
+    int rotation[$];
+    int expected[$];
+    int limit;
+    string seen;
+    foreach (order_qpn[index]) begin
+      int qpn;
+      qpn = order_qpn[index];
+      if (!(qpn inside {qpns})) continue;
+      if (!order_current[index]) fail($sformatf("QP %0d request %0d is stale", qpn, index));
+      observed.push_back(qpn);
+      if (!(qpn inside {rotation})) rotation.push_back(qpn);
+    end
+    foreach (order_retx_qpn[index]) begin
+      if (order_retx_qpn[index] inside {qpns}) begin
+        fail($sformatf("QP %0d sent retransmits without a rewind", order_retx_qpn[index]));
+      end
+    end
+    if (rotation.size() != qpns.size()) begin
+      fail($sformatf("%0d of %0d QPs sent requests", rotation.size(), qpns.size()));
+      return;
+    end
+    drr_expect(rotation, int'(global_cfg.drr_quantum), expected);
+    seen = runs_text(observed);
+    $display("[%0d] %s: quantum %0d, runs%s", cycle, phase_name, global_cfg.drr_quantum, seen);
+    limit = (observed.size() < expected.size()) ? observed.size() : expected.size();
+    for (int index = 0; index < limit; index++) begin
+      if (observed[index] != expected[index]) begin
+        string wanted;
+        wanted = runs_text(expected);
+        fail($sformatf(
+             "request %0d is from QP %0d, expected QP %0d; expected runs%s",
+             index,
+             observed[index],
+             expected[index],
+             wanted
+             ));
+        return;
+      end
+    end
+    if (observed.size() != expected.size()) begin
+      fail($sformatf("%0d requests, expected %0d", observed.size(), expected.size()));
+    end
+  endtask
+
+  // Wait until one of the QPs given is two to four packets into a run that began after run
+  // number after_run; QP unacked, unless -1, must also have packets in flight
+  task automatic wait_mid_visit(input int runners[$], input int after_run, input int unacked,
+                                output bit found);
+    longint start;
+    found = 1'b0;
+    start = cycle;
+    while (cycle - start < 20000) begin
+      @(posedge clk);
+      if (run_qpn inside {runners} && run_count > after_run && run_length >= 2 &&
+          run_length <= 4 && (unacked < 0 || (ring[unacked].size() != 0 &&
+                                              una[unacked] != hi_psn[unacked]))) begin
+        found = 1'b1;
+        return;
+      end
+    end
+  endtask
+
+  // Visits that fill the quantum exactly: four 1,024-byte packets, a short last packet that
+  // completes 4,096 bytes, and visits that cross WQEs of uneven length
+  task automatic phase_quantum(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    link_delay = 5;
+    ack_delay  = 5;
+    reset_all();
+    pick_qpns(3, qpns);
+    open_qp(qpns[0], 3, 4, 6);
+    open_qp(qpns[1], 3, 4, 6);
+    open_qp(qpns[2], 2, 4, 6);
+    post_wqe(qpns[0], int'(WQE_OP_WRITE), 16384, 1'b0, 1'b0);
+    post_wqe(qpns[1], int'(WQE_OP_WRITE), 1500, 1'b0, 1'b0);
+    post_wqe(qpns[1], int'(WQE_OP_WRITE), 8192, 1'b0, 1'b0);
+    post_wqe(qpns[1], int'(WQE_OP_WRITE), 3000, 1'b0, 1'b0);
+    post_wqe(qpns[2], int'(WQE_OP_WRITE), 3000, 1'b0, 1'b0);
+    post_wqe(qpns[2], int'(WQE_OP_WRITE), 1096, 1'b0, 1'b0);
+    post_wqe(qpns[2], int'(WQE_OP_WRITE), 12288, 1'b0, 1'b0);
+    start_ordered(qpns);
+    drain(200000);
+    check_drr(qpns);
+    finish_phase(name);
+  endtask
+
+  // Report how far a QP got before its Modify to ERR
+  task automatic report_stop(input int qpn);
+    int sent;
+    int total;
+    sent  = pdiff(wire_hi[qpn], qp_sq_psn[qpn]);
+    total = pdiff(next_first_psn[qpn], qp_sq_psn[qpn]);
+    $display("[%0d] %s: QP %0d in ERR with %0d of %0d PSNs sent", cycle, phase_name, qpn, sent,
+             total);
+  endtask
+
+  // Rewinds and Modifies to ERR aimed at one QP leave the visits of the others whole: a rewind of
+  // QP A and a Modify of A to ERR while B or C is in the middle of its visit, and a Modify of E
+  // to ERR in the middle of E's own visit, with the next visit waiting in the segmenter
+  task automatic phase_abort_other(input string name);
+    int qpns[$];
+    int others[$];
+    int qpn_a;
+    int qpn_e;
+    int last_run;
+    bit found;
+    phase_name = name;
+    default_knobs();
+    link_delay = 5;
+    ack_delay  = 60;
+    reset_all();
+    pick_qpns(4, qpns);
+    foreach (qpns[index]) open_qp(qpns[index], 1, 4, 6);
+    qpn_a  = qpns[0];
+    qpn_e  = qpns[1];
+    others = qpns[2:3];
+    for (int k = 0; k < 2; k++) begin
+      post_wqe(qpn_a, int'(WQE_OP_WRITE), 12288, 1'b0, 1'b0);
+      post_wqe(qpn_e, int'(WQE_OP_WRITE), 12288, 1'b0, 1'b0);
+    end
+    foreach (others[index]) begin
+      post_wqe(others[index], int'(WQE_OP_WRITE), 6000, 1'b0, 1'b0);
+      post_wqe(others[index], int'(WQE_OP_WRITE), 6288, 1'b0, 1'b0);
+      post_wqe(others[index], int'(WQE_OP_WRITE), 12288, 1'b0, 1'b0);
+    end
+    start_ordered(qpns);
+
+    // Rewind A in the middle of another QP's visit
+    wait_mid_visit(others, 0, qpn_a, found);
+    if (!found) begin
+      fail($sformatf("QP %0d had no packets in flight during another QP's visit", qpn_a));
+    end else begin
+      $display("[%0d] %s: rewind of QP %0d while QP %0d is %0d packets into its visit", cycle,
+               name, qpn_a, run_qpn, run_length);
+      rewind_to(qpn_a, una[qpn_a], REWIND_SEQ_NAK);
+    end
+
+    // Stop E in the middle of its own visit
+    last_run = run_count;
+    wait_mid_visit('{qpn_e}, last_run, -1, found);
+    if (!found) begin
+      fail($sformatf("no visit of QP %0d after the rewind", qpn_e));
+    end else begin
+      $display("[%0d] %s: Modify of QP %0d to ERR %0d packets into its own visit", cycle, name,
+               qpn_e, run_length);
+      send_cfg(qpn_e, CFG_STATE, QPS_ERR);
+      report_stop(qpn_e);
+    end
+
+    // Stop A in the middle of another QP's visit
+    last_run = run_count;
+    wait_mid_visit(others, last_run, -1, found);
+    if (!found) begin
+      fail("no visit of another QP after the first Modify");
+    end else begin
+      $display("[%0d] %s: Modify of QP %0d to ERR while QP %0d is %0d packets into its visit",
+               cycle, name, qpn_a, run_qpn, run_length);
+      send_cfg(qpn_a, CFG_STATE, QPS_ERR);
+      report_stop(qpn_a);
+    end
+
+    drain(200000);
+    check_drr(others);
+    finish_phase(name);
+  endtask
+
   initial begin
     int qps_perf;
     string only;
@@ -2073,6 +2371,10 @@ module tb
       phase_perf("perf_many_qps", qps_perf, 20000);
       // Without the builder's pace, as a measure of headroom
       phase_perf("perf_many_qps_unpaced", qps_perf, 4000, 1'b0);
+    end
+    if (only == "all" || only == "drr") begin
+      phase_quantum("drr_quantum");
+      phase_abort_other("drr_abort_other");
     end
     if (errors == 0) $display("PASS sq_sched");
     else $fatal(1, "FAIL sq_sched: %0d errors", errors);

@@ -1,0 +1,652 @@
+Rochlitz-RDMA verification plan
+===============================
+
+Rochlitz-RDMA is verified against one transaction-level reference model. The model and the tests
+are written from the Rochlitz-RDMA interface specification and the two reference articles, without
+reference to the RTL. Expected values come from that model or from an independent implementation
+(scapy for frames, ICRC and checksums, a serial model for the context slice, a reference model in
+each unit testbench), never from the design. Where the model and the RTL disagree, the
+specification decides which one is fixed.
+
+Simulation runs on the simulator with assertions on. The testbenches are plain SystemVerilog so
+that Verilator can build them for coverage. Formal proofs run in SymbiYosys at PSN_W 5 and 4
+QPs (8 QPs for one slice proof), and the protocol is model-checked in Murphi.
+
+In the tables below, "exists" means the item is in the repository, "in progress" means it is
+written but has no result against the engine yet, and "planned" means it is not written yet.
+Nothing marked in progress or planned has been run to a result. Measured results go in the
+README.
+
+Status
+------
+
+The table says what has been run and what has not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Check
+     - State
+   * - unit testbenches
+     - 14 exist under dv/unit. make test runs each at its seeds and parameter sets, and make ci
+       runs make test. All 13 RTL unit testbenches are listed for make mutants, which a unit
+       joins when its own tests first pass.
+   * - bound checkers
+     - 14 exist in rtl/check, one per unit and wrapper that has a testbench or sits in one.
+       Each unit testbench binds the checkers of everything it contains.
+   * - proofs
+     - Three of the six required properties exist in formal/, with two cover searches. make
+       formal runs them. It is not part of make ci yet.
+   * - protocol models
+     - Both Murphi models exist in model/. make model runs them outside CI, and their results
+       are recorded in the README of model/.
+   * - mutants
+     - The table exists with 30 active rows, and make ci runs make mutants.
+   * - top-level testbench
+     - The components exist. The reference model and the tests are written and being brought up
+       against the engine. make test does not run them yet.
+   * - coverage
+     - Not measured yet.
+   * - synthesis and layout
+     - make synth and make pnr are not written. Neither has been run.
+
+Reference model
+---------------
+
+The reference model is dv/top/rcz_tb_ref.sv. It models two connected engines from the register
+writes, the posted work and the frames each engine sends and receives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Part
+     - Predicts
+     - Status
+   * - QP state machine and commands
+     - state after each command, refused doorbells, the events software must see
+     - in progress
+   * - requester
+     - send completions (order, status, byte count), flush completions in SSN order
+     - in progress
+   * - responder
+     - receive completions, remote access and invalid request outcomes, RNR behaviour
+     - in progress
+   * - wire
+     - headers and payload of every request, Read response and acknowledgement sent, aborted
+       frames, rewinds seen on the wire
+     - in progress
+   * - receive classification
+     - the fate of every received frame, exception frames with their reason codes
+     - in progress
+   * - memory
+     - final host memory contents after Writes, Reads and Sends, and the ranges that no write
+       may touch after a CQE or a completed reset
+     - in progress
+   * - counters
+     - the counters that a test's traffic and faults determine
+     - in progress
+
+The model predicts outcomes, not cycle timing. Where the specification leaves an order free (for
+example between completions of different QPs), the model compares per QP.
+
+Unit testbenches
+----------------
+
+Only the hardest units get a testbench of their own. Each folder under dv/unit holds a tb.f and a
+top module ``tb``, and an optional test.mk gives its seeds, parameter sets and generator step. A
+run starts the unit's flops from random values. Every testbench prints its progress and ends with
+a PASS or FAIL line, and a run passes only on exit status 0 with PASS and without FAIL in its
+output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 32 18
+
+   * - Unit
+     - Stimulus
+     - Checked against
+     - Runs
+   * - rcz_qpc_slice (dv/unit/qpc_slice)
+     - random ops, same-QP bursts, bank conflicts, small QP sets, the slice model's counterexample
+       sequences, reset in mid-traffic
+     - serial read-modify-write model in the testbench
+     - NUM_QP 64, 1,024 and 4,096, a one-entry write-back buffer
+   * - rcz_fifo (dv/unit/fifo)
+     - flop and RAM builds at a power-of-two and an odd depth, fill, drain, streaming, random
+       rates, reset in mid-traffic
+     - queue model in the testbench
+     - one seed
+   * - rcz_icrc, rcz_ipv4_csum (dv/unit/icrc)
+     - RoCEv2 frames of every length up to 66 beats, frames with one bit flipped, idle noise,
+       reset in mid-frame and a frame in the first cycle after it
+     - ICRC and IPv4 checksum computed by scapy
+     - one seed
+   * - rcz_dma_rd (dv/unit/dma_rd)
+     - five clients at random, random latency, ID reordering, error responses, consumer stalls,
+       reset under traffic, two-burst WQE reads, aligned and unaligned 4 KiB runs
+     - memory contents and error map as functions of the address, per-client order, burst
+       rules, ROB accounting, ready-beat counts, payload rate
+     - three seeds
+   * - rcz_tx_build (dv/unit/tx_build)
+     - descriptors of every queue and opcode, queue order, underruns, stale epochs, read errors,
+       random traffic with backpressure, reset
+     - frames predicted with scapy by the testbench's model and checked in the capture, latency,
+       frame rates, queue order, abort reports
+     - one seed
+   * - rcz_rx (dv/unit/rx)
+     - scapy frames of every classification, minimum frames, drain rate, stalled write queue,
+       largest and back-to-back exception frames, full buffer, reset
+     - expected fate of each frame from the testbench's model, header fields, dispositions,
+       drain writes, exception frames, counters, latency
+     - NUM_QP 64 and 1,024, two seeds
+   * - rcz_resp (dv/unit/resp)
+     - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch
+       returns at 17 offsets around a Send, WQE read errors, stale events, rates
+     - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
+       credits, read jobs, completions, dispositions, counters)
+     - NUM_QP 64, 1,024 and 4,096, 8 banks, six seeds
+   * - rcz_retx (dv/unit/retx)
+     - a peer and link model with loss and delay, mid-message NAK, RNR waits, lost ACK and Read
+       response, error NAK, ghost ACKs, flush with a full ring, row reset, retry exhaustion,
+       SQD, full-rate ACKs, reset in mid-traffic
+     - go-back-N model of the ring, window, counters and timers
+     - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
+   * - rcz_sq_sched (dv/unit/sq_sched)
+     - doorbells on 1 to 256 QPs, every limit, credits, drops with RNR waits and timeouts, SQD,
+       ERR flush, bad WQEs and host read errors, refused doorbells, row reset, reset in
+       mid-traffic, latency and rate phases
+     - independent segmentation of each WQE, a tracker and peer model in the testbench, rate and
+       latency targets
+     - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
+   * - rcz_qpc, rcz_csr (dv/unit/qpc)
+     - every register, doorbells, every command and transition, SQD drain, flush wait on the
+       drain and the write fence, Destroy and QPN reuse, error causes, MR commands, counters,
+       events and irq, reset in mid-traffic, access in the first cycle after reset
+     - register and command model in the testbench
+     - NUM_QP 64, 1,024 and 4,096, two seeds
+   * - rcz_dma_wr (dv/unit/dma_wr)
+     - payload and CQE writes of random length and alignment, backpressure, error responses,
+       reset in mid-traffic
+     - byte-level memory model, burst shapes, status order, error reports, fence counters, beat
+       rate
+     - three seeds
+   * - rcz_cq (dv/unit/cq)
+     - both producers with backpressure, failures, stale generations, ring wraps, a frozen
+       drain, row resets, a row reset behind stalled CQEs
+     - ring model per QP (address, phase bit, CQE fields), drain order, rate
+     - three seeds
+   * - rcz_rresp (dv/unit/rresp)
+     - random jobs, frozen drain and fence, a change into ERR in mid-job, row reset, read errors
+       from the builder, back-to-back one-packet Reads
+     - expected packets of each job, fence order, done order, QP errors, rate
+     - three seeds
+   * - top-level models (dv/unit/dvinfra)
+     - the memory, register, link and stream models of dv/top driven against each other, bad
+       bursts, link faults, pcap captures
+     - expected counts and contents in the testbench. The capture check must pass a good
+       capture and fail a corrupted one
+     - two seeds
+
+The parameters are run at both ends of their ranges where a unit has them: NUM_QP at 64 and
+4,096 and WQE_INFLIGHT at 4 and 64, as listed. PMTU_MAX is checked at 256 and 4,096 by lint of
+the whole design only. No simulation runs at PMTU_MAX 256 yet.
+
+Top-level testbench
+-------------------
+
+The top-level testbench in dv/top connects two engines through a link model and gives each its
+own host memory model and register driver. dv/top/top.mk runs each test in its own folder, and
+make test does not include it yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Component
+     - Job
+     - Status
+   * - link model
+     - drops, duplicates, delays and corrupts frames in each direction at set rates, and marks
+       frames bad through tuser
+     - exists
+   * - host memory model
+     - AXI4 slave with random read and write latency, ready backpressure, per-ID interleaving
+       and injected error responses
+     - exists
+   * - register driver
+     - AXI4-Lite master for commands, doorbells, counter reads and event pops
+     - exists
+   * - stream source and sink
+     - MAC-side frame streams with random valid gaps and ready backpressure
+     - exists
+   * - pcap writer and check
+     - dumps both wire directions into one capture. scapy then recomputes every ICRC and tshark
+       must report no malformed packet
+     - exists
+   * - software model
+     - sets up connections, posts work, rings doorbells and reads CQEs and events
+     - in progress
+   * - two-engine top
+     - two rcz_top instances, their models, the reference model and the tests below
+     - in progress
+
+Every test runs on fixed seeds, with backpressure on every port. Reset is applied alone in
+mid-traffic, and the first access after reset comes in the first cycle after it ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Test
+     - Checks
+     - Status
+   * - send_write_read_basic
+     - single and multi-packet Send, Write and Read on one QP, inline and not
+     - in progress
+   * - many_qps
+     - many connections with mixed traffic in both directions
+     - in progress
+   * - psn_wrap
+     - Write, Read and Send across the PSN wrap from 0xFFFFFF to 0, in both directions
+     - in progress
+   * - exception_stream
+     - frames for firmware and frames the receive rules drop, injected on the wire during
+       traffic, and exception drops behind a slow exception port
+     - in progress
+   * - random_traffic
+     - random mix, lengths and QPs, backpressure on every port, clean link, six seeds
+     - in progress
+   * - mixed_order
+     - Reads and Writes on one QP, responses and ACKs in PSN order, no rewind on a clean link
+     - in progress
+   * - pool_blocked
+     - QPs blocked on credits and in SQD beside QPs that keep sending, then released
+     - in progress
+   * - lost_final_ack
+     - the peer's ACKs come after the ACK timeout, one CQE per WQE, later Sends not held at LSN
+     - in progress
+   * - reset_mid_traffic
+     - Modify to RST and ERR, Destroy and QPN reuse in mid-traffic, nothing of the old QP
+       reaches the new one
+     - in progress
+   * - first_cycle_after_reset
+     - accesses on every port in the first cycle after each reset, and one engine reset alone
+       in mid-traffic
+     - in progress
+   * - modify_err_16_inflight
+     - Modify to ERR with 16 Reads in flight and their payloads held behind host writes, flush
+       CQEs in order, no payload write after the first flush CQE or DONE
+     - in progress
+   * - nak_third_of_five
+     - the link drops the third packet of a five-packet Write, re-entry at packet 3, one CQE
+     - in progress
+   * - lost_read_response
+     - the link drops a Read response, one duplicate Read request, data correct
+     - in progress
+   * - lost_final_ack_timeout
+     - the link drops the final ACK, one timeout and a duplicate ACK
+     - in progress
+   * - random_faults
+     - random traffic with drops, duplicates, delays and corruption in both directions, four
+       seeds
+     - in progress
+
+The test names of the design review and of the corner cases below are accepted as aliases
+(err_flush_16, and the perf\_ names of the performance table).
+
+Directed corner cases
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 38 28
+
+   * - Case
+     - Unit test
+     - Top-level test
+   * - PSN wrap from 0xFFFFFF to 0 in the middle of a message
+     - dv/unit/retx scenario traffic and dv/unit/resp, whose QPs start just below the wrap
+     - psn_wrap, in progress
+   * - NAK naming the third packet of a five-packet Write
+     - dv/unit/retx scenario nak_mid (one rewind at offset 2)
+     - nak_third_of_five, in progress
+   * - lost Read response, forcing a duplicate Read
+     - dv/unit/retx scenario lost_read (one rewind, one retry count)
+     - lost_read_response, in progress
+   * - lost final ACK, forcing a timeout and a duplicate ACK
+     - dv/unit/retx scenario lost_ack (one timeout rewind)
+     - lost_final_ack_timeout, in progress
+   * - Modify to ERR with 16 WQEs in flight
+     - dv/unit/retx scenario flush (a full ring flushed in order)
+     - modify_err_16_inflight, in progress
+
+Design review tests
+~~~~~~~~~~~~~~~~~~~
+
+Each row of "Design review" names the unit and top-level tests that cover it. The top-level tests
+that the review asks for and that are not written yet are host_errors, rnr_multi_packet_send,
+read_stall_abort, retx_rob_full, late_ack_rewind, rnr_pool_hold, reset_during_fetch,
+rst_write_fence and slow_host. They are planned. Runs at the parameter ends are planned for the
+top level too.
+
+Performance
+~~~~~~~~~~~
+
+Each performance test measures at the stream ports and fails below its target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 30 16
+
+   * - Figure
+     - Test
+     - Condition
+     - Status
+   * - 237 payload bits per cycle
+     - perf_4k_64qp (perf_write4k_64qp)
+     - 4 KiB Writes, PMTU 4,096, 64 QPs, 400-cycle read latency, 50,000 cycles
+     - in progress
+   * - 1 packet per 4 cycles per direction
+     - perf_64b_256qp (perf_write64_256qp)
+     - 64-byte inline Writes, 256 QPs, 16 WQEs per doorbell
+     - in progress
+   * - 1 packet per 4 cycles on one QP
+     - perf_64b_1qp (perf_write64_one_qp)
+     - 64-byte inline Writes, 2-cycle link each way, round trip reported
+     - in progress
+   * - 64 cycles plus one read latency
+     - perf_nak_retransmit (perf_nak_latency)
+     - five-packet Write, NAK for packet 3, no other QP sending
+     - in progress
+
+The unit testbenches of the read DMA, the builder, the receive unit, the responder, the tracker
+and the scheduler measure their own parts of these figures, and the README gives the results.
+
+Assertions
+----------
+
+Handshakes, FIFOs and invariants carry concurrent assertions in checker modules (rtl/check),
+bound to each unit. Every unit testbench runs with its checkers bound, and lint reads them with
+the whole design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 58 18
+
+   * - Checker
+     - Main invariants
+     - Status
+   * - rcz_qpc_slice_chk
+     - init sweep length, fixed latency and order, serial read-modify-write, stall only for a
+       read at a full buffer, known outputs
+     - exists
+   * - rcz_fifo_chk
+     - occupancy bounds, head word held until taken, known outputs
+     - exists
+   * - rcz_icrc_chk
+     - input controls, result timing
+     - exists
+   * - rcz_dma_rd_chk
+     - AXI address rules, burst table, ROB space, ready-beat counts
+     - exists
+   * - rcz_dma_wr_chk
+     - input handshakes, request shapes, address and data channels, responses, error reports
+     - exists
+   * - rcz_tx_build_chk
+     - MAC stream rules, per-QP PSN order within a send epoch, output queue and ICRC results,
+       ready-beat counts, queue selection
+     - exists
+   * - rcz_rx_chk
+     - known controls, output handshakes, no queue overflow, exactly one disposition per tag,
+       the drain moving one tag at a time
+     - exists
+   * - rcz_resp_chk
+     - handshakes, sweep, one WQE per fetch, credit-bounded output queues, the expected PSN
+       moving only by commits (each PSN once and in order), MSN steps, read job ring bounds
+     - exists
+   * - rcz_retx_chk
+     - producer rules, sweep, handshakes, failed completions without opcode or length, op
+       record aligned with both slices, exactly one disposition per response, ring invariants
+     - exists
+   * - rcz_rresp_chk
+     - handshakes, reads within what the read DMA takes, no job past the fence before its
+       writes are answered, job slots
+     - exists
+   * - rcz_sq_sched_chk
+     - handshakes, sweep, whole-WQE reads, payload reads within one packet, each QP once on
+       its lists, one free per slot allocation, at most 128 unstarted WQEs per QP, slot states
+       on walks and fetch returns, the segmenter sending only from FILLED slots of its QP
+     - exists
+   * - rcz_cq_chk
+     - held completions, row reset only with no CQE on its way, slice latency, CQE writes
+     - exists
+   * - rcz_qpc_chk
+     - command handshake, nothing leaves before the sweep ends, held events and MR writes, free
+       list bounds, known outputs
+     - exists
+   * - rcz_csr_chk
+     - closed port in the first cycle after reset, one request waiting behind the one answered,
+       held doorbells and commands, event FIFO, irq, known outputs
+     - exists
+
+Proofs
+------
+
+make formal runs every .sby file in formal/. A proof that ends undecided fails, and each bounded
+proof or cover search states its depth. The slice and responder properties are also concurrent
+assertions in rcz_qpc_slice_chk and rcz_resp_chk, so every simulation of those units checks
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 28 16
+
+   * - Property
+     - Unit and files
+     - Method and depth
+     - Status
+   * - PSN window comparison is correct across wrap
+     - rcz_pkg PSN functions (psn_cmp.sby)
+     - complete at depth 1 over all inputs, because the harness has no state
+     - exists
+   * - the forwarded slice pipeline equals a serial read-modify-write
+     - rcz_qpc_slice at 4 QPs and at 8 QPs in 2 banks (qpc_slice.sby, qpc_slice_8qp.sby)
+     - unbounded (property-directed reachability). A cover search to depth 30
+       (qpc_slice_cover.sby) reaches a read at a full buffer and the longest stall
+     - exists
+   * - the responder commits each PSN at most once and in order
+     - rcz_resp slice and modify stage at 4 QPs in 2 banks (resp_epsn.sby)
+     - unbounded (property-directed reachability with abstraction). A cover search to depth 12
+       (resp_epsn_cover.sby) reaches back-to-back commits on one QP and commits across the
+       wrap
+     - exists
+   * - no completion precedes an ACK or MSN covering the WQE's last PSN, and completions leave in
+       SSN order
+     - rcz_retx
+     - bounded, depth to be stated
+     - planned
+   * - no new Send is started past LSN, except the credit probe
+     - rcz_sq_sched
+     - bounded, depth to be stated
+     - planned
+   * - Post Send is refused outside RTS and SQD
+     - rcz_sq_sched doorbell path
+     - unbounded (k-induction)
+     - planned
+
+Protocol models
+---------------
+
+make model compiles each Murphi model in model/ with rumur and runs it with a time limit of five
+minutes. The models check ownership, data, order and deadlock at the smallest size at which
+requests collide. The decisions the models forced are stated in the interface specification, and
+the README of model/ says what each model leaves out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 38 24 18
+
+   * - Model
+     - Contents
+     - Leaves out
+     - Status
+   * - RC message protocol (rc_protocol.m)
+     - one QP with requester and responder, a 2-packet Write, a Send and a 2-packet Read, a
+       3-bit PSN with window 4, a link that drops, duplicates and reorders, coalesced ACK,
+       sequence and RNR NAK, timeout, Read replay, retry exhaustion with flush
+     - more QPs, the WQE pool, the drain tag and write fence, resets and Modify
+     - exists, run
+   * - slice pipeline (slice_pipeline.m)
+     - rcz_qpc_slice cycle by cycle at six QPs in two banks, with write-back buffers of one or
+       two entries and forwarding, and only the stalls and bypasses the architecture states
+     - the owner's modify logic, commands and the init sweep, generations
+     - exists, run
+
+Each counterexample becomes a test. The slice model's four counterexample sequences (a buffered
+write landing over a newer one, a read beside a full one-entry buffer, the longest stall, and a
+buffer full of other QPs' writes) are replayed on QPs of one bank by dv/unit/qpc_slice, after
+reset and inside traffic. The traces of the RC model are not replayed one by one. The rules they
+forced are checked where a unit sees them, by the reference models in dv/unit/resp (NAK silence,
+RNR NAKs, ACK state) and dv/unit/retx (RNR wait, rewind-pending, Read capping, retry counters,
+ghost responses).
+
+Coverage
+--------
+
+make coverage will run the unit and top-level tests under Verilator. The goal is 90% of the RTL's
+lines and branches, and every exclusion carries a written reason. The test plan's cover points
+are SystemVerilog cover properties and covergroups in the checker modules. Some checkers carry
+cover properties already (rcz_icrc_chk, rcz_rx_chk, rcz_retx_chk, rcz_tx_build_chk). The target
+is not written, and no coverage has been measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 54 16
+
+   * - Area
+     - Cover points
+     - Status
+   * - context slice
+     - forwarding from each stage and from the buffer, full buffer stall, same-bank conflict
+     - planned
+   * - PSN
+     - wrap inside a message in the segmenter, responder and tracker
+     - planned
+   * - pool
+     - each slot state transition, FETCHING to CANCELLED to FREE, RNR release of started WQEs
+     - planned
+   * - builder
+     - each queue served, retransmit priority taken and deferred, underrun abort, threshold
+       raised and stepped back, stale descriptor dropped
+     - planned
+   * - receive
+     - each classification, each disposition kind, exception FIFO full
+     - planned
+   * - responder
+     - each PSN class, each NAK code, duplicate Read replay, RQ fetch return meeting a Send
+     - planned
+   * - tracker
+     - each rewind reason, rewind-pending suppression, RNR wait entered and left, retry and RNR
+       counters at zero, ghost ACK
+     - planned
+   * - host DMA
+     - all 16 IDs in flight, ROB full, error response on each client, write fence waiting
+     - planned
+   * - commands
+     - each legal and refused transition, command during the init sweep, Destroy and QPN reuse
+     - planned
+
+Mutants
+-------
+
+make mutants applies one-line faults to a copy of the tree, one at a time, and runs each against
+the unit test named for it. dv/mutants/draw.py drew the lines with shuf across the units, half of
+them in control logic, and picked each fault from a fixed list of operators. dv/mutants/run.py
+first checks that each named test passes unmutated, and fails if any mutant that is not waived
+survives, or if more than two rows are waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Operator
+     - Change
+   * - invert_if
+     - the condition of an ``if`` becomes its negation
+   * - drop_not
+     - a ``!`` is removed
+   * - swap_equality
+     - ``==`` and ``!=`` exchanged
+   * - swap_relational
+     - ``<`` and ``<=``, or ``>`` and ``>=``, exchanged
+   * - and_to_or
+     - ``&&`` becomes ``||``
+   * - drop_or_term
+     - one term of an ``||`` removed
+   * - off_by_one
+     - a constant or a part-select bound changed by one
+   * - swap_add_sub
+     - ``+`` and ``-`` exchanged
+   * - stuck_enable
+     - a valid, enable or write strobe tied to 0 or 1
+
+The table dv/mutants/table.csv holds each row's file, line, kind, operator, old text, new text and
+catching test. It has 31 rows. One left it because it does not build, so 30 are active, 15 in
+control logic and 15 in data. Two of them are waived as equivalent, each with its reason in the
+table. A row leaves the table only if it does not build or its line is gone, and later draws only
+add rows. A survivor gets a new test or is proved equivalent with eqy or mcy. make ci runs every
+active row, because all 13 RTL unit testbenches are listed. The results of the runs are not
+kept in the repository.
+
+Make targets
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 52 18 16
+
+   * - Target
+     - Runs
+     - When
+     - Status
+   * - lint
+     - Verilator -Wall and slang on the whole design at each parameter end, checkers included,
+       waivers with reasons
+     - make ci
+     - exists
+   * - test
+     - every unit testbench at its seeds and parameter sets
+     - make ci
+     - exists, unit tests only
+   * - elab
+     - synthesis elaboration of the whole design, refusing latches, loops, undriven and multiply
+       driven nets
+     - make ci
+     - exists
+   * - mutants
+     - the active rows of the mutant table
+     - make ci
+     - exists
+   * - formal
+     - every proof and cover search in formal/
+     - by hand, CI once every unit runs at the top level
+     - exists
+   * - model
+     - the Murphi models
+     - outside CI
+     - exists
+   * - coverage
+     - the tests under Verilator against the coverage goal
+     - CI, once every unit runs at the top level
+     - planned
+   * - synth
+     - synthesis and timing of the full-size design
+     - release
+     - planned
+   * - pnr
+     - synthesis, place and route, equivalence of the routed netlist, a gate-level test from an
+       unknown state
+     - release
+     - planned

@@ -442,6 +442,10 @@ opcode. A Read response that arrives while its entry has no slot is dropped, bec
 Read request brings it again. A dead peer therefore holds no pool slots while it waits, and
 software must leave a posted WQE unchanged until its CQE arrives.
 
+Starts and rebinds that the scheduler sent before it saw a timeout or RNR rewind carry slots it
+has already given back. From the rewind (or from entering RNR wait) until a rebind that names
+the rewind's WQE arrives, the tracker enters new WQEs unbound and ignores other rebinds.
+
 Segmenter
 ~~~~~~~~~
 

@@ -92,7 +92,8 @@ module rcz_retx_front
     end
   end
 
-  // Build the op from the chosen source
+  // Build the op from the chosen source. An idle cycle gives QPN 0, because the PSN slice
+  // decodes its bank from the QPN and a port's data may be unknown while its valid is low.
   always_comb begin
     pick_op = '0;
     if (pick_cfg) begin
@@ -129,7 +130,7 @@ module rcz_retx_front
       pick_op.syndrome = rx_retx_hdr.syndrome;
       pick_op.msn = rx_retx_hdr.msn;
       pick_op.payload_length = rx_retx_hdr.payload_length;
-    end else begin
+    end else if (pick_start) begin
       pick_op.kind = OP_START;
       pick_op.qpn = sched_retx_start.qpn;
       pick_op.gen = sched_retx_start.gen;

@@ -119,6 +119,8 @@ package rcz_retx_pkg;
     msn_t       lsn;
     logic       rewind_pending;
     logic       rnr_wait;
+    logic       rebind_wait;
+    wqe_idx_t   rebind_wqe;
     psn_t       rewind_psn;
     logic       read_valid;
     pos_t       read_pos;

@@ -154,6 +154,10 @@ module rcz_retx_track
   index_t                     fail_index_now;
   logic                       unbind_valid;
   index_t                     unbind_index;
+  logic                       rebind_arm;
+  wqe_idx_t                   rebind_point;
+  logic                       rebind_match;
+  logic                       rebind_take;
   timer_action_e              timer_action;
 
   // Read pointer after the op
@@ -513,6 +517,26 @@ module rcz_retx_track
   assign unbind_valid = (rnr_enter && !rnr_out) || (rewind_now && cause_reason == REWIND_TIMEOUT);
   assign unbind_index = rnr_enter ? rnr_index : head_index;
 
+  // Starts and rebinds that the scheduler sent before it saw the slots go back still carry the
+  // old slots. Until a rebind naming the WQE of the newest rewind arrives, new entries stay
+  // unbound and other rebinds are ignored.
+  assign rebind_arm = unbind_valid || (rewind_now && cause_reason == REWIND_RNR);
+  assign rebind_point = rnr_enter ? row.entries[rnr_index].wqe_idx :
+      row.entries[cause_index].wqe_idx;
+
+  always_comb begin
+    rebind_match = 1'b0;
+    for (int entry = 0; entry < GROUP_WQES; entry++) begin
+      if (group_count_t'(entry) < op_s3.start_count &&
+          op_s3.start_entries[entry].wqe_idx == st.rebind_wqe) begin
+        rebind_match = 1'b1;
+      end
+    end
+  end
+
+  assign rebind_take = op_s3.kind == OP_START && !stale && op_s3.start_rebind &&
+      (!st.rebind_wait || rebind_match);
+
   // Choose the timer action
   always_comb begin
     if (fail_now) begin
@@ -536,7 +560,7 @@ module rcz_retx_track
   // Update ring entries: appends, rebinds and slot releases
   always_comb begin
     entries_new = row.entries;
-    if (op_s3.kind == OP_START && !stale && op_s3.start_rebind) begin
+    if (rebind_take) begin
       for (int index = 0; index < Depth; index++) begin
         for (int entry = 0; entry < GROUP_WQES; entry++) begin
           if (live[index] && group_count_t'(entry) < op_s3.start_count &&
@@ -552,7 +576,7 @@ module rcz_retx_track
         if (group_count_t'(entry) < op_s3.start_count) begin
           entries_new[index_t'(tail_s3+pos_t'(entry))] = '{
               slot: op_s3.start_entries[entry].slot,
-              bound: 1'b1,
+              bound: !st.rebind_wait,
               opcode: op_s3.start_entries[entry].opcode,
               wqe_idx: op_s3.start_entries[entry].wqe_idx,
               length: op_s3.start_entries[entry].length
@@ -650,6 +674,7 @@ module rcz_retx_track
         st_new.lsn = '0;
         st_new.rewind_pending = 1'b0;
         st_new.rnr_wait = 1'b0;
+        st_new.rebind_wait = 1'b0;
         st_new.read_valid = 1'b0;
         st_new.failed = 1'b0;
         st_new.flush_reported = 1'b0;
@@ -692,6 +717,17 @@ module rcz_retx_track
     end
     if (rnr_exit) begin
       st_new.rnr_wait = 1'b0;
+    end
+
+    // Await the rebind after a rewind
+    if (rebind_arm) begin
+      st_new.rebind_wait = 1'b1;
+      st_new.rebind_wqe  = rebind_point;
+    end else if (rewind_now && st.rebind_wait) begin
+      st_new.rebind_wqe = rebind_point;
+    end
+    if (rebind_take) begin
+      st_new.rebind_wait = 1'b0;
     end
 
     // Error that ends the QP

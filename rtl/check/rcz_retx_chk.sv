@@ -226,6 +226,14 @@ module rcz_retx_chk
       state_mod_valid && op_s3.kind != OP_CFG && !(op_s3.kind == OP_START && op_s3.start_flush) |->
       pos_t'(done_count) <= live_count);
 
+  // While a QP waits for the rebind after a rewind, no Read response is written through a slot
+  write_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid_s4 && result_s4.disp_valid && result_s4.disp_kind == DISP_WRITE |->
+      !$past(
+      track_state.rebind_wait
+  ));
+
   // Known control outputs
   known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -252,6 +260,14 @@ module rcz_retx_chk
   cover property (@(posedge clk) result_valid_s4 && result_s4.drain_valid);
   cover_hold_c :
   cover property (@(posedge clk) ring_ahead_q && !state_mod_valid && !psn_mod_valid);
+  cover_stale_start_c :
+  cover property (@(posedge clk)
+      state_mod_valid && !track_stale && op_s3.kind == OP_START && !op_s3.start_flush &&
+      !op_s3.start_rebind && track_state.rebind_wait);
+  cover_rebind_wait_c :
+  cover property (@(posedge clk)
+      state_mod_valid && !track_stale && op_s3.kind == OP_START && op_s3.start_rebind &&
+      track_state.rebind_wait);
   cover_timeout_c :
   cover property (@(posedge clk)
       result_valid_s4 && result_s4.rewind_valid && result_s4.rewind_reason == REWIND_TIMEOUT);

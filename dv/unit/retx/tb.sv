@@ -83,6 +83,7 @@ module tb #(
   int                              progress_reads [int];
   rewind_t                         rewind_log     [int]          [$];
   completion_t                     cpl_log        [int]          [$];
+  disposition_t                    disp_seen      [int];
   int                              checked;
   int                              quiet_run;
 
@@ -252,6 +253,7 @@ module tb #(
     end
     e = model.disps[int'(d.tag)];
     model.disps.delete(int'(d.tag));
+    disp_seen[int'(d.tag)] = d;
     checked++;
     if (int'(d.kind) != e.kind || int'(d.qpn) != e.qpn || int'(d.gen) != e.gen ||
         (e.kind == DISP_WRITE && longint'(d.addr) != e.addr)) begin
@@ -1248,6 +1250,240 @@ module tb #(
   endtask
 
   // ---------------------------------------------------------------------------
+  // Events the scheduler queued before it saw a rewind that gave slots back
+  // ---------------------------------------------------------------------------
+
+  function automatic wqe_start_t new_event(int qpn, bit rebind);
+    wqe_start_t s;
+    s = '0;
+    s.qpn = qpn_t'(qpn);
+    s.gen = setups[qpn].gen;
+    s.rebind = rebind;
+    return s;
+  endfunction
+
+  function automatic void add_entry(ref wqe_start_t s, input int slot, input int wqe_idx,
+                                    input int first, input int packets, input wqe_opcode_e opcode,
+                                    input int length);
+    int e;
+    e = int'(s.count);
+    s.entries[e].slot = slot_t'(slot);
+    s.entries[e].wqe_idx = wqe_idx_t'(wqe_idx);
+    s.entries[e].first_psn = wire_psn_t'(first);
+    s.entries[e].packets = 24'(packets);
+    s.entries[e].opcode = opcode;
+    s.entries[e].length = len_t'(length);
+    s.count = s.count + 1'b1;
+  endfunction
+
+  // Queue a response and return its arrival tag
+  function automatic int send_response(int qpn, logic [7:0] opcode, int psn, int length,
+                                       logic [7:0] syndrome, int msn);
+    rx_rsp_hdr_t h;
+    int tag;
+    h = '0;
+    h.qpn = qpn_t'(qpn);
+    h.gen = setups[qpn].gen;
+    h.opcode = opcode;
+    h.psn = wire_psn_t'(retx_model::pm(psn));
+    h.payload_length = pkt_len_t'(length);
+    h.syndrome = syndrome;
+    h.msn = msn_t'(msn);
+    tag = tag_next;
+    push_rsp(h);
+    return tag;
+  endfunction
+
+  // Another QP takes a slot the scheduler gave back, with a buffer of its own
+  function automatic void reuse_slot(int slot);
+    engine.slot_addr[slot] = {$urandom, $urandom} & 64'h0000_7FFF_FFFF_F000 | 64'h0000_8000_0000_0000;
+  endfunction
+
+  function automatic longint buffer();
+    return {$urandom, $urandom} & 64'h0000_7FFF_FFFF_F000;
+  endfunction
+
+  task automatic wait_rewinds(int qpn, int count, longint limit);
+    longint start_cycle;
+    start_cycle = cycle;
+    while (!(rewind_log.exists(
+        qpn
+    ) && rewind_log[qpn].size() >= count)) begin
+      @(posedge clk);
+      if (cycle - start_cycle > limit) begin
+        error($sformatf("qp %0d: rewind %0d did not leave within %0d cycles", qpn, count, limit));
+        return;
+      end
+    end
+  endtask
+
+  function automatic void expect_disp(int tag, disp_kind_e kind, longint addr, string text);
+    checked++;
+    if (!disp_seen.exists(tag)) begin
+      error($sformatf("%s: no disposition for tag %0d", text, tag));
+    end else if (disp_seen[tag].kind != kind ||
+                 (kind == DISP_WRITE && longint'(disp_seen[tag].addr) != addr)) begin
+      error($sformatf(
+            "%s: tag %0d disposition kind %0d addr %0h, expected kind %0d addr %0h",
+            text,
+            tag,
+            disp_seen[tag].kind,
+            disp_seen[tag].addr,
+            kind,
+            addr
+            ));
+    end
+  endfunction
+
+  task automatic scenario_stale_start();
+    wqe_start_t s;
+    int qpn;
+    int first;
+    int slots[$];
+    int tag;
+    int tag_last;
+    longint write_buffer;
+    longint read_buffer;
+    int read_slot;
+    int stale_slot;
+    $display(
+        "scenario stale_start: starts and rebinds that left before the scheduler saw a rewind");
+
+    // A timeout rewind leaves, then a Read the scheduler had already started arrives
+    qpn   = qp(140);
+    first = 24'hFFFFFE;
+    open_qp(qpn, first, 1, 1, 7, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    write_buffer = buffer();
+    read_buffer = buffer();
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(write_buffer));
+    add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 200);
+    start_q.push_back(s);
+    wait_rewinds(qpn, 1, 20000);
+    s = new_event(qpn, 0);
+    read_slot = engine.bind_slot(read_buffer);
+    slots.push_back(read_slot);
+    add_entry(s, read_slot, 1, first + 1, 2, WQE_OP_READ, 300);
+    start_q.push_back(s);
+    reuse_slot(read_slot);
+    wait_quiet(10000);
+
+    // Its response finds no slot and is dropped
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 0);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_DROP, 0, "stale_start: response through a given-back slot");
+
+    // The rebind binds both WQEs again and the re-sent Read completes
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(write_buffer));
+    add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 200);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 1, first + 1, 2, WQE_OP_READ, 300);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 0);
+    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 2, 44, {AETH_ACK, 5'd16}, 2);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "stale_start: first response after the rebind");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
+                "stale_start: last response after the rebind");
+    expect_true(count_status(qpn, WC_SUCCESS) == 2 && count_rewinds(qpn, REWIND_TIMEOUT) == 1,
+                "stale_start: one timeout rewind and two successful WQEs expected");
+    check_settled("stale_start timeout");
+
+    // A rebind from before a second timeout is ignored until the one naming the rewind WQE
+    qpn   = qp(141);
+    first = 24'h123456;
+    open_qp(qpn, first, 1, 1, 7, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    write_buffer = buffer();
+    read_buffer = buffer();
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(write_buffer));
+    add_entry(s, slots[$], 3, first, 1, WQE_OP_WRITE, 64);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 4, first + 1, 2, WQE_OP_READ, 512);
+    start_q.push_back(s);
+    wait_rewinds(qpn, 1, 20000);
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(write_buffer));
+    add_entry(s, slots[$], 3, first, 1, WQE_OP_WRITE, 64);
+    start_q.push_back(s);
+    wait_rewinds(qpn, 2, 20000);
+    s = new_event(qpn, 1);
+    stale_slot = engine.bind_slot(read_buffer);
+    slots.push_back(stale_slot);
+    add_entry(s, stale_slot, 4, first + 1, 2, WQE_OP_READ, 512);
+    start_q.push_back(s);
+    reuse_slot(stale_slot);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 0);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_DROP, 0, "stale_start: response after a rebind left over");
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(write_buffer));
+    add_entry(s, slots[$], 3, first, 1, WQE_OP_WRITE, 64);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 4, first + 1, 2, WQE_OP_READ, 512);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 0);
+    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 2, 256, {AETH_ACK, 5'd16}, 2);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "stale_start: first response after the rebind");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
+                "stale_start: last response after the rebind");
+    expect_true(count_status(qpn, WC_SUCCESS) == 2 && count_rewinds(qpn, REWIND_TIMEOUT) == 2,
+                "stale_start: two timeout rewinds and two successful WQEs expected");
+    check_settled("stale_start second timeout");
+
+    // A Read started before the scheduler saw the RNR wait stays unbound until the rebind
+    qpn   = qp(142);
+    first = 24'hFFFFFF;
+    open_qp(qpn, first, 1, 0, 7, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    write_buffer = buffer();
+    read_buffer = buffer();
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(write_buffer));
+    add_entry(s, slots[$], 9, first, 1, WQE_OP_SEND, 100);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    void'(send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_RNR_NAK, 5'd1}, 0));
+    wait_quiet(10000);
+    s = new_event(qpn, 0);
+    read_slot = engine.bind_slot(read_buffer);
+    slots.push_back(read_slot);
+    add_entry(s, read_slot, 10, first + 1, 1, WQE_OP_READ, 80);
+    start_q.push_back(s);
+    reuse_slot(read_slot);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_ONLY, first + 1, 80, {AETH_ACK, 5'd16}, 2);
+    wait_rewinds(qpn, 1, 20000);
+    expect_disp(tag, DISP_DROP, 0, "stale_start: response during RNR wait");
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(write_buffer));
+    add_entry(s, slots[$], 9, first, 1, WQE_OP_SEND, 100);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 10, first + 1, 1, WQE_OP_READ, 80);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    void'(send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_ACK, 5'd16}, 1));
+    tag = send_response(qpn, OP_READ_RESP_ONLY, first + 1, 80, {AETH_ACK, 5'd16}, 2);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "stale_start: response after the RNR rebind");
+    expect_true(count_status(qpn, WC_SUCCESS) == 2 && count_rewinds(qpn, REWIND_RNR) == 1,
+                "stale_start: one RNR rewind and two successful WQEs expected");
+    check_settled("stale_start rnr");
+    foreach (slots[i]) engine.free_slot(slots[i]);
+    retire_all();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
 
@@ -1283,6 +1519,7 @@ module tb #(
     scenario_retry();
     scenario_rnr();
     scenario_lost_ack();
+    scenario_stale_start();
     scenario_sqd();
     scenario_reset();
     scenario_lossy();

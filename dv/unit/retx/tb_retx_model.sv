@@ -68,6 +68,8 @@ package tb_retx_model_pkg;
     bit          pending;
     int          rewind_psn;
     bit          rnr_wait;
+    bit          rebind_wait;
+    int          rebind_wqe;
     bit          failed;
     int          fail_wqe;
     int          fail_status;
@@ -240,6 +242,11 @@ package tb_retx_model_pkg;
       q.pending = 1;
       q.rewind_psn = psn;
       counters[CNT_RETRANSMITS]++;
+      // Hold later starts unbound until the rebind naming this WQE
+      if (reason == REWIND_TIMEOUT || reason == REWIND_RNR || q.rebind_wait) begin
+        q.rebind_wait = 1;
+        q.rebind_wqe  = r.wqe_idx;
+      end
       return 1;
     endfunction
 
@@ -283,6 +290,7 @@ package tb_retx_model_pkg;
         q.rnr_left = c.attr.rnr_retry;
         q.pending = 0;
         q.rnr_wait = 0;
+        q.rebind_wait = 0;
         q.failed = 0;
         q.flush_reported = 0;
       end
@@ -342,10 +350,21 @@ package tb_retx_model_pkg;
           c.opcode_read = 0;
           q.cpls.push_back(c);
         end else if (s.rebind) begin
+          if (q.rebind_wait) begin
+            bit names_wqe;
+            names_wqe = 0;
+            for (int k = 0; k < int'(s.count); k++) begin
+              if (int'(s.entries[k].wqe_idx) == q.rebind_wqe) names_wqe = 1;
+            end
+            // Ignore a rebind sent before the scheduler saw the rewind, its slots went back
+            if (!names_wqe) break;
+            q.rebind_wait = 0;
+          end
           foreach (q.wq[i]) begin
             if (q.wq[i].wqe_idx == int'(s.entries[e].wqe_idx)) begin
-              q.wq[i].slot  = s.entries[e].slot;
+              q.wq[i].slot = s.entries[e].slot;
               q.wq[i].bound = 1;
+              q.wq[i].local_addr = slot_addr[q.wq[i].slot];
             end
           end
         end else begin
@@ -357,7 +376,7 @@ package tb_retx_model_pkg;
           w.packets = int'(s.entries[e].packets);
           w.length = s.entries[e].length;
           w.slot = s.entries[e].slot;
-          w.bound = 1;
+          w.bound = !q.rebind_wait;
           w.local_addr = slot_addr[w.slot];
           q.wq.push_back(w);
           q.next_psn = pm(w.first + w.packets);
@@ -465,6 +484,8 @@ package tb_retx_model_pkg;
               end else begin
                 if (q.rnr_retry != 7) q.rnr_left--;
                 q.rnr_wait = 1;
+                q.rebind_wait = 1;
+                q.rebind_wqe = q.wq[0].wqe_idx;
                 q.pending = 0;
                 q.rewind_psn = resume;
                 q.armed = 1;

@@ -1,0 +1,2 @@
+-F ../../rtl/rcz_check.f
+-F testbench.f

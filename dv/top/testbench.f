@@ -1,0 +1,14 @@
+-F models.f
+rcz_tb_spec_pkg.sv
+rcz_tb_ref.sv
+rcz_tb_sw.sv
+rcz_tb_env.sv
+tests/rcz_tb_test_pkg.sv
+tests/rcz_tb_tests_traffic_pkg.sv
+tests/rcz_tb_tests_reset_pkg.sv
+tests/rcz_tb_tests_faults_pkg.sv
+tests/rcz_tb_tests_perf_pkg.sv
+tests/rcz_tb_tests_pkg.sv
+rcz_tb_frame_monitor.sv
+rcz_tb_rx_mux.sv
+tb_top.sv

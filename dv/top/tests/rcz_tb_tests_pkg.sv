@@ -1,0 +1,94 @@
+// Test list of the two-engine testbench
+
+package rcz_tb_tests_pkg;
+
+  import rcz_tb_test_pkg::*;
+  import rcz_tb_tests_traffic_pkg::*;
+  import rcz_tb_tests_reset_pkg::*;
+  import rcz_tb_tests_faults_pkg::*;
+  import rcz_tb_tests_perf_pkg::*;
+
+  // The test of a name; the verification plan's names are accepted too
+  function automatic rcz_tb_test create_test(string name);
+    case (name)
+      "send_write_read_basic": begin
+        test_send_write_read_basic test = new();
+        return test;
+      end
+      "many_qps": begin
+        test_many_qps test = new();
+        return test;
+      end
+      "psn_wrap": begin
+        test_psn_wrap test = new();
+        return test;
+      end
+      "exception_stream": begin
+        test_exception_stream test = new();
+        return test;
+      end
+      "random_traffic": begin
+        test_random_traffic test = new();
+        return test;
+      end
+      "mixed_order": begin
+        test_mixed_order test = new();
+        return test;
+      end
+      "pool_blocked": begin
+        test_pool_blocked test = new();
+        return test;
+      end
+      "lost_final_ack": begin
+        test_lost_final_ack test = new();
+        return test;
+      end
+      "reset_mid_traffic": begin
+        test_reset_mid_traffic test = new();
+        return test;
+      end
+      "first_cycle_after_reset": begin
+        test_first_cycle_after_reset test = new();
+        return test;
+      end
+      "modify_err_16_inflight", "err_flush_16": begin
+        test_modify_err_16_inflight test = new();
+        return test;
+      end
+      "nak_third_of_five": begin
+        test_nak_third_of_five test = new();
+        return test;
+      end
+      "lost_read_response": begin
+        test_lost_read_response test = new();
+        return test;
+      end
+      "lost_final_ack_timeout": begin
+        test_lost_final_ack_timeout test = new();
+        return test;
+      end
+      "random_faults": begin
+        test_random_faults test = new();
+        return test;
+      end
+      "perf_4k_64qp", "perf_write4k_64qp": begin
+        test_perf_4k_64qp test = new();
+        return test;
+      end
+      "perf_64b_256qp", "perf_write64_256qp": begin
+        test_perf_64b_256qp test = new();
+        return test;
+      end
+      "perf_64b_1qp", "perf_write64_one_qp": begin
+        test_perf_64b_1qp test = new();
+        return test;
+      end
+      "perf_nak_retransmit", "perf_nak_latency": begin
+        test_perf_nak_retransmit test = new();
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

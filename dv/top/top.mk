@@ -1,0 +1,79 @@
+# Top-level tests of the two-engine testbench
+#
+# Each test runs dv/top/tb.f with top module tb_top, once per seed, in its own folder under
+# $(BUILD_DIR)/test/top. A run passes on exit 0 with the word PASS and without the word FAIL in
+# its output; the capture check needs scapy and tshark.
+
+TOP_LIST ?= dv/top/tb.f
+TOP_MODULE := tb_top
+
+# Both engines start from a random two-state state drawn from the run's seed; empty runs four-state
+TOP_DUT ?= rcz_top
+TOP_TIMEOUT ?= 3600
+TOP_SEEDS ?= 1 2
+
+# Directed and random tests, then the performance measurements
+TOP_TESTS := \
+  send_write_read_basic \
+  many_qps \
+  psn_wrap \
+  exception_stream \
+  random_traffic \
+  mixed_order \
+  pool_blocked \
+  lost_final_ack \
+  reset_mid_traffic \
+  first_cycle_after_reset \
+  modify_err_16_inflight \
+  nak_third_of_five \
+  lost_read_response \
+  lost_final_ack_timeout \
+  random_faults
+TOP_PERF_TESTS := \
+  perf_4k_64qp \
+  perf_64b_256qp \
+  perf_64b_1qp \
+  perf_nak_retransmit
+
+# Seeds of each test; random tests get more, measurements one
+$(foreach test,$(TOP_TESTS),$(eval top_seeds.$(test) := $(TOP_SEEDS)))
+top_seeds.random_traffic := 1 2 3 4 5 6
+top_seeds.random_faults := 1 2 3 4
+$(foreach test,$(TOP_PERF_TESTS),$(eval top_seeds.$(test) := 1))
+
+TOP_ARGS = +pcap_check=$(CURDIR)/dv/top/pcap_check.py
+TOP_RESULTS :=
+
+# Run one top-level test at one seed
+define top_run_rule
+$(BUILD_DIR)/test/top/$1.$2/result: FORCE
+	@echo "test: top $1 seed $2"
+	@mkdir -p $(BUILD_DIR)/test/top/$1.$2
+	@cd $(BUILD_DIR)/test/top/$1.$2 && \
+	timeout $(TOP_TIMEOUT) $(call SIM_CMD,$(CURDIR)/$(TOP_LIST),$(TOP_MODULE),$2,,+test=$1 +tb_seed=$2 $(TOP_ARGS),$(TOP_DUT)) \
+	  > run.log 2>&1; \
+	status=$$$$?; \
+	if [ $$$$status -eq 124 ]; then echo "timed out after $(TOP_TIMEOUT) s" >> run.log; fi; \
+	if [ $$$$status -eq 0 ] && grep -qw PASS run.log && ! grep -qw FAIL run.log; then result=PASS; else result=FAIL; tail -n 20 run.log; fi; \
+	echo $$$$result > result; \
+	echo "$$$$result top $1 seed $2, exit $$$$status, log $(BUILD_DIR)/test/top/$1.$2/run.log"
+TOP_RESULTS += $(BUILD_DIR)/test/top/$1.$2/result
+endef
+
+$(foreach test,$(TOP_TESTS) $(TOP_PERF_TESTS),$(foreach seed,$(top_seeds.$(test)),$(eval $(call top_run_rule,$(test),$(seed)))))
+
+# Every top-level run; make test depends on this list
+.PHONY: test-top
+test-top: $(TOP_RESULTS)
+	@cat $(TOP_RESULTS) | awk '/^PASS$$/ { passed++ } /^FAIL$$/ { failed++ } \
+	  END { printf "top: %d passed, %d failed\n", passed, failed; exit failed > 0 }'
+
+# One target per performance figure, named as in the verification plan
+.PHONY: perf-write4k-64qp perf-write64-256qp perf-write64-one-qp perf-nak-latency
+perf-write4k-64qp: $(BUILD_DIR)/test/top/perf_4k_64qp.1/result
+perf-write64-256qp: $(BUILD_DIR)/test/top/perf_64b_256qp.1/result
+perf-write64-one-qp: $(BUILD_DIR)/test/top/perf_64b_1qp.1/result
+perf-nak-latency: $(BUILD_DIR)/test/top/perf_nak_retransmit.1/result
+perf-write4k-64qp perf-write64-256qp perf-write64-one-qp perf-nak-latency:
+	@grep -h "target" $(patsubst %/result,%/run.log,$<) || true
+	@grep -qx PASS $<

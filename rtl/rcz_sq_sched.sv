@@ -283,9 +283,10 @@ module rcz_sq_sched
   assign load_rewind = rewind_loadable;
   assign load_qpn = rewind_loadable ? rewind_pop_qpn : visit_pop_qpn;
 
-  // Wake one slot waiter whenever the prefetch ring is full
+  // Wake one slot waiter whenever the prefetch ring is full. A slot wake issues a fetch like a
+  // visit, so it needs the same reserved room in the fetch request queue.
   assign slot_wake_ready = slot_wait_pop_valid && (ring_count == (RING_PTR_W + 1)'(RING_SLOTS)) &&
-      entry_free && (slot_wake_gap_q == '0);
+      entry_free && fetch_space && (slot_wake_gap_q == '0);
 
   // Pick one op per cycle; a visit waiting behind an event takes the next turn, so a stream of
   // progress events cannot hold back the visit it just made possible

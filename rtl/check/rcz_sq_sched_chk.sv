@@ -73,6 +73,10 @@ module rcz_sq_sched_chk
     input logic                          take_valid,
     input batch_count_t                  take_count,
     input slot_t        [RING_SLOTS-1:0] ring_slots,
+    input logic                          fetch_issue_valid,
+    input logic                          fetch_request_ready,
+    input logic                          walk_push_valid,
+    input logic                          walk_job_ready,
     input qpn_t                          take_qpn,
     input wqe_idx_t                      plan_started,
     input wqe_idx_t                      plan_fetch_after,
@@ -258,6 +262,14 @@ module rcz_sq_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     free_push_valid && init_done |-> !in_free_q[free_push_slot]);
 
+  // Fetches and walks issue only into queue room reserved before their op issued, since the
+  // queues drop a push they have no room for
+  fetch_request_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_issue_valid |-> fetch_request_ready);
+
+  walk_job_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_push_valid |-> walk_job_ready);
+
   ring_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) ring_count <= (RING_PTR_W + 1)'(RING_SLOTS));
 
@@ -288,5 +300,223 @@ module rcz_sq_sched_chk
         emit_state,
         owner_q[emit_slot]
     );
+
+  // ---------------------------------------------------------------------------
+  // Post Send only in RTS and SQD, and Sends within the LSN
+  // ---------------------------------------------------------------------------
+
+  localparam int QpIndexWidth = $clog2(NUM_QP);
+  localparam int RefusedDepth = 8;
+  localparam int RefusedPointerWidth = $clog2(RefusedDepth);
+
+  // The SSN is past the LSN when it lies 1 to 2^(MSN_W-1)-1 ahead of it modulo 2^MSN_W
+  function automatic logic ssn_past(input msn_t ssn, input msn_t lsn);
+    msn_t ahead;
+    ahead = ssn - lsn;
+    return ahead != '0 && ahead < msn_t'(1 << (MSN_W - 1));
+  endfunction
+
+  // The fields of progress that set the limits
+  typedef struct packed {
+    qpn_t qpn;
+    gen_t gen;
+    msn_t lsn;
+    wqe_idx_t oldest;
+  } progress_limits_t;
+
+  // Reference per QP, written when the op that changes it reaches the modify stage
+  qp_state_e ref_state_q[NUM_QP];
+  gen_t ref_gen_q[NUM_QP];
+  wqe_idx_t ref_pi_q[NUM_QP];
+  msn_t ref_lsn_q[NUM_QP];
+  wqe_idx_t ref_oldest_q[NUM_QP];
+  msn_t ref_ssn_q[NUM_QP];
+
+  // Doorbells and progress two cycles behind their issue, as they meet the row
+  logic db_s1_q;
+  logic db_s2_q;
+  doorbell_t db_s1_data_q;
+  doorbell_t db_s2_data_q;
+  logic progress_s1_q;
+  logic progress_s2_q;
+  progress_limits_t progress_s1_data_q;
+  progress_limits_t progress_s2_data_q;
+  logic cfg_apply;
+  logic [QpIndexWidth-1:0] cfg_qp;
+  logic [QpIndexWidth-1:0] db_qp;
+  logic [QpIndexWidth-1:0] progress_qp;
+  logic db_in_range;
+  logic db_posting;
+  logic db_refused;
+
+  // Refusals not yet reported, oldest first
+  qpn_t refused_queue_q[RefusedDepth];
+  logic [RefusedPointerWidth-1:0] refused_head_q;
+  logic [RefusedPointerWidth-1:0] refused_tail_q;
+  logic [RefusedPointerWidth:0] refused_count_q;
+  logic event_pop;
+
+  // WQEs handed to the tracker for the QP's current generation
+  logic [QpIndexWidth-1:0] start_qp;
+  logic start_current;
+  logic start_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_s1_q <= 1'b0;
+      db_s2_q <= 1'b0;
+      progress_s1_q <= 1'b0;
+      progress_s2_q <= 1'b0;
+    end else begin
+      db_s1_q <= csr_sched_db_valid && sched_csr_db_ready;
+      db_s2_q <= db_s1_q;
+      progress_s1_q <= retx_sched_progress_valid && sched_retx_progress_ready;
+      progress_s2_q <= progress_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    db_s1_data_q <= csr_sched_db;
+    db_s2_data_q <= db_s1_data_q;
+    progress_s1_data_q <= '{
+        qpn: retx_sched_progress.qpn,
+        gen: retx_sched_progress.gen,
+        lsn: retx_sched_progress.lsn,
+        oldest: retx_sched_progress.oldest_incomplete
+    };
+    progress_s2_data_q <= progress_s1_data_q;
+  end
+
+  assign cfg_apply = qpc_sched_cfg_valid && sched_qpc_cfg_ready;
+  assign cfg_qp = qpc_sched_cfg.qpn[QpIndexWidth-1:0];
+  assign db_qp = db_s2_data_q.qpn[QpIndexWidth-1:0];
+  assign progress_qp = progress_s2_data_q.qpn[QpIndexWidth-1:0];
+  assign db_in_range = (db_s2_data_q.qpn >= qpn_t'(2)) &&
+      ({1'b0, db_s2_data_q.qpn} < (QPN_W + 1)'(NUM_QP));
+  assign db_posting = db_in_range && (ref_state_q[db_qp] == QPS_RTS ||
+                                      ref_state_q[db_qp] == QPS_SQD);
+  assign db_refused = db_s2_q && !db_posting;
+
+  assign start_qp = sched_retx_start.qpn[QpIndexWidth-1:0];
+  assign start_current = sched_retx_start_valid && retx_sched_start_ready &&
+      sched_retx_start.gen == ref_gen_q[start_qp];
+  assign start_new = start_current && !sched_retx_start.flush && !sched_retx_start.rebind;
+
+  // Apply broadcasts, posted doorbells, current progress and new starts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int qp = 0; qp < NUM_QP; qp++) begin
+        ref_state_q[qp] <= QPS_RST;
+        ref_gen_q[qp] <= '0;
+        ref_pi_q[qp] <= '0;
+        ref_lsn_q[qp] <= '0;
+        ref_oldest_q[qp] <= '0;
+        ref_ssn_q[qp] <= '0;
+      end
+    end else begin
+      if (start_new) begin
+        ref_ssn_q[start_qp] <= ref_ssn_q[start_qp] + msn_t'(sched_retx_start.count);
+      end
+      if (db_s2_q && db_posting) begin
+        ref_pi_q[db_qp] <= db_s2_data_q.producer_index;
+      end
+      if (progress_s2_q && progress_s2_data_q.gen == ref_gen_q[progress_qp]) begin
+        ref_lsn_q[progress_qp] <= progress_s2_data_q.lsn;
+        ref_oldest_q[progress_qp] <= progress_s2_data_q.oldest;
+      end
+      if (cfg_apply && qpc_sched_cfg.kind != CFG_ATTR) begin
+        ref_state_q[cfg_qp] <= qpc_sched_cfg.state;
+      end
+      if (cfg_apply && qpc_sched_cfg.kind == CFG_ROW_RESET) begin
+        ref_gen_q[cfg_qp] <= qpc_sched_cfg.gen;
+        ref_pi_q[cfg_qp] <= '0;
+        ref_lsn_q[cfg_qp] <= '0;
+        ref_oldest_q[cfg_qp] <= '0;
+        ref_ssn_q[cfg_qp] <= msn_t'(1);
+      end
+    end
+  end
+
+  // Queue each refusal until its event leaves
+  assign event_pop = sched_csr_event_valid && csr_sched_event_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_head_q  <= '0;
+      refused_tail_q  <= '0;
+      refused_count_q <= '0;
+    end else begin
+      if (db_refused) begin
+        refused_tail_q <= refused_tail_q + 1'b1;
+      end
+      if (event_pop) begin
+        refused_head_q <= refused_head_q + 1'b1;
+      end
+      if (db_refused != event_pop) begin
+        refused_count_q <= db_refused ? refused_count_q + 1'b1 : refused_count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (db_refused) begin
+      refused_queue_q[refused_tail_q] <= db_s2_data_q.qpn;
+    end
+  end
+
+  // A doorbell meets its row two cycles after it is taken
+  doorbell_stage_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    db_s2_q |-> stage_valid && stage_kind == OPK_DOORBELL);
+
+  // Every refusal is reported once, in order, and nothing else is
+  refused_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    event_pop |-> refused_count_q != '0 && sched_csr_event.event_type == EV_SQ_DB_REFUSED &&
+        sched_csr_event.qpn == refused_queue_q[refused_head_q])
+  else
+    $error(
+        "event %0d for QP %0d with %0d refusals pending",
+        sched_csr_event.event_type,
+        sched_csr_event.qpn,
+        refused_count_q
+    );
+
+  refused_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    refused_count_q < (RefusedPointerWidth + 1)'(RefusedDepth));
+
+  for (genvar entry = 0; entry < WQE_PER_START; entry++) begin : g_start_entry
+    // Only posted WQEs start, are rebound or flush, so a refused doorbell moved no producer
+    // index
+    start_posted_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      start_current && START_W'(entry) < sched_retx_start.count |-> idx_before(
+        sched_retx_start.entries[entry].wqe_idx, ref_pi_q[start_qp]
+    ))
+    else
+      $error(
+          "QP %0d handed over WQE %0d at producer index %0d",
+          sched_retx_start.qpn,
+          sched_retx_start.entries[entry].wqe_idx,
+          ref_pi_q[start_qp]
+      );
+
+    // A Send starts within the LSN, or as the credit probe with every earlier WQE complete
+    lsn_gate_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      start_new && START_W'(entry) < sched_retx_start.count &&
+          sched_retx_start.entries[entry].opcode == WQE_OP_SEND |->
+          !ssn_past(ref_ssn_q[start_qp] + msn_t'(entry), ref_lsn_q[start_qp]) ||
+          sched_retx_start.entries[entry].wqe_idx == ref_oldest_q[start_qp])
+    else
+      $error(
+          "QP %0d Send SSN %0d past LSN %0d with WQE %0d incomplete",
+          sched_retx_start.qpn,
+          ref_ssn_q[start_qp] + msn_t'(entry),
+          ref_lsn_q[start_qp],
+          ref_oldest_q[start_qp]
+      );
+  end
 
 endmodule

@@ -1782,6 +1782,46 @@ module tb
     finish_phase(name);
   endtask
 
+  // More QPs than the pool holds, behind a slow SQ read port: QPs wait for slots and their slot
+  // wakes fetch while the fetch request queue is full, which must hold them back, not drop the
+  // request (a lost request leaves its QP waiting for the batch and its slots fetching forever)
+  task automatic phase_pool_pressure(input string name);
+    int qpns[$];
+    int request_full;
+    bit finished;
+    phase_name = name;
+    default_knobs();
+    wqe_req_ready_percent = 3;
+    wqe_latency_min = 100;
+    wqe_latency_max = 400;
+    reset_all();
+    pick_qpns(40, qpns);
+    open_all(qpns, 8);
+    request_full = 0;
+    finished = 1'b0;
+    fork
+      begin
+        post_and_ring(qpns, 48, 16, 0);
+        drain(2000000);
+        finished = 1'b1;
+      end
+      begin
+        // Count the cycles a slot waiter sees a full ring beside a nearly full request queue
+        while (!finished) begin
+          @(posedge clk);
+          if (dut.slot_wait_pop_valid && int'(dut.ring_count) == rcz_sq_pkg::RING_SLOTS &&
+              int'(dut.u_fetch.request_count) >= 2) begin
+            request_full++;
+          end
+        end
+      end
+    join
+    $display("[%0d] %s: %0d cycles of slot waiters beside a full fetch request queue", cycle, name,
+             request_full);
+    if (request_full == 0) fail("no slot waiter met a full fetch request queue");
+    finish_phase(name);
+  endtask
+
   // Modify to ERR flushes every remaining WQE in order
   task automatic phase_flush(input string name);
     int qpns[$];
@@ -2360,6 +2400,7 @@ module tb
       phase_faults("rnr_timeouts", 15, 60, 6);
     end
     if (only == "all" || only == "sqd") phase_sqd("sqd");
+    if (only == "all" || only == "pool") phase_pool_pressure("pool_pressure");
     if (only == "all" || only == "flush") phase_flush("err_flush");
     if (only == "all" || only == "bad") phase_bad("bad_wqe");
     if (only == "all" || only == "doorbells") phase_doorbells("doorbells");

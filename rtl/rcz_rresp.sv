@@ -31,12 +31,12 @@ module rcz_rresp
     input  logic                               build_rresp_rsp_ready,
     output tx_rsp_desc_t                       rresp_build_rsp,
     input  logic                               build_rresp_done_valid,
-    // The job number alone finds the entry; the checker compares the rest
+    // Reports come in descriptor order, so a count finds the job; the checker compares these
     /* verilator lint_off UNUSEDSIGNAL */
     input  qpn_t                               build_rresp_done_qpn,
     input  gen_t                               build_rresp_done_gen,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  job_t                               build_rresp_done_job,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                               build_rresp_error_valid,
     input  qpn_t                               build_rresp_error_qpn,
     input  gen_t                               build_rresp_error_gen,
@@ -51,9 +51,13 @@ module rcz_rresp
   localparam int QpAddrW = $clog2(NUM_QP);
   localparam int Slots = 1 << JOB_W;
   localparam int LowW = PKT_LEN_W;
+  // Frame counts wrap, so at most half their range may be outstanding
+  localparam int FrameCountW = 8;
+  localparam int OutstandingMax = (1 << (FrameCountW - 1)) - 1;
 
   typedef logic [QpAddrW-1:0] qp_addr_t;
   typedef logic [JOB_W:0] slot_ptr_t;
+  typedef logic [FrameCountW-1:0] frame_count_t;
 
   // Per-QP view of the context: generation and whether responses may still go out
   typedef struct packed {
@@ -85,8 +89,14 @@ module rcz_rresp
   logic                                   fence_advance;
   logic                                   fence_live;
 
-  // Context view table
+  // Context view table and stops
+  logic                                   cfg_open;
+  logic                                   cfg_seen;
   logic                                   cfg_fire;
+  logic                                   stop_wait_q;
+  frame_count_t                           stop_target_q;
+  frame_count_t                           stop_target;
+  logic                                   stop_clear;
   qp_view_t                               cfg_view;
   logic                                   view_wr_en;
   qp_addr_t                               view_wr_addr;
@@ -125,11 +135,21 @@ module rcz_rresp
   tx_rsp_desc_t                           desc_push_data;
   dma_rd_req_t                            read_push_data;
 
+  // Response frames handed to the builder and reported back by it
+  frame_count_t                           emit_count_q;
+  frame_count_t                           report_count_q;
+  frame_count_t                           outstanding;
+  logic                                   emit_room;
+
   // Job slots
   slot_ptr_t                              alloc_ptr_q;
   slot_ptr_t                              retire_ptr_q;
   logic                                   slots_full;
-  logic         [              Slots-1:0] slot_done_q;
+  logic         [              Slots-1:0] slot_finished_q;
+  logic         [              Slots-1:0] slot_reported_q;
+  logic         [              Slots-1:0] slot_done;
+  frame_count_t                           slot_end_q       [Slots];
+  frame_count_t                           seg_end_count;
   qpn_t                                   slot_qpn_q       [Slots];
   gen_t                                   slot_gen_q       [Slots];
   job_t                                   retire_slot;
@@ -169,6 +189,13 @@ module rcz_rresp
   // Responses go out in RTR, RTS and SQD
   function automatic logic state_live(input qp_state_e state);
     return state == QPS_RTR || state == QPS_RTS || state == QPS_SQD;
+  endfunction
+
+  // A frame count has reached a target no more than half the count range ahead
+  function automatic logic count_reached(input frame_count_t count, input frame_count_t target);
+    frame_count_t distance;
+    distance = count - target;
+    return !distance[FrameCountW-1];
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -256,13 +283,38 @@ module rcz_rresp
     end
   end
 
-  // Track each QP's generation and state from the context broadcast
-  assign rresp_qpc_cfg_ready = accept_en_q && init_done_q;
-  assign cfg_fire = qpc_rresp_cfg_valid && rresp_qpc_cfg_ready;
+  // Track each QP's generation and state from the context broadcast. A broadcast acts from its
+  // first cycle, and writing the view again while it waits changes nothing.
+  assign cfg_open = accept_en_q && init_done_q;
+  assign cfg_seen = qpc_rresp_cfg_valid && cfg_open;
+  assign cfg_fire = cfg_seen && rresp_qpc_cfg_ready;
   assign cfg_view = '{gen: qpc_rresp_cfg.gen, live: state_live(qpc_rresp_cfg.state)};
-  assign view_wr_en = cfg_fire || !init_done_q;
+  assign view_wr_en = cfg_seen || !init_done_q;
   assign view_wr_addr = init_done_q ? qp_addr_t'(qpc_rresp_cfg.qpn) : init_addr_q;
   assign view_wr_data = init_done_q ? cfg_view : '0;
+
+  // Take a stop only once the builder has reported every response frame handed out before it,
+  // so no frame of the QP leaves after the command engine completes the change
+  assign stop_target = stop_wait_q ? stop_target_q : emit_count_q;
+  assign stop_clear = count_reached(report_count_q, stop_target);
+  assign rresp_qpc_cfg_ready = cfg_open && (cfg_view.live || stop_clear);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_wait_q <= 1'b0;
+    end else if (cfg_fire) begin
+      stop_wait_q <= 1'b0;
+    end else if (cfg_seen) begin
+      stop_wait_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_seen && !stop_wait_q) begin
+      stop_target_q <= emit_count_q;
+    end
+  end
+
   assign view_rd_addr = qp_addr_t'(tag_advance ? tag_job_q.qpn : fence_job_q.qpn);
 
   rcz_ram_1r1w #(
@@ -296,7 +348,7 @@ module rcz_rresp
   // Judge the fence-stage job against the newest view, forwarding the write of the last
   // cycle (the RAM returns old data for it) and the broadcast of this cycle
   always_comb begin
-    if (cfg_fire && qp_addr_t'(qpc_rresp_cfg.qpn) == qp_addr_t'(fence_job_q.qpn)) begin
+    if (cfg_seen && qp_addr_t'(qpc_rresp_cfg.qpn) == qp_addr_t'(fence_job_q.qpn)) begin
       fence_live = cfg_view.live && cfg_view.gen == fence_job_q.gen;
     end else if (view_wr_valid_q && view_wr_addr_q == qp_addr_t'(fence_job_q.qpn)) begin
       fence_live = view_wr_data_q.live && view_wr_data_q.gen == fence_job_q.gen;
@@ -311,9 +363,10 @@ module rcz_rresp
       (LowW + 1)'(seg_remaining_q[LowW-1:0]) <= pmtu_bytes;
   assign seg_length = seg_last ? pkt_len_t'(seg_remaining_q) : pkt_len_t'(pmtu_bytes);
   assign seg_addr = {seg_addr_high_q, seg_addr_low_q};
-  assign seg_stop = cfg_fire && qpc_rresp_cfg.qpn == seg_job_q.qpn &&
+  assign seg_stop = cfg_seen && qpc_rresp_cfg.qpn == seg_job_q.qpn &&
       !(cfg_view.live && cfg_view.gen == seg_job_q.gen);
-  assign seg_emit = seg_valid_q && seg_live_q && !seg_stop && desc_push_ready && read_push_ready;
+  assign seg_emit = seg_valid_q && seg_live_q && !seg_stop && desc_push_ready && read_push_ready &&
+      emit_room;
   assign seg_finish = seg_valid_q && ((seg_emit && seg_last) || !seg_live_q || seg_stop);
   assign seg_load = fence_advance;
 
@@ -402,10 +455,38 @@ module rcz_rresp
       .count     (read_count)
   );
 
-  // Job slots: allocated in order, done by the builder's report or by a stop, retired in order
-  assign slots_full = (alloc_ptr_q ^ retire_ptr_q) == {1'b1, JOB_W'(0)};
+  // Count response frames out and back; the builder reports each one in descriptor order
+  assign outstanding = emit_count_q - report_count_q;
+  assign emit_room = outstanding != frame_count_t'(OutstandingMax);
+  assign seg_end_count = emit_count_q + frame_count_t'(seg_emit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emit_count_q   <= '0;
+      report_count_q <= '0;
+    end else begin
+      if (seg_emit) begin
+        emit_count_q <= emit_count_q + 1'b1;
+      end
+      if (build_rresp_done_valid) begin
+        report_count_q <= report_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Job slots: allocated in order, finished with the job's last descriptor or a stop, done once
+  // the builder has reported every frame of the job, retired in order
+  assign slots_full  = (alloc_ptr_q ^ retire_ptr_q) == {1'b1, JOB_W'(0)};
   assign retire_slot = retire_ptr_q[JOB_W-1:0];
-  assign rresp_resp_done_valid = slot_done_q[retire_slot];
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_done[slot] = slot_reported_q[slot] ||
+          (slot_finished_q[slot] && count_reached(report_count_q, slot_end_q[slot]));
+    end
+  end
+
+  assign rresp_resp_done_valid = slot_done[retire_slot];
   assign rresp_resp_done = '{qpn: slot_qpn_q[retire_slot], gen: slot_gen_q[retire_slot]};
   assign retire_fire = rresp_resp_done_valid && resp_rresp_done_ready;
 
@@ -423,19 +504,32 @@ module rcz_rresp
     end
   end
 
+  // A finished slot's end count lies at most half the count range ahead of the reports until
+  // it is reached, so the reached flag is kept from then on
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_done_q <= '0;
+      slot_finished_q <= '0;
+      slot_reported_q <= '0;
     end else begin
       for (int slot = 0; slot < Slots; slot++) begin
-        if (build_rresp_done_valid && build_rresp_done_job == job_t'(slot)) begin
-          slot_done_q[slot] <= 1'b1;
-        end else if (seg_finish && !(seg_emit && seg_last) && seg_slot_q == job_t'(slot)) begin
-          slot_done_q[slot] <= 1'b1;
-        end else if (retire_fire && retire_slot == job_t'(slot)) begin
-          slot_done_q[slot] <= 1'b0;
+        if (retire_fire && retire_slot == job_t'(slot)) begin
+          slot_finished_q[slot] <= 1'b0;
+          slot_reported_q[slot] <= 1'b0;
+        end else begin
+          if (seg_finish && seg_slot_q == job_t'(slot)) begin
+            slot_finished_q[slot] <= 1'b1;
+          end
+          if (slot_done[slot]) begin
+            slot_reported_q[slot] <= 1'b1;
+          end
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seg_finish) begin
+      slot_end_q[seg_slot_q] <= seg_end_count;
     end
   end
 

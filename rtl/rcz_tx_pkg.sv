@@ -49,7 +49,6 @@ package rcz_tx_pkg;
     logic                   check_epoch;
     gen_t                   gen;
     job_t                   job;
-    logic                   job_last;
     logic [7:0]             opcode;
     wire_psn_t              psn;
     logic                   ack_req;
@@ -267,14 +266,16 @@ package rcz_tx_pkg;
   endfunction
 
   // Read response descriptor to frame
+  // verilator lint_off UNUSEDSIGNAL
+  // Every response frame is reported, so the job's last frame needs no mark.
   function automatic tx_job_t job_of_response(input tx_rsp_desc_t desc);
+    // verilator lint_on UNUSEDSIGNAL
     tx_job_t job;
     job = empty_job(PORT_RSP);
     job.client = PAY_RSP;
     job.qpn = desc.qpn;
     job.gen = desc.gen;
     job.job = desc.job;
-    job.job_last = desc.job_last;
     job.opcode = desc.opcode;
     job.psn = desc.psn;
     if (opcode_has_aeth(desc.opcode)) begin

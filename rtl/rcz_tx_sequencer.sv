@@ -178,7 +178,7 @@ module rcz_tx_sequencer
     step.icrc_here = !aborted && !icrc_pos[POS_W-1] && icrc_pos < pos_t'(LANES + ICRC_POS_BIAS);
     step.icrc_pos = (LANE_W + 1)'(icrc_pos);
     step.count_clean = job.host && last_beat && !aborted;
-    step.report = job.port == PORT_RSP && job.job_last && (aborted || last_beat);
+    step.report = job.port == PORT_RSP && (aborted || last_beat);
     step.fault = job.port == PORT_RSP && source_fault;
     if (job.host) begin
       step_data = rotate_coarse(source_data, job.shift[SHIFT_W-1-:STEP_W]);

@@ -1,7 +1,8 @@
 // Read response engine checker binding
 
 bind rcz_rresp rcz_rresp_chk #(
-    .WRITE_COUNT_W(WRITE_COUNT_W)
+    .WRITE_COUNT_W(WRITE_COUNT_W),
+    .FRAME_COUNT_W(FrameCountW)
 ) u_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -30,13 +31,15 @@ bind rcz_rresp rcz_rresp_chk #(
     .fence_advance         (fence_advance),
     .fence_distance        (fence_distance),
     .seg_emit              (seg_emit),
-    .seg_last              (seg_last),
-    .seg_slot              (seg_slot_q),
+    .seg_desc              (desc_push_data),
+    .emit_count            (emit_count_q),
+    .report_count          (report_count_q),
     .seg_load              (seg_load),
     .slots_full            (slots_full),
     .alloc_ptr             (alloc_ptr_q),
     .retire_ptr            (retire_ptr_q),
     .slot_qpn              (slot_qpn_q),
     .slot_gen              (slot_gen_q),
-    .slot_done             (slot_done_q)
+    .slot_finished         (slot_finished_q),
+    .slot_done             (slot_done)
 );

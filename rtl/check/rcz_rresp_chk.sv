@@ -3,7 +3,8 @@
 module rcz_rresp_chk
   import rcz_pkg::*;
 #(
-    parameter int WRITE_COUNT_W = 16
+    parameter int WRITE_COUNT_W = 16,
+    parameter int FRAME_COUNT_W = 8
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -32,14 +33,19 @@ module rcz_rresp_chk
     input logic                               fence_advance,
     input logic           [WRITE_COUNT_W-1:0] fence_distance,
     input logic                               seg_emit,
-    input logic                               seg_last,
-    input job_t                               seg_slot,
+    // Only the fields that name the frame's job are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tx_rsp_desc_t                       seg_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           [FRAME_COUNT_W-1:0] emit_count,
+    input logic           [FRAME_COUNT_W-1:0] report_count,
     input logic                               seg_load,
     input logic                               slots_full,
     input logic           [          JOB_W:0] alloc_ptr,
     input logic           [          JOB_W:0] retire_ptr,
     input qpn_t                               slot_qpn              [1<<JOB_W],
     input gen_t                               slot_gen              [1<<JOB_W],
+    input logic           [   (1<<JOB_W)-1:0] slot_finished,
     input logic           [   (1<<JOB_W)-1:0] slot_done
 );
 
@@ -47,26 +53,59 @@ module rcz_rresp_chk
   /* verilator lint_off SYNCASYNCNET */
 
   localparam int Slots = 1 << JOB_W;
+  localparam int Frames = 1 << FRAME_COUNT_W;
+  localparam int OutstandingMax = (1 << (FRAME_COUNT_W - 1)) - 1;
 
-  logic [Slots-1:0] awaiting_report_q;
-  logic [  JOB_W:0] used;
+  // The job of one response frame handed to the builder
+  typedef struct packed {
+    qpn_t qpn;
+    gen_t gen;
+    job_t job;
+  } frame_t;
 
-  // Slots whose last response descriptor is out and whose report is due
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      awaiting_report_q <= '0;
-    end else begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        if (seg_emit && seg_last && seg_slot == job_t'(slot)) begin
-          awaiting_report_q[slot] <= 1'b1;
-        end else if (build_rresp_done_valid && build_rresp_done_job == job_t'(slot)) begin
-          awaiting_report_q[slot] <= 1'b0;
-        end
+  logic   [          JOB_W:0] used;
+  logic   [FRAME_COUNT_W-1:0] outstanding;
+  frame_t                     frames_q            [Frames];
+  frame_t                     report_expected;
+  logic                       cfg_fire;
+  logic                       cfg_stop;
+  logic                       stop_qp_outstanding;
+  logic   [   (1<<QPN_W)-1:0] quiet_q;
+
+  assign used = alloc_ptr - retire_ptr;
+  assign outstanding = emit_count - report_count;
+  assign cfg_fire = qpc_rresp_cfg_valid && rresp_qpc_cfg_ready;
+  assign cfg_stop = !(qpc_rresp_cfg.state == QPS_RTR || qpc_rresp_cfg.state == QPS_RTS ||
+      qpc_rresp_cfg.state == QPS_SQD);
+
+  // Record each response frame handed out, by its place in the frame count
+  always_ff @(posedge clk) begin
+    if (rst_n && seg_emit) begin
+      frames_q[emit_count] <= '{qpn: seg_desc.qpn, gen: seg_desc.gen, job: seg_desc.job};
+    end
+  end
+
+  assign report_expected = frames_q[report_count];
+
+  // Find a frame of the stopping QP that the builder has not reported yet
+  always_comb begin
+    stop_qp_outstanding = 1'b0;
+    for (int index = 0; index < Frames; index++) begin
+      if (FRAME_COUNT_W'(index) - report_count < outstanding &&
+          frames_q[index].qpn == qpc_rresp_cfg.qpn) begin
+        stop_qp_outstanding = 1'b1;
       end
     end
   end
 
-  assign used = alloc_ptr - retire_ptr;
+  // QPs whose stop has been taken and that are not live again
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+    end else if (cfg_fire) begin
+      quiet_q[qpc_rresp_cfg.qpn] <= cfg_stop;
+    end
+  end
 
   // Handshakes hold until taken
   job_hold_a :
@@ -131,12 +170,37 @@ module rcz_rresp_chk
   slots_load_a :
   assert property (@(posedge clk) disable iff (!rst_n) seg_load |-> !slots_full);
 
-  report_due_a :
+  // The builder reports each frame handed out, once and in order
+  report_order_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    build_rresp_done_valid |-> awaiting_report_q[build_rresp_done_job] &&
+    build_rresp_done_valid |-> outstanding != '0 &&
+        report_expected.qpn == build_rresp_done_qpn &&
+        report_expected.gen == build_rresp_done_gen &&
+        report_expected.job == build_rresp_done_job &&
         !slot_done[build_rresp_done_job] &&
         slot_qpn[build_rresp_done_job] == build_rresp_done_qpn &&
         slot_gen[build_rresp_done_job] == build_rresp_done_gen);
+
+  outstanding_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    outstanding <= FRAME_COUNT_W'(OutstandingMax));
+
+  // A job is done only when it has finished and the builder has reported all its frames
+  retire_done_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rresp_resp_done_valid |-> slot_finished[retire_ptr[JOB_W-1:0]] &&
+        !(outstanding != '0 && frames_q[report_count].job == retire_ptr[JOB_W-1:0]));
+
+  // A stop is taken only with no frame of the QP handed out and unreported; no frame of the QP
+  // is handed out from the stop's first cycle until the QP is live again
+  stop_drained_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_fire && cfg_stop |-> !stop_qp_outstanding);
+
+  stop_emit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_emit |-> !quiet_q[seg_desc.qpn] &&
+        !(qpc_rresp_cfg_valid && cfg_stop && qpc_rresp_cfg.qpn == seg_desc.qpn));
 
   known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

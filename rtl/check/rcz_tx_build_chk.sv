@@ -20,7 +20,14 @@ module rcz_tx_build_chk
     input tx_req_desc_t                                      req_desc,
     input logic                                              rsp_valid,
     input logic                                              rsp_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the fields that name a response frame's job are compared with its report.
     input tx_rsp_desc_t                                      rsp_desc,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                                              done_valid,
+    input qpn_t                                              done_qpn,
+    input gen_t                                              done_gen,
+    input job_t                                              done_job,
     input logic                                              epoch_valid,
     input logic                                              init_busy,
     input logic         [PAY_CLIENTS-1:0]                    beat_valid,
@@ -60,6 +67,15 @@ module rcz_tx_build_chk
 );
 
   localparam int PsnLane = 51;
+  localparam int RspSlotW = 6;
+  localparam int RspSlots = 1 << RspSlotW;
+
+  // The job of one response descriptor taken
+  typedef struct packed {
+    qpn_t qpn;
+    gen_t gen;
+    job_t job;
+  } rsp_frame_t;
 
   logic inside_frame;
   logic transfer;
@@ -69,6 +85,10 @@ module rcz_tx_build_chk
   logic [(1<<QPN_W)-1:0] seen;
   logic [WIRE_PSN_W-1:0] last_psn[1<<QPN_W];
   epoch_t last_epoch[1<<QPN_W];
+  rsp_frame_t rsp_frames_q[RspSlots];
+  logic [RspSlotW:0] rsp_taken_q;
+  logic [RspSlotW:0] rsp_reported_q;
+  rsp_frame_t rsp_expected;
 
   assign transfer = rst_n && tvalid && tready;
   assign spill = head.icrc_pos < (LANE_W + 1)'(ICRC_POS_BIAS);
@@ -106,6 +126,46 @@ module rcz_tx_build_chk
       last_psn[head.qpn]   <= frame_psn;
     end
   end
+
+  // Keep the response descriptors taken until their reports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_taken_q <= '0;
+      rsp_reported_q <= '0;
+    end else begin
+      if (rsp_valid && rsp_ready) begin
+        rsp_taken_q <= rsp_taken_q + 1'b1;
+      end
+      if (done_valid) begin
+        rsp_reported_q <= rsp_reported_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_valid && rsp_ready) begin
+      rsp_frames_q[rsp_taken_q[RspSlotW-1:0]] <= '{
+          qpn: rsp_desc.qpn,
+          gen: rsp_desc.gen,
+          job: rsp_desc.job
+      };
+    end
+  end
+
+  assign rsp_expected = rsp_frames_q[rsp_reported_q[RspSlotW-1:0]];
+
+  // Every response frame is reported once, in descriptor order
+  assert_rsp_report_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   done_valid |-> rsp_taken_q != rsp_reported_q &&
+                   rsp_expected.qpn == done_qpn && rsp_expected.gen == done_gen &&
+                   rsp_expected.job == done_job)
+  else $error("response frame report out of descriptor order");
+
+  assert_rsp_report_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (RspSlotW + 1)'(rsp_taken_q - rsp_reported_q) <= (RspSlotW + 1)'(RspSlots))
+  else $error("more response descriptors in the builder than the checker keeps");
 
   // Check the MAC stream
   assert_tvalid_known :

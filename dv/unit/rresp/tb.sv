@@ -14,6 +14,8 @@ module tb
   localparam int CountW = 16;
   localparam int WatchdogCycles = 5000;
   localparam int MaxErrors = 20;
+  // Response frames the engine may have handed out and not yet seen reported
+  localparam int OutstandingMax = 127;
 
   // One job the test offered, with what it must produce
   typedef struct {
@@ -25,7 +27,7 @@ module tb
     bit                slot_known;
     job_t              slot;
     bit                stop_allowed;
-    bit                reported;
+    int                reports_seen;
     bit                tag_passed_seen;
     logic [CountW-1:0] issued_at_pass;
   } exp_job_t;
@@ -35,6 +37,7 @@ module tb
     job_t   slot;
     qpn_t   qpn;
     gen_t   gen;
+    int     job_index;
   } report_t;
 
   logic                        clk;
@@ -142,6 +145,12 @@ module tb
   longint         window_last;
   longint         window_descs;
   int             stops_seen;
+  bit             qp_quiet        [Qps];
+  int             cfg_wait;
+  int             last_cfg_wait;
+  int             stops_waited;
+  int             other_descs;
+  int             outstanding_max;
 
   // Sampled at the rising edge
   bit             s_job_fire;
@@ -154,6 +163,7 @@ module tb
   bit             s_err_fire;
   qp_err_t        s_err;
   bit             s_cfg_fire;
+  bit             s_cfg_wait;
 
   initial begin
     clk = 1'b0;
@@ -233,7 +243,7 @@ module tb
     entry.slot_known = 1'b0;
     entry.slot = '0;
     entry.stop_allowed = stale;
-    entry.reported = 1'b0;
+    entry.reports_seen = 0;
     entry.tag_passed_seen = 1'b0;
     entry.issued_at_pass = '0;
     plan_job(entry);
@@ -287,6 +297,12 @@ module tb
       end
       index++;
     end
+    if (index < jobs_retired) begin
+      fail($sformatf("job %0d hands out a response after it was done", index));
+    end
+    if (qp_quiet[int'(s_rsp.qpn)-FirstQpn]) begin
+      fail($sformatf("response of qpn %0d after its stop was taken", s_rsp.qpn));
+    end
     if (jobs[index].desc_next == 0) begin
       check_release(index);
       jobs[index].slot_known = 1'b1;
@@ -317,14 +333,22 @@ module tb
     end
     jobs[index].desc_next++;
     desc_job = index;
-    if (s_rsp.job_last) begin
+    if (s_rsp.job_last) desc_job = index + 1;
+
+    // The builder reports every response frame, in order
+    begin
       longint due;
       due = cycle + longint'($urandom_range(report_min, report_max));
       if (due < report_last_due) due = report_last_due;
       report_last_due = due;
-      reports.push_back(report_t'{due: due, slot: s_rsp.job, qpn: s_rsp.qpn, gen: s_rsp.gen});
-      desc_job = index + 1;
+      reports.push_back(report_t
+'{due: due, slot: s_rsp.job, qpn: s_rsp.qpn, gen: s_rsp.gen, job_index: index});
     end
+    if (reports.size() > outstanding_max) outstanding_max = reports.size();
+    if (reports.size() > OutstandingMax) begin
+      fail($sformatf("%0d response frames outstanding", reports.size()));
+    end
+    if (qpc_rresp_cfg_valid && s_rsp.qpn != qpc_rresp_cfg.qpn) other_descs++;
     if (window_descs == 0) window_first = cycle;
     window_last = cycle;
     window_descs++;
@@ -364,7 +388,7 @@ module tb
     read_job = index;
   endtask
 
-  // Jobs retire in order; a job with all its packets out waits for the builder's report
+  // Jobs retire in order, each once the builder has reported every frame it handed out
   task automatic check_done();
     exp_job_t entry;
     if (!jobs.exists(jobs_retired)) begin
@@ -382,8 +406,13 @@ module tb
            entry.job.gen
            ));
     end
-    if (entry.desc_next == entry.descs.size() && !entry.reported) begin
-      fail($sformatf("job %0d done before the builder reported it", jobs_retired));
+    if (entry.reports_seen != entry.desc_next) begin
+      fail($sformatf(
+           "job %0d done with %0d of its %0d frames reported",
+           jobs_retired,
+           entry.reports_seen,
+           entry.desc_next
+           ));
     end
     if (entry.desc_next != entry.descs.size()) begin
       if (!entry.stop_allowed) fail($sformatf("job %0d done with packets missing", jobs_retired));
@@ -408,12 +437,50 @@ module tb
     s_err_fire = rresp_qpc_err_valid && qpc_rresp_err_ready;
     s_err = rresp_qpc_err;
     s_cfg_fire = qpc_rresp_cfg_valid && rresp_qpc_cfg_ready;
+    s_cfg_wait = qpc_rresp_cfg_valid && !rresp_qpc_cfg_ready;
   end
+
+  function automatic bit state_live(input qp_state_e state);
+    return state == QPS_RTR || state == QPS_RTS || state == QPS_SQD;
+  endfunction
+
+  // A stop is taken only once every frame of the QP handed out has been reported; a change that
+  // keeps the QP live is taken at once
+  task automatic check_cfg_taken();
+    int index;
+    int pending;
+    index = int'(qpc_rresp_cfg.qpn) - FirstQpn;
+    if (state_live(qpc_rresp_cfg.state)) begin
+      if (cfg_wait != 0) begin
+        fail($sformatf(
+             "change of qpn %0d to a live state waited %0d cycles", qpc_rresp_cfg.qpn, cfg_wait));
+      end
+      qp_quiet[index] = 1'b0;
+    end else begin
+      pending = 0;
+      foreach (reports[position]) begin
+        if (reports[position].qpn == qpc_rresp_cfg.qpn) pending++;
+      end
+      if (pending != 0) begin
+        fail($sformatf(
+             "stop of qpn %0d taken with %0d of its frames unreported", qpc_rresp_cfg.qpn, pending
+             ));
+      end
+      if (cfg_wait != 0) stops_waited++;
+      qp_quiet[index] = 1'b1;
+    end
+    last_cfg_wait = cfg_wait;
+    cfg_wait = 0;
+  endtask
 
   always @(negedge clk) begin
     cycle++;
     if (rst_n) begin
-      if (s_cfg_fire) qpc_rresp_cfg_valid = 1'b0;
+      if (s_cfg_wait) cfg_wait++;
+      if (s_cfg_fire) begin
+        check_cfg_taken();
+        qpc_rresp_cfg_valid = 1'b0;
+      end
       if (s_rsp_fire) check_rsp();
       if (s_read_fire) check_read();
       if (s_done_fire) check_done();
@@ -446,13 +513,7 @@ module tb
         build_rresp_done_job = report.slot;
         build_rresp_done_qpn = report.qpn;
         build_rresp_done_gen = report.gen;
-        for (int index = jobs_retired; index < jobs_offered; index++) begin
-          if (jobs[index].slot_known && jobs[index].slot == report.slot &&
-              jobs[index].desc_next == jobs[index].descs.size() && !jobs[index].reported) begin
-            jobs[index].reported = 1'b1;
-            break;
-          end
-        end
+        jobs[report.job_index].reports_seen++;
       end
       build_rresp_rsp_ready = $urandom_range(0, 99) < build_percent;
       dma_rd_rresp_req_ready = $urandom_range(0, 99) < read_percent;
@@ -661,6 +722,80 @@ module tb
     end
     if (stops_seen != 2)
       fail($sformatf("%0d jobs stopped by a change in the judging cycle", stops_seen));
+
+    // A change into ERR waits for the reports of the QP's frames already in the builder, while
+    // another QP's job goes on
+    stops_seen = 0;
+    stops_waited = 0;
+    report_min = 150;
+    report_max = 150;
+    build_percent = 100;
+    offer_one(1, 40 * 256, PMTU_256, 1'b0);
+    stop_job = jobs_offered - 1;
+    jobs[stop_job].stop_allowed = 1'b1;
+    offer_one(2, 24 * 256, PMTU_256, 1'b0);
+    wait (jobs[stop_job].desc_next >= 4);
+    other_descs = 0;
+    send_cfg(CFG_STATE, 1, QPS_ERR);
+    $display(
+        "stop in the builder: taken after %0d cycles, %0d packets of the QP out, %0d of another QP meanwhile",
+        last_cfg_wait, jobs[stop_job].desc_next, other_descs);
+    if (stops_waited != 1) fail("the change into ERR did not wait for the builder's reports");
+    if (other_descs == 0) fail("no other QP's response went out while the stop waited");
+    report_min = 2;
+    report_max = 40;
+    wait_idle("stop in the builder");
+    if (stops_seen != 1) fail("the job of the QP in ERR was not stopped");
+    open_qp(1);
+
+    // A row reset waits for the QP's descriptors still queued in the engine, which the builder
+    // takes only after the stop arrives
+    stops_seen   = 0;
+    stops_waited = 0;
+    offer_one(3, 20 * 256, PMTU_256, 1'b0);
+    stop_job = jobs_offered - 1;
+    jobs[stop_job].stop_allowed = 1'b1;
+    wait (jobs[stop_job].desc_next >= 2);
+    build_percent = 0;
+    repeat (20) @(negedge clk);
+    qp_gen[3] = qp_gen[3] + 8'd1;
+    qpc_rresp_cfg = '{
+        kind: CFG_ROW_RESET,
+        qpn: qpn_t'(FirstQpn + 3),
+        gen: qp_gen[3],
+        state: QPS_RST,
+        default: '0
+    };
+    qpc_rresp_cfg_valid = 1'b1;
+    repeat (100) @(negedge clk);
+    if (!qpc_rresp_cfg_valid) fail("row reset taken with descriptors of the QP still queued");
+    build_percent = 100;
+    wait (!qpc_rresp_cfg_valid);
+    $display("stop in the queue: taken after %0d cycles, %0d packets of the QP out", last_cfg_wait,
+             jobs[stop_job].desc_next);
+    if (stops_waited != 1) fail("the row reset did not wait for the queued descriptors");
+    wait_idle("stop in the queue");
+    if (stops_seen != 1) fail("the job of the reset QP was not stopped");
+    send_cfg(CFG_STATE, 3, QPS_INIT);
+    send_cfg(CFG_STATE, 3, QPS_RTR);
+    send_cfg(CFG_STATE, 3, QPS_RTS);
+
+    // Reports far behind: the engine keeps at most the count range's half outstanding
+    report_min = 400;
+    report_max = 400;
+    build_percent = 100;
+    read_percent = 100;
+    outstanding_max = 0;
+    fixed_length = 8 * 1024;
+    jobs_left = 60;
+    wait_idle("slow reports");
+    fixed_length = -1;
+    report_min = 2;
+    report_max = 40;
+    build_percent = 70;
+    read_percent = 70;
+    $display("slow reports: at most %0d frames outstanding", outstanding_max);
+    if (outstanding_max < OutstandingMax - 8) fail("slow reports did not reach the frame limit");
 
     // Payload read errors from the builder become one QP error per run
     for (int report = 0; report < 3; report++) begin

@@ -928,18 +928,31 @@ class Checker:
     def check_reports(self, matched):
         expected = []
         for desc in self.descs:
-            if desc["port"] == PORT_RSP and desc["job_last"] and desc["id"] in matched:
+            # Every response frame is reported as it leaves, aborted ones and those that
+            # are not the last of their job included
+            if desc["port"] == PORT_RSP and desc["id"] in matched:
                 frame = matched[desc["id"]]
                 expected.append((frame["end"] + 1, desc["qpn"], desc["gen"], desc["job"]))
         expected.sort()
         if sorted(self.reports) != expected:
             missing = set(expected) - set(self.reports)
             extra = set(self.reports) - set(expected)
-            self.error(f"job reports differ: {len(missing)} missing, {len(extra)} unexpected, "
+            self.error(f"frame reports differ: {len(missing)} missing, {len(extra)} unexpected, "
                        f"for example {sorted(missing)[:2]} {sorted(extra)[:2]}")
         else:
-            self.results.append(f"job reports: {len(expected)}, each one cycle after its last "
-                                f"response frame")
+            not_last = sum(1 for desc in self.descs
+                           if desc["port"] == PORT_RSP and desc["id"] in matched
+                           and not desc["job_last"])
+            aborted = sum(1 for desc in self.descs
+                          if desc["port"] == PORT_RSP and desc["id"] in matched
+                          and matched[desc["id"]]["aborted"])
+            if not_last == 0 or aborted == 0:
+                self.error(f"frame reports not exercised: {not_last} frames not last of their "
+                           f"job, {aborted} aborted")
+            else:
+                self.results.append(f"frame reports: {len(expected)}, each one cycle after its "
+                                    f"response frame ({not_last} not last of their job, "
+                                    f"{aborted} aborted)")
 
         # A response frame aborted by an error beat is reported to the read response engine,
         # one aborted by an underrun or a request frame is not

@@ -479,6 +479,8 @@ module rcz_tb_axi_mem #(
     return candidates[rng.below(candidates.size())];
   endfunction
 
+  int unsigned reset_edges = 0;
+
   // Report once per reset
   function automatic void check_reset_quiet();
     if (!reset_reported && (s_axi_arvalid !== 1'b0 || s_axi_awvalid !== 1'b0 || s_axi_wvalid !== 1'b0)) begin
@@ -577,9 +579,13 @@ module rcz_tb_axi_mem #(
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
-      check_reset_quiet();
+      // A random start state can leave the synchronized reset low with no falling edge, so
+      // the engine's flops clear at this first edge; the check starts one edge later.
+      if (reset_edges > 0) check_reset_quiet();
+      reset_edges++;
       reset_state();
     end else begin
+      reset_edges = 0;
       reset_reported = 1'b0;
       check_stable();
 

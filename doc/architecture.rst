@@ -840,13 +840,16 @@ Read-response engine
 rcz_rresp takes read jobs in order, up to 32 in flight, and retires them in order. A job first
 waits until the drain has passed its tag and then for the write fence, so a Read sees every
 earlier Write. It then issues payload reads through the response read client and emits response
-descriptors (first, middle, last or only, with an AETH on first, last and only). When the
-builder reports the job's last frame sent, the engine reports the job done to the responder,
-which then releases the held ACKs of that QP.
+descriptors (first, middle, last or only, with an AETH on first, last and only). The builder
+reports every response frame as it leaves, aborted ones included, in order. Once a job has
+emitted its last descriptor and every one of its frames is reported, the engine reports the job
+done to the responder, which then releases the held ACKs of that QP.
 
 rcz_rresp also receives the context broadcast. On a row reset or a change out of RTR, RTS or SQD
-it stops the QP's jobs at the next packet boundary and reports a stopped job done at once,
-without waiting for the builder. When the builder reports a response frame aborted by a host
+it stops the QP's jobs at the next packet boundary, but accepts the broadcast only once every
+response frame of that QP handed to the builder before it has been reported. The command
+therefore completes only after the QP's last response frame has left, and no Read response of
+the QP follows the completion. When the builder reports a response frame aborted by a host
 read error, rcz_rresp sends the command engine a QP error with cause HOST_READ.
 
 The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A
@@ -1064,7 +1067,7 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - read_job_done_t
      - rcz_rresp
      - rcz_resp
-     - valid and ready, after the builder reports the job's last frame sent
+     - valid and ready, after the builder has reported every frame of the job
    * - completion_t
      - rcz_retx (send), rcz_resp (receive)
      - rcz_cq

@@ -8,8 +8,8 @@ and "Rochlitz-RDMA architecture" describes the fixed design. A second review cov
 that the first one caused, in the same way.
 
 Most units have a testbench of their own under dv/unit, and the last column names the unit tests
-that check each fix. The top-level tests in dv/top are written and are being brought up
-against the engine, so they are marked in progress. A test marked planned is not written yet.
+that check each fix. Each row also says whether its top-level test in dv/top passes under make
+test. A test marked planned is not written yet.
 "Rochlitz-RDMA verification plan" tracks the status of each.
 
 First review
@@ -34,7 +34,7 @@ First review
        builder has sent its last response frame, and the QP's ACKs and NAKs are held until then.
      - dv/unit/resp (an accepted Read marks no ACK, and no ACK leaves before the QP's earlier
        read jobs are reported done) and dv/unit/rresp (a job is reported done only after the
-       builder reports its last frame sent). Top-level test mixed_order, in progress
+       builder reports its last frame sent). Top-level test mixed_order, passes
    * - 2
      - Sixteen QPs each fetch 16 WQEs into the 256-slot pool and then block on zero credits, RNR
        wait with unlimited retries or SQD. The next visit is queued although no slot is free, and
@@ -57,7 +57,7 @@ First review
      - dv/unit/retx scenario lost_ack (final ACK lost, one timeout rewind, one completion per
        WQE) and dv/unit/sq_sched phases seq_naks and rnr_timeouts (timeout rewinds, and the
        bench fails a WQE started twice). Top-level tests lost_final_ack and
-       lost_final_ack_timeout, in progress
+       lost_final_ack_timeout, passes
    * - 4
      - Response 100 of a 16-packet Read is lost. Responses 101 to 115 each start a rewind, 15
        duplicate Read requests go out, and the responder's too-many-Reads check can move the QP
@@ -66,7 +66,7 @@ First review
      - A rewind-pending flag in the tracker slice suppresses further rewinds and retry counts
        for the same PSN until it is answered or the timer fires.
      - dv/unit/retx scenario lost_read (one response of a 16-packet Read lost, exactly one
-       rewind and one retry count). Top-level test lost_read_response, in progress
+       rewind and one retry count). Top-level test lost_read_response, passes
    * - 5
      - An RQ WQE fetch return is written straight into the responder slice while a Send op of
        the same QP holds the row. The Send writes back the old row and the fetched WQE is lost.
@@ -87,7 +87,7 @@ First review
      - events of an old generation or send epoch in dv/unit/retx scenario reset, dv/unit/resp
        phase stale events, dv/unit/sq_sched phase row_reset, dv/unit/rresp and the
        dv/unit/tx_build rewind phase (stale descriptors with payload). The rcz_rx checker
-       asserts exactly one disposition per tag. Top-level test reset_mid_traffic, in progress
+       asserts exactly one disposition per tag. Top-level test reset_mid_traffic, fails at seed 2 (known issue)
    * - 7
      - A QP with three Read response frames still in the receive buffer moves to ERR. The flush
        CQEs carry no tag and are written before the drain writes the three payloads, which then

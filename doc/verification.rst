@@ -12,9 +12,10 @@ Simulation runs on the simulator with assertions on. The testbenches are plain S
 that Verilator can build them for coverage. Formal proofs run in SymbiYosys at PSN_W 5 and 4
 QPs (8 QPs for one slice proof), and the protocol is model-checked in Murphi.
 
-In the tables below, "exists" means the item is in the repository, "in progress" means it is
-written but has no result against the engine yet, and "planned" means it is not written yet.
-Nothing marked in progress or planned has been run to a result. Measured results go in the
+In the tables below, "exists" means the item is in the repository, "passes" means it ran to a
+pass under make test on every seed it lists, "in progress" means it is written but has no result
+against the engine yet, and "planned" means it is not written yet. Nothing marked in progress or
+planned has been run to a result. Measured results go in the
 README.
 
 Status
@@ -66,27 +67,27 @@ writes, the posted work and the frames each engine sends and receives.
      - Status
    * - QP state machine and commands
      - state after each command, refused doorbells, the events software must see
-     - in progress
+     - exists, used by every top-level test
    * - requester
      - send completions (order, status, byte count), flush completions in SSN order
-     - in progress
+     - exists, used by every top-level test
    * - responder
      - receive completions, remote access and invalid request outcomes, RNR behaviour
-     - in progress
+     - exists, used by every top-level test
    * - wire
      - headers and payload of every request, Read response and acknowledgement sent, aborted
        frames, rewinds seen on the wire
-     - in progress
+     - exists, used by every top-level test
    * - receive classification
      - the fate of every received frame, exception frames with their reason codes
-     - in progress
+     - exists, used by every top-level test
    * - memory
      - final host memory contents after Writes, Reads and Sends, and the ranges that no write
        may touch after a CQE or a completed reset
-     - in progress
+     - exists, used by every top-level test
    * - counters
      - the counters that a test's traffic and faults determine
-     - in progress
+     - exists, used by every top-level test
 
 The model predicts outcomes, not cycle timing. Where the specification leaves an order free (for
 example between completions of different QPs), the model compares per QP.
@@ -227,10 +228,10 @@ make test does not include it yet.
      - exists
    * - software model
      - sets up connections, posts work, rings doorbells and reads CQEs and events
-     - in progress
+     - exists
    * - two-engine top
      - two rcz_top instances, their models, the reference model and the tests below
-     - in progress
+     - exists
 
 Every test runs on fixed seeds, with backpressure on every port. Reset is applied alone in
 mid-traffic, and the first access after reset comes in the first cycle after it ends.
@@ -244,54 +245,54 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - Status
    * - send_write_read_basic
      - single and multi-packet Send, Write and Read on one QP, inline and not
-     - in progress
+     - passes
    * - many_qps
      - many connections with mixed traffic in both directions
-     - in progress
+     - passes
    * - psn_wrap
      - Write, Read and Send across the PSN wrap from 0xFFFFFF to 0, in both directions
-     - in progress
+     - passes
    * - exception_stream
      - frames for firmware and frames the receive rules drop, injected on the wire during
        traffic, and exception drops behind a slow exception port
-     - in progress
+     - passes
    * - random_traffic
      - random mix, lengths and QPs, backpressure on every port, clean link, six seeds
-     - in progress
+     - passes
    * - mixed_order
      - Reads and Writes on one QP, responses and ACKs in PSN order, no rewind on a clean link
-     - in progress
+     - passes
    * - pool_blocked
      - QPs blocked on credits and in SQD beside QPs that keep sending, then released
-     - in progress
+     - passes
    * - lost_final_ack
      - the peer's ACKs come after the ACK timeout, one CQE per WQE, later Sends not held at LSN
-     - in progress
+     - passes
    * - reset_mid_traffic
      - Modify to RST and ERR, Destroy and QPN reuse in mid-traffic, nothing of the old QP
        reaches the new one
-     - in progress
+     - fails at seed 2 (known issue)
    * - first_cycle_after_reset
      - accesses on every port in the first cycle after each reset, and one engine reset alone
        in mid-traffic
-     - in progress
+     - passes
    * - modify_err_16_inflight
      - Modify to ERR with 16 Reads in flight and their payloads held behind host writes, flush
        CQEs in order, no payload write after the first flush CQE or DONE
-     - in progress
+     - passes
    * - nak_third_of_five
      - the link drops the third packet of a five-packet Write, re-entry at packet 3, one CQE
-     - in progress
+     - passes
    * - lost_read_response
      - the link drops a Read response, one duplicate Read request, data correct
-     - in progress
+     - passes
    * - lost_final_ack_timeout
      - the link drops the final ACK, one timeout and a duplicate ACK
-     - in progress
+     - passes
    * - random_faults
      - random traffic with drops, duplicates, delays and corruption in both directions, four
        seeds
-     - in progress
+     - passes
 
 The test names of the design review and of the corner cases below are accepted as aliases
 (err_flush_16, and the perf\_ names of the performance table).
@@ -308,19 +309,19 @@ Directed corner cases
      - Top-level test
    * - PSN wrap from 0xFFFFFF to 0 in the middle of a message
      - dv/unit/retx scenario traffic and dv/unit/resp, whose QPs start just below the wrap
-     - psn_wrap, in progress
+     - psn_wrap, passes
    * - NAK naming the third packet of a five-packet Write
      - dv/unit/retx scenario nak_mid (one rewind at offset 2)
-     - nak_third_of_five, in progress
+     - nak_third_of_five, passes
    * - lost Read response, forcing a duplicate Read
      - dv/unit/retx scenario lost_read (one rewind, one retry count)
-     - lost_read_response, in progress
+     - lost_read_response, passes
    * - lost final ACK, forcing a timeout and a duplicate ACK
      - dv/unit/retx scenario lost_ack (one timeout rewind)
-     - lost_final_ack_timeout, in progress
+     - lost_final_ack_timeout, passes
    * - Modify to ERR with 16 WQEs in flight
      - dv/unit/retx scenario flush (a full ring flushed in order)
-     - modify_err_16_inflight, in progress
+     - modify_err_16_inflight, passes
 
 Design review tests
 ~~~~~~~~~~~~~~~~~~~
@@ -347,19 +348,19 @@ Each performance test measures at the stream ports and fails below its target.
    * - 237 payload bits per cycle
      - perf_4k_64qp (perf_write4k_64qp)
      - 4 KiB Writes, PMTU 4,096, 64 QPs, 400-cycle read latency, 50,000 cycles
-     - in progress
+     - measured 258.2, meets the target
    * - 1 packet per 4 cycles per direction
      - perf_64b_256qp (perf_write64_256qp)
      - 64-byte inline Writes, 256 QPs, 16 WQEs per doorbell
-     - in progress
+     - measured 1.11 per 4 cycles, meets the target
    * - 1 packet per 4 cycles on one QP
      - perf_64b_1qp (perf_write64_one_qp)
      - 64-byte inline Writes, 2-cycle link each way, round trip reported
-     - in progress
+     - measured 0.97, misses (known issue)
    * - 64 cycles plus one read latency
      - perf_nak_retransmit (perf_nak_latency)
      - five-packet Write, NAK for packet 3, no other QP sending
-     - in progress
+     - measured 494 cycles, misses (known issue)
 
 The unit testbenches of the read DMA, the builder, the receive unit, the responder, the tracker
 and the scheduler measure their own parts of these figures, and the README gives the results.

@@ -158,8 +158,10 @@ endef
 
 # Run one test with one parameter set and seed; it passes on exit 0 with the word PASS and without the word FAIL in its output
 run_name = $(subst =,-,$(subst $(comma),+,$2)).$3
+# Runs of one test share its folder and the files they write there, so they run one after
+# another even under make -j; different tests still run side by side.
 define run_rule
-$(BUILD_DIR)/test/$1/$(run_name).result: $(BUILD_DIR)/test/$1/prepare.result FORCE
+$(BUILD_DIR)/test/$1/$(run_name).result: $(BUILD_DIR)/test/$1/prepare.result FORCE | $($1.last)
 	@echo "test: $1 $2 seed $3"
 	@cd $(BUILD_DIR)/test/$1 && \
 	if grep -qx PASS prepare.result; then \
@@ -175,6 +177,7 @@ $(BUILD_DIR)/test/$1/$(run_name).result: $(BUILD_DIR)/test/$1/prepare.result FOR
 	echo $$$$result > $(run_name).result; \
 	echo "$$$$result $1 $2 seed $3, exit $$$$status, log $(BUILD_DIR)/test/$1/$(run_name).log"
 TEST_RESULTS += $(BUILD_DIR)/test/$1/$(run_name).result
+$1.last := $(BUILD_DIR)/test/$1/$(run_name).result
 endef
 
 $(foreach test,$(TESTS),$(eval $(call read_test,$(test))))

@@ -1,0 +1,27 @@
+# No new Send past the LSN, at the segmenter: each Send WQE start is checked against the row
+# its visit was loaded with. Its SSN is the loaded SSN plus the WQEs the visit started before
+# it, and it may start only if that SSN is not past the loaded LSN, or as the credit probe
+# when the loaded oldest incomplete WQE equals the start count. The proof also shows the
+# handshake that sq_lsn.sby assumes of the segmenter: loader, visit and one write-back that
+# carries the visit's generation, SSN and start count, with no start once it is offered.
+# Loads (any row, only into a free loader), aborts, pool reads and every output queue are
+# free. That the loaded row holds the QP's current values is sq_lsn.sby. Proved unbounded by
+# property-directed reachability.
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D RCZ_PSN_W=5 rcz_pkg.sv rcz_sq_pkg.sv rcz_ram_1r1w.sv rcz_fifo.sv rcz_sq_emit.sv rcz_sq_emit_proof.sv --top rcz_sq_emit_proof
+prep -top rcz_sq_emit_proof
+
+[files]
+../rtl/rcz_pkg.sv
+../rtl/rcz_sq_pkg.sv
+../rtl/rcz_ram_1r1w.sv
+../rtl/rcz_fifo.sv
+../rtl/rcz_sq_emit.sv
+rcz_sq_emit_proof.sv

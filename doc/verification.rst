@@ -37,8 +37,8 @@ The table says what has been run and what has not.
      - 14 exist in rtl/check, one per unit and wrapper that has a testbench or sits in one.
        Each unit testbench binds the checkers of everything it contains.
    * - proofs
-     - Three of the six required properties exist in formal/, with two cover searches. make
-       formal runs them. It is not part of make ci yet.
+     - Five of the six required properties exist in formal/, with cover searches. make formal
+       runs them as part of make ci.
    * - protocol models
      - Both Murphi models exist in model/. make model runs them outside CI, and their results
        are recorded in the README of model/.
@@ -469,13 +469,18 @@ them.
      - bounded, depth to be stated
      - planned
    * - no new Send is started past LSN, except the credit probe
-     - rcz_sq_sched
-     - bounded, depth to be stated
-     - planned
+     - rcz_sq_sched segmenter at the start decision (sq_lsn_gate.sby) and the modify stage's
+       SSN, start count and LSN bookkeeping at 4 QPs (sq_lsn.sby)
+     - sq_lsn_gate.sby unbounded (property-directed reachability), sq_lsn.sby unbounded
+       (k-induction, depth stated in the file) over the serial read-modify-write that
+       qpc_slice.sby proves the slice equal to. A cover search (sq_lsn_gate_cover.sby) reaches
+       a Send start and a credit probe
+     - exists
    * - Post Send is refused outside RTS and SQD
-     - rcz_sq_sched doorbell path
-     - unbounded (k-induction)
-     - planned
+     - rcz_sq_sched slice, modify stage and lists at 4 QPs in 2 banks (sq_post_state.sby)
+     - unbounded (property-directed reachability with abstraction). A cover search
+       (sq_post_state_cover.sby) reaches refused and accepted doorbells
+     - exists
 
 Protocol models
 ---------------

@@ -39,7 +39,10 @@ module rcz_sq_emit_proof
   wqe_idx_t     started_end;
   logic         wb_valid;
   qpn_t         wb_qpn;
+  // Only the fields the row takes from a visit are checked
+  /* verilator lint_off UNUSEDSIGNAL */
   visit_wb_t    wb;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         emit_fire;
 
   // Outputs outside the proof

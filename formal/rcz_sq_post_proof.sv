@@ -7,32 +7,32 @@ module rcz_sq_post_proof
     parameter int NUM_QP = 4,
     parameter int BANKS  = 2
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          op_valid,
-    input sq_op_t                        op_in,
-    input qp_cfg_t                       cfg_in,
-    input slot_state_e                   lookup_state,
-    input slot_t                         link,
-    input logic         [  RING_PTR_W:0] ring_count,
-    input slot_t        [RING_SLOTS-1:0] ring_slots,
-    input logic                          entry_free,
-    input logic                          in_emitter,
-    input logic                          emit_holds,
-    input wqe_idx_t                      emit_started_end,
-    input wqe_idx_t                      emit_rebind_next,
-    input logic                          cfg_waiting,
-    input logic                          load_in_flight,
-    input logic                          visit_empty,
-    input logic                          visit_space,
-    input logic                          slot_waiters,
-    input logic                          load_free,
-    input logic                          active_pop,
-    input logic                          visit_pop,
-    input logic                          rewind_pop,
-    input logic                          slot_pop,
-    input logic                          event_ready,
-    input logic                          err_ready
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         op_valid,
+    input sq_op_t                       op_in,
+    input qp_cfg_t                      cfg_in,
+    input slot_state_e                  lookup_state,
+    input slot_t                        link,
+    input logic        [  RING_PTR_W:0] ring_count,
+    input slot_t       [RING_SLOTS-1:0] ring_slots,
+    input logic                         entry_free,
+    input logic                         in_emitter,
+    input logic                         emit_holds,
+    input wqe_idx_t                     emit_started_end,
+    input wqe_idx_t                     emit_rebind_next,
+    input logic                         cfg_waiting,
+    input logic                         load_in_flight,
+    input logic                         visit_empty,
+    input logic                         visit_space,
+    input logic                         slot_waiters,
+    input logic                         load_free,
+    input logic                         active_pop,
+    input logic                         visit_pop,
+    input logic                         rewind_pop,
+    input logic                         slot_pop,
+    input logic                         event_ready,
+    input logic                         err_ready
 );
 
   localparam int RowWidth = $bits(sq_row_t);
@@ -42,96 +42,102 @@ module rcz_sq_post_proof
   typedef logic [QpIndexWidth-1:0] qp_index_t;
 
   // Slice and modify stage
-  logic                                                  slice_init_done;
-  logic                                                  op_ready;
-  logic                                                  op_fire;
-  logic                                                  valid_s1_q;
-  sq_op_t                                                op_s1_q;
-  sq_op_t                                                op_s2_q;
-  logic                                                  mod_valid;
-  logic                   [                 QPN_W-1:0]   mod_qpn;
-  logic                   [             KindWidth-1:0]   mod_tag;
-  logic                   [              RowWidth-1:0]   mod_row;
-  sq_row_t                                               row_s2;
-  sq_row_t                                               row_new_s2;
-  logic                                                  write_s2;
+  logic                                 slice_init_done;
+  logic                                 op_ready;
+  logic                                 op_fire;
+  logic                                 valid_s1_q;
+  sq_op_t                               op_s1_q;
+  sq_op_t                               op_s2_q;
+  logic                                 mod_valid;
+  // The op stages carry the QPN and kind beside the slice
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [           QPN_W-1:0] mod_qpn;
+  logic          [       KindWidth-1:0] mod_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [        RowWidth-1:0] mod_row;
+  sq_row_t                              row_s2;
+  sq_row_t                              row_new_s2;
+  logic                                 write_s2;
 
   // Modify outputs outside the proof
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t                                                 lookup_slot;
-  slot_t                                                 link_lookup;
-  logic                                                  active_push;
-  logic                                                  visit_push;
-  logic                                                  rewind_push;
-  logic                                                  slot_wait_push;
-  logic                                                  emit_fetch_valid;
-  logic                                                  load_valid;
-  visit_load_t                                           load;
-  logic                                                  take_valid;
-  batch_count_t                                          take_count;
-  logic                                                  link_valid;
-  slot_t                                                 link_slot;
-  slot_t                                                 link_next;
-  logic                                                  fetch_issue_valid;
-  fetch_issue_t                                          fetch_issue;
-  logic                                                  walk_push_valid;
-  walk_pair_t                                            walk_push;
-  logic                                                  flush_push_valid;
-  flush_job_t                                            flush_push;
-  logic                                                  epoch_valid;
-  epoch_t                                                epoch;
-  logic                                                  err_push;
-  qp_err_t                                               err_data;
-  logic                                                  emit_abort_valid;
-  logic                                                  cfg_done;
-  logic                                                  stale;
-  logic                                                  active_valid;
-  qpn_t                                                  active_qpn;
-  logic                   [$clog2(NUM_QP+1)-1:0]         active_count;
-  logic                                                  visit_valid;
-  qpn_t                                                  visit_qpn;
-  logic                                                  lists_visit_space;
-  logic                                                  rewind_valid;
-  qpn_t                                                  rewind_qpn;
-  logic                                                  rewind_space;
-  logic                                                  slot_valid;
-  qpn_t                                                  slot_qpn;
-  logic                                                  err_space;
-  logic                                                  event_valid;
-  async_event_t                                          event_data;
-  logic                                                  qpc_err_valid;
-  qp_err_t                                               qpc_err;
-  logic                                                  build_epoch_valid;
-  epoch_update_t                                         build_epoch;
-  logic                                                  stale_event;
+  slot_t                                lookup_slot;
+  slot_t                                link_lookup;
+  logic                                 active_push;
+  logic                                 visit_push;
+  logic                                 rewind_push;
+  logic                                 slot_wait_push;
+  logic                                 emit_fetch_valid;
+  logic                                 load_valid;
+  visit_load_t                          load;
+  logic                                 take_valid;
+  batch_count_t                         take_count;
+  logic                                 link_valid;
+  slot_t                                link_slot;
+  slot_t                                link_next;
+  logic                                 fetch_issue_valid;
+  fetch_issue_t                         fetch_issue;
+  logic                                 walk_push_valid;
+  walk_pair_t                           walk_push;
+  logic                                 flush_push_valid;
+  flush_job_t                           flush_push;
+  logic                                 epoch_valid;
+  epoch_t                               epoch;
+  logic                                 err_push;
+  qp_err_t                              err_data;
+  logic                                 emit_abort_valid;
+  logic                                 cfg_done;
+  logic                                 stale;
+  logic                                 active_valid;
+  qpn_t                                 active_qpn;
+  logic          [$clog2(NUM_QP+1)-1:0] active_count;
+  logic                                 visit_valid;
+  qpn_t                                 visit_qpn;
+  logic                                 lists_visit_space;
+  logic                                 rewind_valid;
+  qpn_t                                 rewind_qpn;
+  logic                                 rewind_space;
+  logic                                 slot_valid;
+  qpn_t                                 slot_qpn;
+  logic                                 err_space;
+  logic                                 event_valid;
+  async_event_t                         event_data;
+  logic                                 qpc_err_valid;
+  qp_err_t                              qpc_err;
+  logic                                 build_epoch_valid;
+  epoch_update_t                        build_epoch;
+  logic                                 stale_event;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Refusal report
-  logic                                                  event_push;
-  logic                                                  event_space;
-  logic                                                  db_refused;
+  logic                                 event_push;
+  logic                                 event_space;
+  logic                                 db_refused;
 
   // Harness state starts known; the design gets a reset in the first cycle
   // verilator lint_off PROCASSINIT
   // The proof starts from this value, which formal tools take from the declaration.
-  logic                                                  first_cycle = 1'b1;
+  logic                                 first_cycle = 1'b1;
   // verilator lint_on PROCASSINIT
 
   // Reference state per QP, written only by configuration and accepted doorbells
-  qp_state_e                                             shadow_state      [NUM_QP];
-  wqe_idx_t                                              shadow_pi         [NUM_QP];
-  qp_index_t                                             qp_s2;
-  doorbell_t                                             doorbell_s2;
-  logic                                                  posting_s2;
-  logic                                                  is_doorbell_s2;
-  logic                                                  is_config_s2;
-  logic                                                  refused_s2;
-  logic                                                  refused_q;
-  logic                                                  config_q;
-  qp_index_t                                             config_qp_q;
-  qp_state_e                                             config_state_q;
-  qp_state_e                                             config_from_q;
-  cfg_kind_e                                             config_kind_q;
+  qp_state_e                            shadow_state       [NUM_QP];
+  wqe_idx_t                             shadow_pi          [NUM_QP];
+  qp_index_t                            qp_s2;
+  // The QPN travels in the op itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  doorbell_t                            doorbell_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 posting_s2;
+  logic                                 is_doorbell_s2;
+  logic                                 is_config_s2;
+  logic                                 refused_s2;
+  logic                                 refused_q;
+  logic                                 config_q;
+  qp_index_t                            config_qp_q;
+  qp_state_e                            config_state_q;
+  qp_state_e                            config_from_q;
+  cfg_kind_e                            config_kind_q;
 
   rcz_qpc_slice #(
       .ROW_W (RowWidth),

@@ -486,6 +486,19 @@ module rcz_sq_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     refused_count_q < (RefusedPointerWidth + 1)'(RefusedDepth));
 
+  // Fetches stop at the posted producer index
+  fetch_posted_a :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> !idx_before(
+      ref_pi_q[take_qpn[QpIndexWidth-1:0]], plan_fetch_after
+  ))
+  else
+    $error(
+        "QP %0d fetched up to WQE %0d at producer index %0d",
+        take_qpn,
+        plan_fetch_after,
+        ref_pi_q[take_qpn[QpIndexWidth-1:0]]
+    );
+
   for (genvar entry = 0; entry < WQE_PER_START; entry++) begin : g_start_entry
     // Only posted WQEs start, are rebound or flush, so a refused doorbell moved no producer
     // index
@@ -507,8 +520,9 @@ module rcz_sq_sched_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       start_new && START_W'(entry) < sched_retx_start.count &&
           sched_retx_start.entries[entry].opcode == WQE_OP_SEND |->
-          !ssn_past(ref_ssn_q[start_qp] + msn_t'(entry), ref_lsn_q[start_qp]) ||
-          sched_retx_start.entries[entry].wqe_idx == ref_oldest_q[start_qp])
+          !ssn_past(
+        ref_ssn_q[start_qp] + msn_t'(entry), ref_lsn_q[start_qp]
+    ) || sched_retx_start.entries[entry].wqe_idx == ref_oldest_q[start_qp])
     else
       $error(
           "QP %0d Send SSN %0d past LSN %0d with WQE %0d incomplete",

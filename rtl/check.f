@@ -24,5 +24,7 @@ check/rcz_qpc_chk.sv
 check/rcz_qpc_bind.sv
 check/rcz_retx_chk.sv
 check/rcz_retx_bind.sv
+check/rcz_retx_compl_chk.sv
+check/rcz_retx_compl_bind.sv
 check/rcz_sq_sched_chk.sv
 check/rcz_sq_sched_bind.sv

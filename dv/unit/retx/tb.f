@@ -14,6 +14,8 @@
 ../../../rtl/check/rcz_qpc_slice_bind.sv
 ../../../rtl/check/rcz_retx_chk.sv
 ../../../rtl/check/rcz_retx_bind.sv
+../../../rtl/check/rcz_retx_compl_chk.sv
+../../../rtl/check/rcz_retx_compl_bind.sv
 tb_retx_model.sv
 tb_retx_peer.sv
 tb.sv

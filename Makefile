@@ -247,6 +247,10 @@ FORCE:
 MUTANT_UNITS ?= qpc_slice fifo icrc dma_rd tx_build rx resp dma_wr cq rresp qpc retx sq_sched
 MUTANT_JOBS ?= $(JOBS)
 
-.PHONY: mutants
+.PHONY: mutants mutants-equiv
 mutants:
 	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) $(addprefix --unit ,$(MUTANT_UNITS))
+
+# Prove the waived mutants equivalent to the design with eqy
+mutants-equiv:
+	python3 dv/mutants/equiv.py --work $(BUILD_DIR)/equiv --jobs $(MUTANT_JOBS)

@@ -30,14 +30,9 @@ prep -top {top}
 memory_map
 opt_clean
 
-# One partition for the whole unit, so one solver call decides it
-[collect *]
-group *
-
-[strategy sby]
-use sby
+[strategy sat]
+use sat
 depth 1
-engine smtbmc yices
 """
 
 

@@ -323,6 +323,8 @@ module tb
   longint events_seen;
   longint refused_strobes;
   longint err_events_seen;
+  longint qp_descs[NUM_QP];
+  longint qp_wqe_reads[NUM_QP];
   int expected_events;
   qp_err_t err_reports[$];
   int slot_check_qp;
@@ -438,7 +440,8 @@ module tb
   endtask
 
   // Create a QP and bring it to RTS
-  task automatic open_qp(input int qpn, input int pmtu, input int max_rd, input int log_size);
+  task automatic open_qp(input int qpn, input int pmtu, input int max_rd, input int log_size,
+                         input bit hold_rtr = 1'b0);
     if (!qp_live[qpn]) live_qpns.push_back(qpn);
     // A QP created again ignores its old traffic until the row reset is applied
     reopening[qpn] = 1'b1;
@@ -491,7 +494,7 @@ module tb
     send_cfg(qpn, CFG_STATE, QPS_INIT);
     send_cfg(qpn, CFG_STATE, QPS_RTR);
     send_cfg(qpn, CFG_ATTR, QPS_RTR);
-    send_cfg(qpn, CFG_STATE, QPS_RTS);
+    if (!hold_rtr) send_cfg(qpn, CFG_STATE, QPS_RTS);
   endtask
 
   // Write one WQE into the host SQ
@@ -923,6 +926,7 @@ module tb
     bit last;
     qpn = int'(desc.qpn);
     psn = int'(desc.psn);
+    qp_descs[qpn]++;
     if (int'(desc.epoch) != sink_epoch[qpn] || reopening[qpn]) begin
       packets_stale++;
       return;
@@ -1378,6 +1382,7 @@ module tb
         r.tag = int'(sched_dma_wqe_req.tag);
         r.error_from = -1;
         r.due = cycle + $urandom_range(wqe_latency_min, wqe_latency_max);
+        qp_wqe_reads[int'(sched_dma_wqe_req.addr[24+:QPN_W])]++;
         if (sched_dma_wqe_req.addr[6:0] != 7'd0 || sched_dma_wqe_req.length == '0 ||
             sched_dma_wqe_req.length > 13'd2048 || sched_dma_wqe_req.length[6:0] != 7'd0) begin
           fail($sformatf("bad WQE read %0h/%0d", sched_dma_wqe_req.addr, sched_dma_wqe_req.length));
@@ -1928,6 +1933,39 @@ module tb
     send_cfg(qpns[1], CFG_STATE, QPS_RTR);
     ring_doorbell(qpns[1], 2);
     refused++;
+    // Refused in RTR, then RTS: the refused producer index must not send or fetch anything
+    begin
+      int qpn;
+      longint reads_before;
+      longint descs_before;
+      int errs_before;
+      qpn = qpns[0];
+      open_qp(qpn, 3, 4, 8, 1'b1);
+      reads_before = qp_wqe_reads[qpn];
+      descs_before = qp_descs[qpn];
+      errs_before  = err_reports.size();
+      ring_doorbell(qpn, 3);
+      refused++;
+      send_cfg(qpn, CFG_STATE, QPS_RTS);
+      repeat (3000) @(posedge clk);
+      if (qp_wqe_reads[qpn] != reads_before || qp_descs[qpn] != descs_before ||
+          err_reports.size() != errs_before) begin
+        fail($sformatf(
+             "QP %0d refused doorbell moved the SQ: %0d WQE reads, %0d descriptors, %0d errors",
+             qpn,
+             qp_wqe_reads[qpn] - reads_before,
+             qp_descs[qpn] - descs_before,
+             err_reports.size() - errs_before
+             ));
+      end
+      // The QP still sends what is posted and rung in RTS
+      for (int k = 0; k < 3; k++) post_random(qpn, 0);
+      ring_doorbell(qpn, posted[qpn]);
+      drain(100000);
+      if (completed[qpn] != posted[qpn]) begin
+        fail($sformatf("QP %0d completed %0d of %0d after RTS", qpn, completed[qpn], posted[qpn]));
+      end
+    end
     // ERR after some traffic, then RST
     open_qp(qpns[2], 3, 4, 8);
     for (int k = 0; k < 5; k++) post_random(qpns[2], 0);

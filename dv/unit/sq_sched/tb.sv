@@ -1890,6 +1890,64 @@ module tb
     finish_phase(name);
   endtask
 
+  // A doorbell and tracker progress that land while a visit sends from the QP: the visit's
+  // write-back must keep the new producer index, window, LSN and completed counts
+  task automatic visit_merge_one(input int qpn, input int opcode);
+    longint start;
+    longint descs_at_ring;
+    longint descs_before;
+    bit mid_visit;
+    descs_before = qp_descs[qpn];
+    for (int k = 0; k < 16; k++) post_wqe(qpn, opcode, 64, 1'b1, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    start = cycle;
+    post_wqe(qpn, opcode, 64, 1'b1, 1'b0);
+    while (qp_descs[qpn] == descs_before && cycle - start < 20000) @(posedge clk);
+    descs_at_ring = qp_descs[qpn] - descs_before;
+    @(posedge clk);
+    csr_sched_db_valid <= 1'b1;
+    csr_sched_db <= '{qpn: qpn_t'(qpn), producer_index: wqe_idx_t'(posted[qpn])};
+    do @(posedge clk); while (!sched_csr_db_ready);
+    csr_sched_db_valid <= 1'b0;
+    // Precondition only: the segmenter still held the QP when the doorbell was taken
+    mid_visit = dut.emit_active && int'(dut.emit_qpn) == qpn;
+    if (!mid_visit) fail($sformatf("QP %0d doorbell did not land in mid-visit", qpn));
+    drain(200000);
+    $display("[%0d] %s: QP %0d doorbell after %0d packets, mid-visit %0d, completed %0d of %0d",
+             cycle, phase_name, qpn, descs_at_ring, mid_visit, completed[qpn], posted[qpn]);
+    if (completed[qpn] != posted[qpn]) begin
+      fail($sformatf("QP %0d completed %0d of %0d", qpn, completed[qpn], posted[qpn]));
+    end
+  endtask
+
+  task automatic phase_visit_merge(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    sink_ready_percent = 100;
+    pay_ready_percent = 100;
+    start_ready_percent = 100;
+    wqe_req_ready_percent = 100;
+    wqe_beat_gap_percent = 0;
+    wqe_latency_min = 5;
+    wqe_latency_max = 10;
+    link_delay = 4;
+    ack_delay = 4;
+    credits_initial = 12;
+    credit_period = 20;
+    reset_all();
+    pick_qpns(2, qpns);
+    open_all(qpns, 8);
+    visit_merge_one(qpns[0], int'(WQE_OP_WRITE));
+    // Sends at few credits: LSN progress lands in mid-visit too, once a first Send has taught the
+    // QP its credits
+    post_wqe(qpns[1], int'(WQE_OP_SEND), 64, 1'b1, 1'b0);
+    ring_doorbell(qpns[1], posted[qpns[1]]);
+    drain(20000);
+    visit_merge_one(qpns[1], int'(WQE_OP_SEND));
+    finish_phase(name);
+  endtask
+
   // Doorbells outside RTS and SQD, or for QPNs outside the table, are refused
   task automatic phase_doorbells(input string name);
     int qpns[$];
@@ -2442,6 +2500,7 @@ module tb
     if (only == "all" || only == "flush") phase_flush("err_flush");
     if (only == "all" || only == "bad") phase_bad("bad_wqe");
     if (only == "all" || only == "doorbells") phase_doorbells("doorbells");
+    if (only == "all" || only == "visit_merge") phase_visit_merge("visit_merge");
     if (only == "all" || only == "row_reset") phase_row_reset("row_reset");
     if (only == "all" || only == "reset") phase_reset("unit_reset");
     if (only == "all" || only == "latency") phase_latency("latency_one_qp");

@@ -2070,6 +2070,70 @@ module tb
     end
   endtask
 
+  // A timeout rewind of a QP's old generation that names slots a Modify to RST released, after
+  // another QP's fetches refilled them, must free nothing
+  task automatic phase_stale_rewind(input string name);
+    int qpns[$];
+    entry_t old_entries[$];
+    int old_gen;
+    int refilled;
+    longint stale_before;
+    phase_name = name;
+    default_knobs();
+    ack_delay = 600;
+    reset_all();
+    pick_qpns(2, qpns);
+    open_all(qpns, 8);
+    for (int k = 0; k < 24; k++) post_wqe(qpns[0], int'(WQE_OP_WRITE), 300, 1'b0, 1'b0);
+    ring_doorbell(qpns[0], posted[qpns[0]]);
+    repeat (400) @(posedge clk);
+    old_entries = ring[qpns[0]];
+    old_gen = qp_gen[qpns[0]];
+    if (old_entries.size() == 0) fail("no WQE of the first QP started before its reset");
+    open_qp(qpns[0], 3, 4, 8);
+    // Let the other QP fetch into the released slots; the free list hands them out last
+    ack_delay = 10;
+    fork
+      post_and_ring(qpns[1:1], 400, 16, 1);
+    join_none
+    refilled = 0;
+    begin
+      longint start;
+      start = cycle;
+      while (refilled == 0 && cycle - start < 200000) begin
+        @(posedge clk);
+        foreach (ring[qpns[1]][index]) begin
+          foreach (old_entries[old]) begin
+            if (old_entries[old].slot == ring[qpns[1]][index].slot) refilled++;
+          end
+        end
+      end
+    end
+    stale_before = stale_strobes;
+    foreach (old_entries[old]) begin
+      rewind_t rw;
+      rw = '0;
+      rw.qpn = qpn_t'(qpns[0]);
+      rw.gen = gen_t'(old_gen);
+      rw.reason = REWIND_TIMEOUT;
+      rw.wqe_idx = wqe_idx_t'(old_entries[old].idx);
+      rw.slot = slot_t'(old_entries[old].slot);
+      rw.psn = wire_psn_t'(old_entries[old].first_psn);
+      rewind_queue.push_back(rw);
+    end
+    repeat (50) @(posedge clk);
+    wait fork;
+    if (stale_strobes - stale_before != longint'(old_entries.size())) begin
+      fail($sformatf("%0d stale events counted of %0d", stale_strobes - stale_before,
+                     old_entries.size()));
+    end
+    drain(400000);
+    $display("[%0d] %s: %0d stale rewinds named old slots, %0d of them refilled by QP %0d",
+             cycle, name, old_entries.size(), refilled, qpns[1]);
+    if (refilled == 0) fail("no released slot was refilled before the stale rewinds");
+    finish_phase(name);
+  endtask
+
   // Modify to RST in mid-traffic, then the QP starts afresh
   task automatic phase_row_reset(input string name);
     int qpns[$];
@@ -2502,6 +2566,7 @@ module tb
     if (only == "all" || only == "doorbells") phase_doorbells("doorbells");
     if (only == "all" || only == "visit_merge") phase_visit_merge("visit_merge");
     if (only == "all" || only == "row_reset") phase_row_reset("row_reset");
+    if (only == "all" || only == "stale_rewind") phase_stale_rewind("stale_rewind");
     if (only == "all" || only == "reset") phase_reset("unit_reset");
     if (only == "all" || only == "latency") phase_latency("latency_one_qp");
     if (only == "all" || only == "perf") begin

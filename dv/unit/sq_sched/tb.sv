@@ -1852,6 +1852,48 @@ module tb
     finish_phase(name);
   endtask
 
+  // Two QPs that hold most of the pool go to ERR: their slots come back without a Modify to RST,
+  // so a third QP that loses packets still fetches again after its timeouts
+  task automatic phase_err_release(input string name);
+    int qpns[$];
+    int held;
+    int free_slots;
+    phase_name = name;
+    default_knobs();
+    // The peer answers nothing while the two QPs fill the pool
+    drop_permille = 1000;
+    wqe_latency_max = 20;
+    reset_all();
+    pick_qpns(3, qpns);
+    open_qp(qpns[0], 3, 4, 9);
+    open_qp(qpns[1], 3, 4, 9);
+    for (int index = 0; index < 2; index++) begin
+      for (int k = 0; k < 300; k++) post_wqe(qpns[index], int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      ring_doorbell(qpns[index], posted[qpns[index]]);
+    end
+    repeat (3000) @(posedge clk);
+    held = PoolSlots - int'(dut.u_pool.free_count) - int'(dut.u_pool.ring_count_q);
+    send_cfg(qpns[0], CFG_STATE, QPS_ERR);
+    send_cfg(qpns[1], CFG_STATE, QPS_ERR);
+    drain(200000);
+    repeat (300) @(posedge clk);
+    free_slots = int'(dut.u_pool.free_count) + int'(dut.u_pool.ring_count_q);
+    $display("[%0d] %s: two QPs held %0d slots, %0d of %0d free after their flush in ERR", cycle,
+             name, held, free_slots, PoolSlots);
+    if (free_slots != PoolSlots) begin
+      fail($sformatf("QPs in ERR still hold %0d slots", PoolSlots - free_slots));
+    end
+    drop_permille = 20;
+    timeout_cycles = 600;
+    open_qp(qpns[2], 3, 4, 9);
+    post_and_ring(qpns[2:2], 120, 12, 0);
+    drain(1000000);
+    $display("[%0d] %s: QP %0d completed %0d of %0d in state %0d", cycle, name, qpns[2],
+             completed[qpns[2]], posted[qpns[2]], qp_state[qpns[2]]);
+    if (completed[qpns[2]] != posted[qpns[2]]) fail($sformatf("QP %0d did not finish", qpns[2]));
+    finish_phase(name);
+  endtask
+
   // Bad WQEs and host read errors complete with their status and move the QP to ERR
   task automatic phase_bad(input string name);
     int qpns  [$];
@@ -2562,6 +2604,7 @@ module tb
     if (only == "all" || only == "sqd") phase_sqd("sqd");
     if (only == "all" || only == "pool") phase_pool_pressure("pool_pressure");
     if (only == "all" || only == "flush") phase_flush("err_flush");
+    if (only == "all" || only == "err_release") phase_err_release("err_release");
     if (only == "all" || only == "bad") phase_bad("bad_wqe");
     if (only == "all" || only == "doorbells") phase_doorbells("doorbells");
     if (only == "all" || only == "visit_merge") phase_visit_merge("visit_merge");

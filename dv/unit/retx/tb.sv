@@ -1483,11 +1483,99 @@ module tb #(
     retire_all();
   endtask
 
+  // Rebinds after a timeout, keyed on the rewind rather than on the WQE index
+  task automatic scenario_rebind_epoch();
+    wqe_start_t s;
+    int qpn;
+    int first;
+    int slots[$];
+    int tag;
+    int tag_last;
+    longint write_buffer;
+    longint read_buffer;
+    int stale_slot;
+    $display("scenario rebind_epoch: a late ACK after a timeout, two timeouts around a rebind");
+
+    // A timeout rewinds into a Write, the late ACK completes it, and the rebind names the Read
+    // after it
+    qpn   = qp(143);
+    first = 24'h3FFFFE;
+    open_qp(qpn, first, 1, 1, 7, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    write_buffer = buffer();
+    read_buffer = buffer();
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(write_buffer));
+    add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 64);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 1, first + 1, 2, WQE_OP_READ, 300);
+    start_q.push_back(s);
+    wait_rewinds(qpn, 1, 20000);
+    void'(send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_ACK, 5'd16}, 1));
+    wait_quiet(10000);
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 1, first + 1, 2, WQE_OP_READ, 300);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 1);
+    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 2, 44, {AETH_ACK, 5'd16}, 2);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "rebind_epoch: first response after a late ACK");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
+                "rebind_epoch: last response after a late ACK");
+    expect_true(count_status(qpn, WC_SUCCESS) == 2 && count_rewinds(qpn, REWIND_TIMEOUT) == 1,
+                "rebind_epoch: one timeout rewind and two successful WQEs expected");
+    check_settled("rebind_epoch late ACK");
+
+    // A second timeout of the same Read meets the rebind of the first: that rebind's slot went
+    // back with the second rewind and another QP has it now
+    qpn   = qp(144);
+    first = 24'h000100;
+    open_qp(qpn, first, 1, 1, 7, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    read_buffer = buffer();
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 5, first, 2, WQE_OP_READ, 400);
+    start_q.push_back(s);
+    wait_rewinds(qpn, 2, 40000);
+    s = new_event(qpn, 1);
+    stale_slot = engine.bind_slot(read_buffer);
+    slots.push_back(stale_slot);
+    add_entry(s, stale_slot, 5, first, 2, WQE_OP_READ, 400);
+    start_q.push_back(s);
+    reuse_slot(stale_slot);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 0);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_DROP, 0, "rebind_epoch: response through the rebind of the first rewind");
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 5, first, 2, WQE_OP_READ, 400);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 0);
+    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 1, 144, {AETH_ACK, 5'd16}, 1);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "rebind_epoch: first response after the rebind");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
+                "rebind_epoch: last response after the rebind");
+    expect_true(count_status(qpn, WC_SUCCESS) == 1 && count_rewinds(qpn, REWIND_TIMEOUT) == 2,
+                "rebind_epoch: two timeout rewinds and one successful Read expected");
+    check_settled("rebind_epoch two timeouts");
+    foreach (slots[i]) engine.free_slot(slots[i]);
+    retire_all();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
 
   initial begin
+    string only;
     model = new();
     engine = new();
     cycle = 0;
@@ -1510,25 +1598,27 @@ module tb #(
     $display("tracker init done at cycle %0d (NUM_QP %0d, WQE_INFLIGHT %0d)", cycle, NUM_QP,
              WQE_INFLIGHT);
 
-    scenario_traffic();
-    scenario_nak_mid();
-    scenario_lost_read();
-    scenario_ghost();
-    scenario_flush();
-    scenario_error_nak();
-    scenario_retry();
-    scenario_rnr();
-    scenario_lost_ack();
-    scenario_stale_start();
-    scenario_sqd();
-    scenario_reset();
-    scenario_lossy();
-    scenario_rate();
-    scenario_hard_reset();
+    if (!$value$plusargs("scenario=%s", only)) only = "all";
+    if (only == "all" || only == "traffic") scenario_traffic();
+    if (only == "all" || only == "nak_mid") scenario_nak_mid();
+    if (only == "all" || only == "lost_read") scenario_lost_read();
+    if (only == "all" || only == "ghost") scenario_ghost();
+    if (only == "all" || only == "flush") scenario_flush();
+    if (only == "all" || only == "error_nak") scenario_error_nak();
+    if (only == "all" || only == "retry") scenario_retry();
+    if (only == "all" || only == "rnr") scenario_rnr();
+    if (only == "all" || only == "lost_ack") scenario_lost_ack();
+    if (only == "all" || only == "stale_start") scenario_stale_start();
+    if (only == "all" || only == "rebind_epoch") scenario_rebind_epoch();
+    if (only == "all" || only == "sqd") scenario_sqd();
+    if (only == "all" || only == "reset") scenario_reset();
+    if (only == "all" || only == "lossy") scenario_lossy();
+    if (only == "all" || only == "rate") scenario_rate();
+    if (only == "all" || only == "hard_reset") scenario_hard_reset();
 
     $display("slice stalls: %0d cycles at the PSN slice, %0d at the state slice", psn_stalls,
              state_stalls);
-    expect_true(state_stalls > 0, "the state slice never stalled, so the hold path went untested");
+    if (only == "all") expect_true(state_stalls > 0, "the state slice never stalled, so the hold path went untested");
     if (errors == 0 && checked > 0) begin
       $display("PASS retx: %0d checks, %0d cycles", checked, cycle);
     end else begin

@@ -47,7 +47,6 @@ module rcz_sq_emit_proof
 
   // Outputs outside the proof
   /* verilator lint_off UNUSEDSIGNAL */
-  wqe_idx_t     rebind_next;
   slot_t        read_slot;
   slot_t        emit_slot;
   logic         build_new_valid;
@@ -116,7 +115,6 @@ module rcz_sq_emit_proof
       .emit_sched_active           (active),
       .emit_sched_active_qpn       (active_qpn),
       .emit_sched_started_end      (started_end),
-      .emit_sched_rebind_next      (rebind_next),
       .sched_emit_abort_valid      (sched_abort_valid),
       .sched_emit_abort_qpn        (sched_abort_qpn),
       .modify_emit_abort_valid     (modify_abort_valid),

@@ -26,8 +26,7 @@ module rcz_sq_lsn_proof
     input logic                         start_now,
     input logic                         end_now,
     input logic                         finish_now,
-    input visit_wb_t                    wb_rest,
-    input wqe_idx_t                     rebind_next
+    input visit_wb_t                    wb_rest
 );
 
   localparam int RowWidth = $bits(sq_row_t);
@@ -240,7 +239,6 @@ module rcz_sq_lsn_proof
       .sched_modify_in_emitter      (in_emitter),
       .sched_modify_emit_holds      (emit_holds),
       .sched_modify_emit_started_end(active_started_q),
-      .sched_modify_emit_rebind_next(rebind_next),
       .sched_modify_cfg_waiting     (cfg_valid && cfg_in.qpn == stage_s2_q.op.qpn),
       .sched_modify_load_in_flight  (stage_s1_q.valid && stage_s1_q.op.kind == OPK_LOAD),
       .sched_modify_visit_empty     (visit_empty),

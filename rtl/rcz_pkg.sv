@@ -803,9 +803,11 @@ package rcz_pkg;
   // Up to WQE_PER_START newly started WQEs of one QP, oldest first. A flush event hands
   // over WQEs that never started so they complete with flush status. A rebind event gives
   // re-fetched WQEs their new pool slots and leaves the rest of their ring entries alone.
+  // The bind epoch is the one of the latest rewind that gave slots back when it was sent.
   typedef struct packed {
     qpn_t qpn;
     gen_t gen;
+    epoch_t bind_epoch;
     logic flush;
     wc_status_e flush_status;
     logic rebind;
@@ -820,10 +822,12 @@ package rcz_pkg;
     REWIND_READ    = 2'd3
   } rewind_reason_e;
 
-  // Re-enter a WQE at a packet offset
+  // Re-enter a WQE at a packet offset, first giving back the slots from it onward on release
   typedef struct packed {
     qpn_t qpn;
     gen_t gen;
+    logic release_slots;
+    epoch_t bind_epoch;
     rewind_reason_e reason;
     wqe_idx_t wqe_idx;
     slot_t slot;
@@ -842,6 +846,7 @@ package rcz_pkg;
     logic [6:0] completed_reads;
     msn_t lsn;
     logic rnr_wait;
+    epoch_t bind_epoch;
     logic idle;
   } progress_t;
 

@@ -119,6 +119,7 @@ module rcz_retx_emit
           completed_reads: 7'(result_s4.done_reads),
           lsn: result_s4.lsn,
           rnr_wait: result_s4.rnr_wait,
+          bind_epoch: result_s4.bind_epoch,
           idle: result_s4.idle
       };
 
@@ -141,6 +142,8 @@ module rcz_retx_emit
   assign rewind_s4 = '{
           qpn: result_s4.qpn,
           gen: result_s4.gen,
+          release_slots: result_s4.rewind_release,
+          bind_epoch: result_s4.bind_epoch,
           reason: result_s4.rewind_reason,
           wqe_idx: result_s4.rewind_wqe,
           slot: result_s4.rewind_slot,

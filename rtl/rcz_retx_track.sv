@@ -154,9 +154,7 @@ module rcz_retx_track
   index_t                     fail_index_now;
   logic                       unbind_valid;
   index_t                     unbind_index;
-  logic                       rebind_arm;
-  wqe_idx_t                   rebind_point;
-  logic                       rebind_match;
+  logic                       start_current;
   logic                       rebind_take;
   timer_action_e              timer_action;
 
@@ -513,29 +511,19 @@ module rcz_retx_track
     end
   end
 
-  // Release slots from the rewind point onward on RNR wait and timeout
-  assign unbind_valid = (rnr_enter && !rnr_out) || (rewind_now && cause_reason == REWIND_TIMEOUT);
-  assign unbind_index = rnr_enter ? rnr_index : head_index;
+  // Release slots from the rewind point onward on RNR wait, on a timeout or RNR rewind, and on a
+  // rewind into a WQE that is not bound again yet. Everything before that point completes in the
+  // same op, so no entry before it waits for a rebind.
+  assign unbind_valid = (rnr_enter && !rnr_out) || (rewind_now && (
+      cause_reason == REWIND_TIMEOUT || cause_reason == REWIND_RNR ||
+      !row.entries[cause_index].bound));
+  assign unbind_index = rnr_enter ? rnr_index : cause_index;
 
-  // Starts and rebinds that the scheduler sent before it saw the slots go back still carry the
-  // old slots. Until a rebind naming the WQE of the newest rewind arrives, new entries stay
-  // unbound and other rebinds are ignored.
-  assign rebind_arm = unbind_valid || (rewind_now && cause_reason == REWIND_RNR);
-  assign rebind_point = rnr_enter ? row.entries[rnr_index].wqe_idx :
-      row.entries[cause_index].wqe_idx;
-
-  always_comb begin
-    rebind_match = 1'b0;
-    for (int entry = 0; entry < GROUP_WQES; entry++) begin
-      if (group_count_t'(entry) < op_s3.start_count &&
-          op_s3.start_entries[entry].wqe_idx == st.rebind_wqe) begin
-        rebind_match = 1'b1;
-      end
-    end
-  end
-
-  assign rebind_take = op_s3.kind == OP_START && !stale && op_s3.start_rebind &&
-      (!st.rebind_wait || rebind_match);
+  // Each release moves the bind epoch on, and the scheduler stamps its starts and rebinds with
+  // the epoch of the last release it took. One sent before the scheduler saw a release carries
+  // slots that went back with it: such a start enters unbound and such a rebind is ignored.
+  assign start_current = op_s3.start_epoch == st.bind_epoch;
+  assign rebind_take = op_s3.kind == OP_START && !stale && op_s3.start_rebind && start_current;
 
   // Choose the timer action
   always_comb begin
@@ -576,7 +564,7 @@ module rcz_retx_track
         if (group_count_t'(entry) < op_s3.start_count) begin
           entries_new[index_t'(tail_s3+pos_t'(entry))] = '{
               slot: op_s3.start_entries[entry].slot,
-              bound: !st.rebind_wait,
+              bound: start_current,
               opcode: op_s3.start_entries[entry].opcode,
               wqe_idx: op_s3.start_entries[entry].wqe_idx,
               length: op_s3.start_entries[entry].length
@@ -674,7 +662,6 @@ module rcz_retx_track
         st_new.lsn = '0;
         st_new.rewind_pending = 1'b0;
         st_new.rnr_wait = 1'b0;
-        st_new.rebind_wait = 1'b0;
         st_new.read_valid = 1'b0;
         st_new.failed = 1'b0;
         st_new.flush_reported = 1'b0;
@@ -684,6 +671,7 @@ module rcz_retx_track
         st_new.head = '0;
         st_new.next_wqe = '0;
         st_new.drain_queued = 1'b0;
+        st_new.bind_epoch = '0;
       end
       if (enter_err) begin
         st_new.flush_tag = op_s3.tag;
@@ -719,15 +707,9 @@ module rcz_retx_track
       st_new.rnr_wait = 1'b0;
     end
 
-    // Await the rebind after a rewind
-    if (rebind_arm) begin
-      st_new.rebind_wait = 1'b1;
-      st_new.rebind_wqe  = rebind_point;
-    end else if (rewind_now && st.rebind_wait) begin
-      st_new.rebind_wqe = rebind_point;
-    end
-    if (rebind_take) begin
-      st_new.rebind_wait = 1'b0;
+    // Start a new bind epoch with each release
+    if (unbind_valid) begin
+      st_new.bind_epoch = st.bind_epoch + 1'b1;
     end
 
     // Error that ends the QP
@@ -811,9 +793,11 @@ module rcz_retx_track
     result_s3.done_reads = done_reads;
     result_s3.lsn = st_new.lsn;
     result_s3.rnr_wait = st_new.rnr_wait;
+    result_s3.bind_epoch = st_new.bind_epoch;
     result_s3.idle = live_after == '0;
 
     result_s3.rewind_valid = rewind_now;
+    result_s3.rewind_release = unbind_valid;
     result_s3.rewind_reason = cause_reason;
     result_s3.rewind_wqe = entries_new[cause_index].wqe_idx;
     result_s3.rewind_slot = entries_new[cause_index].slot;

@@ -21,7 +21,6 @@ module rcz_sq_emit
     output logic                emit_sched_active,
     output qpn_t                emit_sched_active_qpn,
     output wqe_idx_t            emit_sched_started_end,
-    output wqe_idx_t            emit_sched_rebind_next,
     input  logic                sched_emit_abort_valid,
     input  qpn_t                sched_emit_abort_qpn,
     input  logic                modify_emit_abort_valid,
@@ -166,7 +165,6 @@ module rcz_sq_emit
   assign emit_sched_active = active_q;
   assign emit_sched_active_qpn = qpn_q;
   assign emit_sched_started_end = ctx_q.started_end;
-  assign emit_sched_rebind_next = ctx_q.rebind_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -472,6 +470,7 @@ module rcz_sq_emit
         acc_q <= '0;
         acc_q.qpn <= qpn_q;
         acc_q.gen <= ctx_q.gen;
+        acc_q.bind_epoch <= ctx_q.bind_epoch;
         acc_q.rebind <= rebind_entry;
         acc_q.count <= START_W'(1);
         acc_q.entries[0] <= entry;

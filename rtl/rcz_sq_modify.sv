@@ -25,7 +25,6 @@ module rcz_sq_modify
     input  logic                          sched_modify_in_emitter,
     input  logic                          sched_modify_emit_holds,
     input  wqe_idx_t                      sched_modify_emit_started_end,
-    input  wqe_idx_t                      sched_modify_emit_rebind_next,
     input  logic                          sched_modify_cfg_waiting,
     input  logic                          sched_modify_load_in_flight,
     input  logic                          sched_modify_visit_empty,
@@ -85,7 +84,6 @@ module rcz_sq_modify
   wqe_idx_t batch;
   chain_t chain;
   logic fetch_go;
-  wqe_idx_t rebind_next_live;
   logic fetch_more;
   logic send_fetched;
   logic send_ready;
@@ -98,10 +96,6 @@ module rcz_sq_modify
   assign wake_reason = wake_e'(mod_op.data[0]);
   assign load_rewind = mod_op.data[0];
   assign flushed_gen = gen_t'(mod_op.data[GEN_W-1:0]);
-
-  // Rebinds sent so far, newest from the segmenter while it holds the QP
-  assign rebind_next_live = sched_modify_emit_holds ? sched_modify_emit_rebind_next :
-      mod_row.rebind_next;
 
   // The slot passed last, whose link leads to the send slot
   assign modify_pool_link_lookup = wb.prev_slot;
@@ -217,6 +211,7 @@ module rcz_sq_modify
               row.err_reported = 1'b0;
               row.flush_done = 1'b0;
               row.epoch = row.epoch + 1'b1;
+              row.bind_epoch = '0;
               modify_epoch_valid = 1'b1;
             end
             CFG_ATTR: begin
@@ -282,6 +277,9 @@ module rcz_sq_modify
               row.rebind_valid = 1'b1;
               row.rebind_next = row.oldest_incomplete;
               row.rebind_end = row.started_end;
+              if (epoch_current(progress.bind_epoch, row.bind_epoch)) begin
+                row.bind_epoch = progress.bind_epoch;
+              end
               row.epoch = row.epoch + 1'b1;
               modify_epoch_valid = 1'b1;
               modify_emit_abort_valid = 1'b1;
@@ -301,21 +299,22 @@ module rcz_sq_modify
         OPK_REWIND: begin
           if (rewind.gen != row.gen) begin
             modify_stale = 1'b1;
-          end else if ((row.state == QPS_RTS || row.state == QPS_SQD) && !psn_lt(
+          end else begin
+            // Stamp later starts with the rewind's bind epoch, also when progress overtook it
+            mod_write = 1'b1;
+            if (epoch_current(rewind.bind_epoch, row.bind_epoch)) begin
+              row.bind_epoch = rewind.bind_epoch;
+            end
+          end
+          if (rewind.gen == row.gen && (row.state == QPS_RTS || row.state == QPS_SQD) && !psn_lt(
                   psn_t'(rewind.psn), row.una
               )) begin
-            mod_write = 1'b1;
             row.epoch = row.epoch + 1'b1;
             modify_epoch_valid = 1'b1;
             modify_emit_abort_valid = 1'b1;
-            // A timeout or RNR rewind, or one into WQEs not yet bound again, fetches them anew;
-            // the segmenter's own count of rebound WQEs is newer while it sends from the QP
-            if (rewind.reason == REWIND_TIMEOUT || rewind.reason == REWIND_RNR ||
-                (row.rebind_valid && idx_before(
-                    rewind.wqe_idx, row.rebind_end
-                ) && !idx_before(
-                    rewind.wqe_idx, rebind_next_live
-                ))) begin
+            // The tracker asks for a release on a timeout or RNR rewind and on one into a WQE
+            // it has not bound again; the WQEs from there on are fetched anew
+            if (rewind.release_slots) begin
               rw = release_chain(row, mod_op.qpn, rewind.wqe_idx);
               row = rw.row;
               walk_first = rw.job;

@@ -89,6 +89,7 @@ package rcz_sq_pkg;
     msn_t lsn;
     logic rnr_wait;
     epoch_t epoch;
+    epoch_t bind_epoch;
     logic sched;
     logic rewind_queued;
     logic slot_wait;
@@ -239,6 +240,13 @@ package rcz_sq_pkg;
     wqe_idx_t distance;
     distance = wqe_idx_t'(a - b);
     return distance[WQE_IDX_W-1];
+  endfunction
+
+  // Bind epoch a is b or later; a rewind can reach the scheduler after a later RNR entry
+  function automatic logic epoch_current(input epoch_t a, input epoch_t b);
+    epoch_t distance;
+    distance = epoch_t'(a - b);
+    return !distance[EPOCH_W-1];
   endfunction
 
   // PSNs between the oldest unacknowledged PSN and the next PSN, none while behind it

@@ -179,7 +179,6 @@ module rcz_sq_sched
   slot_t link_lookup_next;
   logic emit_fetch_valid;
   wqe_idx_t emit_started_end;
-  wqe_idx_t emit_rebind_next;
   slot_state_e lookup_state;
   logic entry_free;
   logic fetch_issue_valid;
@@ -487,7 +486,6 @@ module rcz_sq_sched
       .sched_modify_in_emitter      (in_emitter),
       .sched_modify_emit_holds      (emit_active && emit_qpn == stage_s2_q.op.qpn),
       .sched_modify_emit_started_end(emit_started_end),
-      .sched_modify_emit_rebind_next(emit_rebind_next),
       .sched_modify_cfg_waiting     (qpc_sched_cfg_valid && qpc_sched_cfg.qpn == stage_s2_q.op.qpn),
       .sched_modify_load_in_flight  (stage_s1_q.valid && stage_s1_q.op.kind == OPK_LOAD),
       .sched_modify_visit_empty     (!visit_pop_valid),
@@ -672,7 +670,6 @@ module rcz_sq_sched
       .emit_sched_active           (emit_active),
       .emit_sched_active_qpn       (emit_qpn),
       .emit_sched_started_end      (emit_started_end),
-      .emit_sched_rebind_next      (emit_rebind_next),
       .sched_emit_abort_valid      (qpc_sched_cfg_valid),
       .sched_emit_abort_qpn        (qpc_sched_cfg.qpn),
       .modify_emit_abort_valid     (modify_abort_valid),

@@ -53,5 +53,7 @@ bind rcz_retx rcz_retx_chk #(
     .track_stale     (u_track.stale),
     .live_count      (u_track.live_count),
     .track_state     (u_track.st),
+    .read_bound      (u_track.row.entries[u_track.read_index].bound),
+    .start_current   (u_track.start_current),
     .done_count      (u_track.done_count)
 );

@@ -65,6 +65,8 @@ module rcz_retx_chk
     input pos_t                live_count,
     /* verilator lint_off UNUSEDSIGNAL */
     input track_state_t        track_state,
+    input logic                read_bound,
+    input logic                start_current,
     /* verilator lint_on UNUSEDSIGNAL */
     input group_count_t        done_count
 );
@@ -226,12 +228,12 @@ module rcz_retx_chk
       state_mod_valid && op_s3.kind != OP_CFG && !(op_s3.kind == OP_START && op_s3.start_flush) |->
       pos_t'(done_count) <= live_count);
 
-  // While a QP waits for the rebind after a rewind, no Read response is written through a slot
+  // A Read response is written only through a slot bound in the current bind epoch
   write_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid_s4 && result_s4.disp_valid && result_s4.disp_kind == DISP_WRITE |->
-      !$past(
-      track_state.rebind_wait
+      $past(
+      read_bound
   ));
 
   // Known control outputs
@@ -263,11 +265,11 @@ module rcz_retx_chk
   cover_stale_start_c :
   cover property (@(posedge clk)
       state_mod_valid && !track_stale && op_s3.kind == OP_START && !op_s3.start_flush &&
-      !op_s3.start_rebind && track_state.rebind_wait);
-  cover_rebind_wait_c :
+      !op_s3.start_rebind && !start_current);
+  cover_stale_rebind_c :
   cover property (@(posedge clk)
       state_mod_valid && !track_stale && op_s3.kind == OP_START && op_s3.start_rebind &&
-      track_state.rebind_wait);
+      !start_current);
   cover_timeout_c :
   cover property (@(posedge clk)
       result_valid_s4 && result_s4.rewind_valid && result_s4.rewind_reason == REWIND_TIMEOUT);

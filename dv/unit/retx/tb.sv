@@ -226,20 +226,26 @@ module tb #(
     e = q.rewinds.pop_front();
     checked++;
     if (int'(r.reason) != e.reason || int'(r.wqe_idx) != e.wqe_idx || int'(r.slot) != e.slot ||
-        int'(r.psn) != e.psn || int'(r.packet_offset) != e.offset || r.gen != gen_t'(q.gen)) begin
+        int'(r.psn) != e.psn || int'(r.packet_offset) != e.offset || r.gen != gen_t'(q.gen) ||
+        r.release_slots != e.release_slots || int'(r.bind_epoch) != e.bind_epoch) begin
       error($sformatf(
-            "qp %0d rewind reason %0d WQE %0d slot %0d psn %0h offset %0d, expected %0d %0d %0d %0h %0d",
+            {"qp %0d rewind reason %0d WQE %0d slot %0d psn %0h offset %0d release %0d epoch %0d, ",
+             "expected %0d %0d %0d %0h %0d %0d %0d"},
             r.qpn,
             r.reason,
             r.wqe_idx,
             r.slot,
             r.psn,
             r.packet_offset,
+            r.release_slots,
+            r.bind_epoch,
             e.reason,
             e.wqe_idx,
             e.slot,
             e.psn,
-            e.offset
+            e.offset,
+            e.release_slots,
+            e.bind_epoch
             ));
     end
     engine.on_rewind(r);
@@ -1253,11 +1259,14 @@ module tb #(
   // Events the scheduler queued before it saw a rewind that gave slots back
   // ---------------------------------------------------------------------------
 
-  function automatic wqe_start_t new_event(int qpn, bit rebind);
+  // A scheduler that has taken every release stamps the reference model's bind epoch; one that
+  // has not seen the latest release yet stamps the epoch before it
+  function automatic wqe_start_t new_event(int qpn, bit rebind, bit before_release = 1'b0);
     wqe_start_t s;
     s = '0;
     s.qpn = qpn_t'(qpn);
     s.gen = setups[qpn].gen;
+    s.bind_epoch = epoch_t'(model.get(qpn).bind_epoch - int'(before_release));
     s.rebind = rebind;
     return s;
   endfunction
@@ -1362,7 +1371,7 @@ module tb #(
     add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 200);
     start_q.push_back(s);
     wait_rewinds(qpn, 1, 20000);
-    s = new_event(qpn, 0);
+    s = new_event(qpn, 0, 1'b1);
     read_slot = engine.bind_slot(read_buffer);
     slots.push_back(read_slot);
     add_entry(s, read_slot, 1, first + 1, 2, WQE_OP_READ, 300);
@@ -1413,7 +1422,7 @@ module tb #(
     add_entry(s, slots[$], 3, first, 1, WQE_OP_WRITE, 64);
     start_q.push_back(s);
     wait_rewinds(qpn, 2, 20000);
-    s = new_event(qpn, 1);
+    s = new_event(qpn, 1, 1'b1);
     stale_slot = engine.bind_slot(read_buffer);
     slots.push_back(stale_slot);
     add_entry(s, stale_slot, 4, first + 1, 2, WQE_OP_READ, 512);
@@ -1455,7 +1464,7 @@ module tb #(
     wait_quiet(10000);
     void'(send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_RNR_NAK, 5'd1}, 0));
     wait_quiet(10000);
-    s = new_event(qpn, 0);
+    s = new_event(qpn, 0, 1'b1);
     read_slot = engine.bind_slot(read_buffer);
     slots.push_back(read_slot);
     add_entry(s, read_slot, 10, first + 1, 1, WQE_OP_READ, 80);
@@ -1542,7 +1551,7 @@ module tb #(
     add_entry(s, slots[$], 5, first, 2, WQE_OP_READ, 400);
     start_q.push_back(s);
     wait_rewinds(qpn, 2, 40000);
-    s = new_event(qpn, 1);
+    s = new_event(qpn, 1, 1'b1);
     stale_slot = engine.bind_slot(read_buffer);
     slots.push_back(stale_slot);
     add_entry(s, stale_slot, 5, first, 2, WQE_OP_READ, 400);

@@ -25,6 +25,8 @@ package tb_retx_model_pkg;
     int slot;
     int psn;
     int offset;
+    bit release_slots;
+    int bind_epoch;
   } exp_rewind_t;
 
   typedef struct {
@@ -68,8 +70,7 @@ package tb_retx_model_pkg;
     bit          pending;
     int          rewind_psn;
     bit          rnr_wait;
-    bit          rebind_wait;
-    int          rebind_wqe;
+    int          bind_epoch;
     bit          failed;
     int          fail_wqe;
     int          fail_status;
@@ -237,16 +238,19 @@ package tb_retx_model_pkg;
       r.slot = q.wq[wqe_pos].slot;
       r.psn = psn;
       r.offset = pm(psn - q.wq[wqe_pos].first);
+      // Give back the slots from the rewind WQE on after a timeout or RNR wait, or when that WQE
+      // is not bound again yet, and start a new bind epoch
+      r.release_slots = reason == REWIND_TIMEOUT || reason == REWIND_RNR || !q.wq[wqe_pos].bound;
+      if (r.release_slots) begin
+        q.bind_epoch = (q.bind_epoch + 1) & 15;
+        for (int i = wqe_pos; i < q.wq.size(); i++) q.wq[i].bound = 0;
+      end
+      r.bind_epoch = q.bind_epoch;
       q.rewinds.push_back(r);
       q.rewind_total++;
       q.pending = 1;
       q.rewind_psn = psn;
       counters[CNT_RETRANSMITS]++;
-      // Hold later starts unbound until the rebind naming this WQE
-      if (reason == REWIND_TIMEOUT || reason == REWIND_RNR || q.rebind_wait) begin
-        q.rebind_wait = 1;
-        q.rebind_wqe  = r.wqe_idx;
-      end
       return 1;
     endfunction
 
@@ -290,12 +294,12 @@ package tb_retx_model_pkg;
         q.rnr_left = c.attr.rnr_retry;
         q.pending = 0;
         q.rnr_wait = 0;
-        q.rebind_wait = 0;
         q.failed = 0;
         q.flush_reported = 0;
       end
       if (c.kind == CFG_ROW_RESET) begin
         q.gen = c.gen;
+        q.bind_epoch = 0;
         q.wq.delete();
         q.armed = 0;
         q.next_wqe = 0;
@@ -350,16 +354,8 @@ package tb_retx_model_pkg;
           c.opcode_read = 0;
           q.cpls.push_back(c);
         end else if (s.rebind) begin
-          if (q.rebind_wait) begin
-            bit names_wqe;
-            names_wqe = 0;
-            for (int k = 0; k < int'(s.count); k++) begin
-              if (int'(s.entries[k].wqe_idx) == q.rebind_wqe) names_wqe = 1;
-            end
-            // Ignore a rebind sent before the scheduler saw the rewind, its slots went back
-            if (!names_wqe) break;
-            q.rebind_wait = 0;
-          end
+          // Ignore a rebind sent before the scheduler saw the last release, its slots went back
+          if (int'(s.bind_epoch) != q.bind_epoch) break;
           foreach (q.wq[i]) begin
             if (q.wq[i].wqe_idx == int'(s.entries[e].wqe_idx)) begin
               q.wq[i].slot = s.entries[e].slot;
@@ -376,7 +372,7 @@ package tb_retx_model_pkg;
           w.packets = int'(s.entries[e].packets);
           w.length = s.entries[e].length;
           w.slot = s.entries[e].slot;
-          w.bound = !q.rebind_wait;
+          w.bound = int'(s.bind_epoch) == q.bind_epoch;
           w.local_addr = slot_addr[w.slot];
           q.wq.push_back(w);
           q.next_psn = pm(w.first + w.packets);
@@ -484,8 +480,7 @@ package tb_retx_model_pkg;
               end else begin
                 if (q.rnr_retry != 7) q.rnr_left--;
                 q.rnr_wait = 1;
-                q.rebind_wait = 1;
-                q.rebind_wqe = q.wq[0].wqe_idx;
+                q.bind_epoch = (q.bind_epoch + 1) & 15;
                 q.pending = 0;
                 q.rewind_psn = resume;
                 q.armed = 1;

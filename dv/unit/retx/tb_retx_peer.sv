@@ -63,6 +63,7 @@ package tb_retx_peer_pkg;
     int started;
     int flush_handed;
     bit host_err_once;
+    int bind_epoch;
 
     // Responder
     int epsn;
@@ -222,6 +223,7 @@ package tb_retx_peer_pkg;
       s = '0;
       s.qpn = p.qpn;
       s.gen = p.gen;
+      s.bind_epoch = epoch_t'(p.bind_epoch);
       s.count = 3'(count);
       for (int e = 0; e < count; e++) begin
         p_wqe w;
@@ -493,7 +495,8 @@ package tb_retx_peer_pkg;
       p = qps[int'(r.qpn)];
       if (r.gen != p.gen) return;
       p.send_psn = int'(r.psn);
-      if (r.reason == REWIND_RNR || r.reason == REWIND_TIMEOUT) begin
+      p.bind_epoch = int'(r.bind_epoch);
+      if (r.release_slots) begin
         from = -1;
         foreach (p.ring[i]) if (p.ring[i].wqe_idx == int'(r.wqe_idx)) from = i;
         // The named WQE may have completed since; every later one still lost its slot
@@ -503,6 +506,7 @@ package tb_retx_peer_pkg;
           s = '0;
           s.qpn = p.qpn;
           s.gen = p.gen;
+          s.bind_epoch = epoch_t'(p.bind_epoch);
           s.rebind = 1;
           for (int e = 0; e < 4 && i + e < p.ring.size(); e++) begin
             free_slot(p.ring[i+e].slot);

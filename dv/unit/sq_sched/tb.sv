@@ -260,7 +260,7 @@ module tb
   int rnr_psn[NUM_QP];
   longint last_progress[NUM_QP];
   bit flushing[NUM_QP];
-  bit unbound_starts[NUM_QP];
+  int bind_epoch[NUM_QP];
   bit reopening[NUM_QP];
   bit flushed_sent[NUM_QP];
   int flush_next[NUM_QP];
@@ -318,6 +318,7 @@ module tb
   longint packets_stale;
   longint starts_seen;
   longint rebinds_seen;
+  longint stale_rebinds;
   longint flushes_seen;
   longint rewinds_sent;
   longint events_seen;
@@ -470,7 +471,7 @@ module tb
     reads_out[qpn] = 0;
     rnr_wait[qpn] = 1'b0;
     last_progress[qpn] = cycle;
-    unbound_starts[qpn] = 1'b0;
+    bind_epoch[qpn] = 0;
     flushing[qpn] = 1'b0;
     flushed_sent[qpn] = 1'b0;
     flush_next[qpn] = 0;
@@ -622,11 +623,13 @@ module tb
     rewind_t rw;
     index = find_entry(qpn, psn);
     if (index < 0) return;
+    rw = '0;
     if (reason == REWIND_TIMEOUT || reason == REWIND_RNR || !ring[qpn][index].bound) begin
       for (int later = index; later < ring[qpn].size(); later++) ring[qpn][later].bound = 1'b0;
-      unbound_starts[qpn] = 1'b1;
+      bind_epoch[qpn] = (bind_epoch[qpn] + 1) % 16;
+      rw.release_slots = 1'b1;
     end
-    rw = '0;
+    rw.bind_epoch = epoch_t'(bind_epoch[qpn]);
     rw.qpn = qpn_t'(qpn);
     rw.gen = gen_t'(qp_gen[qpn]);
     rw.reason = reason;
@@ -666,7 +669,7 @@ module tb
         rnr_until[qpn] = cycle + rnr_wait_cycles;
         rnr_psn[qpn]   = ack.psn;
         for (int index = 0; index < ring[qpn].size(); index++) ring[qpn][index].bound = 1'b0;
-        unbound_starts[qpn] = 1'b1;
+        bind_epoch[qpn] = (bind_epoch[qpn] + 1) % 16;
         queue_progress(qpn);
       end else begin
         queue_progress(qpn);
@@ -733,7 +736,11 @@ module tb
       if (event_in.rebind) begin
         int found;
         rebinds_seen++;
-        unbound_starts[qpn] = 1'b0;
+        // A rebind sent before the scheduler took the last release is ignored
+        if (int'(event_in.bind_epoch) != bind_epoch[qpn]) begin
+          stale_rebinds++;
+          continue;
+        end
         found = 0;
         for (int pos = 0; pos < ring[qpn].size(); pos++) begin
           if ((ring[qpn][pos].idx & 16'hFFFF) == int'(e.wqe_idx)) begin
@@ -800,7 +807,8 @@ module tb
       end
       // A start that crossed a releasing rewind carries a slot given back since
       ring[qpn].push_back('{idx: next_start[qpn], first_psn: w.first_psn, packets: w.packets,
-                          opcode: w.opcode, slot: int'(e.slot), bound: !unbound_starts[qpn]});
+                          opcode: w.opcode, slot: int'(e.slot),
+                          bound: int'(event_in.bind_epoch) == bind_epoch[qpn]});
       next_start[qpn]++;
     end
   endtask
@@ -1329,6 +1337,7 @@ module tb
         p.completed_reads = 7'(progress_reads[qpn]);
         p.lsn = msn_t'(lsn[qpn]);
         p.rnr_wait = rnr_wait[qpn];
+        p.bind_epoch = epoch_t'(bind_epoch[qpn]);
         p.idle = ring[qpn].size() == 0;
         progress_reads[qpn] = 0;
         retx_sched_progress <= p;
@@ -1580,8 +1589,8 @@ module tb
 
   task automatic report(input string name);
     $display(
-        "[%0d] %s: %0d packets, %0d stale, %0d starts, %0d rebinds, %0d flushed, %0d rewinds, %0d slot checks",
-        cycle, name, packets_sent, packets_stale, starts_seen, rebinds_seen, flushes_seen,
+        "[%0d] %s: %0d packets, %0d stale, %0d starts, %0d rebinds (%0d stale), %0d flushed, %0d rewinds, %0d slot checks",
+        cycle, name, packets_sent, packets_stale, starts_seen, rebinds_seen, stale_rebinds, flushes_seen,
         rewinds_sent, slot_checks);
   endtask
 
@@ -2579,6 +2588,7 @@ module tb
     packets_stale = 0;
     starts_seen = 0;
     rebinds_seen = 0;
+    stale_rebinds = 0;
     flushes_seen = 0;
     rewinds_sent = 0;
     events_seen = 0;

@@ -21,7 +21,8 @@ module rcz_retx_timer
     output timer_event_t timer_front_event
 );
 
-  // QPs share a row so that one pass of at most 256 row reads, one every other cycle, fits a tick
+  // QPs share a row so that one pass of at most 256 row reads, one every other cycle, fits in
+  // half a tick
   localparam int Lanes = (NUM_QP >= 1024) ? NUM_QP / 256 : 4;
   localparam int Rows = NUM_QP / Lanes;
   localparam int RowW = $clog2(Rows);
@@ -41,8 +42,6 @@ module rcz_retx_timer
   logic                                    tick_step;
 
   // Scan
-  logic                                    scan_active_q;
-  logic                                    scan_again_q;
   row_t                                    scan_row_q;
   logic                                    scan_read;
   logic                                    read_valid_q;
@@ -100,25 +99,15 @@ module rcz_retx_timer
 
   assign timer_emit_tick = tick_q;
 
-  // Start a pass each tick; a pass still running starts the next one when it ends
-  assign scan_read = timer_init_done && scan_active_q && !read_valid_q && pending_q == '0;
+  // Scan without pause, so a row comes round twice a tick. An expiry that the tracker puts off
+  // behind a completion drain then fires half a tick later, within the specified bound.
+  assign scan_read = timer_init_done && !read_valid_q && pending_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_active_q <= 1'b0;
-      scan_again_q <= 1'b0;
       scan_row_q <= '0;
-    end else begin
-      if (scan_read) begin
-        scan_row_q <= scan_row_q + 1'b1;
-      end
-      if (scan_read && scan_row_q == row_t'(Rows - 1)) begin
-        scan_active_q <= scan_again_q || tick_step;
-        scan_again_q  <= 1'b0;
-      end else if (tick_step) begin
-        scan_active_q <= 1'b1;
-        scan_again_q  <= scan_active_q;
-      end
+    end else if (scan_read) begin
+      scan_row_q <= scan_row_q + 1'b1;
     end
   end
 

@@ -82,6 +82,11 @@ module tb #(
   int                              progress_done  [int];
   int                              progress_reads [int];
   rewind_t                         rewind_log     [int]          [$];
+  longint                          rewind_cycles  [int]          [$];
+  longint                          start_cycle    [int];
+  longint                          rsp_cycle      [int];
+  int                              timer_defers;
+  longint                          timer_pick     [int];
   completion_t                     cpl_log        [int]          [$];
   disposition_t                    disp_seen      [int];
   int                              checked;
@@ -219,6 +224,7 @@ module tb #(
     exp_rewind_t e;
     q = model.get(int'(r.qpn));
     rewind_log[int'(r.qpn)].push_back(r);
+    rewind_cycles[int'(r.qpn)].push_back(cycle);
     if (q.rewinds.size() == 0) begin
       error($sformatf("qp %0d unexpected rewind to %0h reason %0d", r.qpn, r.psn, r.reason));
       return;
@@ -298,12 +304,14 @@ module tb #(
       void'(cfg_q.pop_front());
     end
     if (start_valid && start_ready) begin
+      start_cycle[int'(start_q[0].qpn)] = cycle;
       model.on_start(start_q[0], cycle);
       engine.on_start_taken(start_q[0]);
       if (measure) measure_starts++;
       void'(start_q.pop_front());
     end
     if (hdr_valid && hdr_ready) begin
+      rsp_cycle[int'(rsp_q[0].tag)] = cycle;
       model.on_response(rsp_q[0], cycle, seq_of_tag[int'(rsp_q[0].tag)]);
       if (measure) begin
         if (measure_acks == 0) measure_first = cycle;
@@ -315,6 +323,7 @@ module tb #(
       void'(rsp_q.pop_front());
     end
     if (dut.timer_front_valid && dut.front_timer_ready) begin
+      timer_pick[int'(dut.timer_front_event.qpn)] = cycle;
       model.on_timer(int'(dut.timer_front_event.qpn), dut.timer_front_event.rnr, cycle);
     end
 
@@ -366,6 +375,7 @@ module tb #(
       if (count[i]) count_total[i]++;
     end
     if (dut.front_state_op_valid && !dut.state_front_op_ready) state_stalls++;
+    if (dut.state_mod_valid && dut.u_track.timer_defer) timer_defers++;
     if (dut.front_psn_op_valid && !dut.psn_front_op_ready) psn_stalls++;
   endfunction
 
@@ -684,6 +694,7 @@ module tb #(
     end
     engine.qps.delete();
     rewind_log.delete();
+    rewind_cycles.delete();
     cpl_log.delete();
   endtask
 
@@ -1223,6 +1234,7 @@ module tb #(
     progress_done.delete();
     progress_reads.delete();
     rewind_log.delete();
+    rewind_cycles.delete();
     cpl_log.delete();
     foreach (count_total[i]) count_total[i] = 0;
 
@@ -1579,6 +1591,111 @@ module tb #(
     retire_all();
   endtask
 
+  // A timer fires between T and T + 2 ticks after its last restart, where T is its wait in ticks
+  function automatic void expect_fire(longint elapsed, int ticks, string text);
+    checked++;
+    if (elapsed < longint'(ticks) * TIMER_TICK_CYCLES ||
+        elapsed > longint'(ticks + 2) * TIMER_TICK_CYCLES) begin
+      error($sformatf("%s: fired after %0d cycles, outside %0d to %0d ticks", text, elapsed, ticks,
+                      ticks + 2));
+    end
+  endfunction
+
+  task automatic scenario_timer_bound();
+    wqe_start_t s;
+    int qpn;
+    int first;
+    int code;
+    int ticks;
+    int slots[$];
+    int nak_tag;
+    int ack_tag;
+    int rewinds;
+    longint latest;
+    longint elapsed;
+    int saved_ready;
+    int saved_gap;
+    int wqes;
+    $display("scenario timer_bound: ACK timeouts and RNR waits against their tick bound");
+    saved_ready = ready_pct;
+    saved_gap = gap_pct;
+    ready_pct = 100;
+    gap_pct = 0;
+
+    // ACK timeouts from a random phase of the tick, codes 1 to 3: ceil(2^(t+3) / 5) ticks
+    for (int trial = 0; trial < 6; trial++) begin
+      code = 1 + trial % 3;
+      ticks = ((1 << (code + 3)) + 4) / 5;
+      qpn = qp(150 + trial);
+      first = $urandom_range(0, 24'hFFFFFF);
+      open_qp(qpn, first, 1, code, 7, 7, 4);
+      engine.qps.delete(qpn);
+      wait_quiet(10000);
+      repeat ($urandom_range(0, TIMER_TICK_CYCLES - 1)) @(posedge clk);
+      rewinds = rewind_log.exists(qpn) ? rewind_log[qpn].size() : 0;
+      s = new_event(qpn, 0);
+      slots.push_back(engine.bind_slot(buffer()));
+      add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 64);
+      start_q.push_back(s);
+      wait_rewinds(qpn, rewinds + 1, 40000);
+      elapsed = rewind_cycles[qpn][rewinds] - start_cycle[qpn];
+      expect_fire(elapsed, ticks, $sformatf("timer_bound: ACK timeout code %0d", code));
+      void'(send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_ACK, 5'd16}, 1));
+      wait_quiet(10000);
+      check_settled("timer_bound ACK timeout");
+      foreach (slots[i]) engine.free_slot(slots[i]);
+      slots.delete();
+    end
+
+    // RNR waits of code 1 (4 ticks), each at the same phase of the tick and the scan. An ACK
+    // that passes the NAKed PSN completes 15 WQEs, most of them in drain ops, at a sweep of
+    // offsets before the expiry; an expiry that meets the drain waits for the next visit.
+    latest = 0;
+    wqes = (WQE_INFLIGHT >= 16) ? 16 : 4;
+    for (int trial = 0; trial < 16; trial++) begin
+      qpn = qp(160);
+      first = $urandom_range(0, 24'hFFFFFF);
+      open_qp(qpn, first, 1, 0, 7, 7, 4);
+      engine.qps.delete(qpn);
+      wait_quiet(10000);
+      for (int group = 0; group < wqes / 4; group++) begin
+        s = new_event(qpn, 0);
+        for (int index = 0; index < 4; index++) begin
+          slots.push_back(engine.bind_slot(buffer()));
+          add_entry(s, slots[$], group * 4 + index, first + group * 4 + index, 1, WQE_OP_WRITE, 64);
+        end
+        start_q.push_back(s);
+      end
+      wait_quiet(10000);
+      // The same phase of the tick and the scan each time, so the expiry comes at the same offset
+      while (dut.u_timer.phase_q != '0) @(posedge clk);
+      rewinds = rewind_log.exists(qpn) ? rewind_log[qpn].size() : 0;
+      nak_tag = send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_RNR_NAK, 5'd1}, 0);
+      wait_quiet(10000);
+      if (trial != 0) begin
+        while (cycle < rsp_cycle[nak_tag] + latest - 10 + trial) @(posedge clk);
+        ack_tag = send_response(qpn, OP_ACKNOWLEDGE, first + wqes - 2, 0, {AETH_ACK, 5'd16},
+                                wqes - 1);
+      end
+      wait_rewinds(qpn, rewinds + 1, 40000);
+      elapsed = rewind_cycles[qpn][rewinds] - rsp_cycle[nak_tag];
+      if (trial == 0) latest = timer_pick[qpn] - rsp_cycle[nak_tag];
+      expect_fire(elapsed, 4, "timer_bound: RNR wait code 1");
+      wait_quiet(10000);
+      foreach (slots[i]) engine.free_slot(slots[i]);
+      slots.delete();
+    end
+    $display("  timer_bound: %0d expiries met a completion drain", timer_defers);
+    // A ring of four completes everything in the ACK's own op, so no drain is left to meet
+    if (WQE_INFLIGHT >= 16) begin
+      expect_true(timer_defers > 0, "timer_bound: no expiry met a completion drain");
+    end
+    ready_pct = saved_ready;
+    gap_pct = saved_gap;
+    foreach (slots[i]) engine.free_slot(slots[i]);
+    retire_all();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -1588,6 +1705,7 @@ module tb #(
     model = new();
     engine = new();
     cycle = 0;
+    timer_defers = 0;
     seq_next = 1;
     tag_next = 0;
     errors = 0;
@@ -1619,6 +1737,7 @@ module tb #(
     if (only == "all" || only == "lost_ack") scenario_lost_ack();
     if (only == "all" || only == "stale_start") scenario_stale_start();
     if (only == "all" || only == "rebind_epoch") scenario_rebind_epoch();
+    if (only == "all" || only == "timer_bound") scenario_timer_bound();
     if (only == "all" || only == "sqd") scenario_sqd();
     if (only == "all" || only == "reset") scenario_reset();
     if (only == "all" || only == "lossy") scenario_lossy();

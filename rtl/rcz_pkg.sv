@@ -747,6 +747,7 @@ package rcz_pkg;
   // One packet of a request
   typedef struct packed {
     qpn_t qpn;
+    gen_t gen;
     epoch_t epoch;
     logic [7:0] opcode;
     wire_psn_t psn;
@@ -814,6 +815,13 @@ package rcz_pkg;
     logic [$clog2(WQE_PER_START+1)-1:0] count;
     wqe_start_entry_t [WQE_PER_START-1:0] entries;
   } wqe_start_t;
+
+  // A request frame that the builder ended because a payload read failed
+  typedef struct packed {
+    qpn_t qpn;
+    gen_t gen;
+    wire_psn_t psn;
+  } host_error_t;
 
   typedef enum logic [1:0] {
     REWIND_SEQ_NAK = 2'd0,

@@ -20,6 +20,8 @@ module rcz_retx
     input  logic                            rx_retx_hdr_valid,
     output logic                            retx_rx_hdr_ready,
     input  rx_rsp_hdr_t                     rx_retx_hdr,
+    input  logic                            build_retx_error_valid,
+    input  host_error_t                     build_retx_error,
     output logic                            retx_rx_disp_valid,
     input  logic                            rx_retx_disp_ready,
     output disposition_t                    retx_rx_disp,
@@ -135,6 +137,16 @@ module rcz_retx
   logic                          front_timer_ready;
   timer_event_t                  timer_front_event;
 
+  // Host read errors of request frames, reported without backpressure
+  logic                          host_error_push_ready;
+  logic                          host_error_valid;
+  logic                          front_host_error_ready;
+  host_error_t                   host_error;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [          3:0] host_error_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Timer table updates
   deadline_t                     timer_emit_tick;
   logic                          emit_timer_write;
@@ -148,6 +160,23 @@ module rcz_retx
   assign retx_qpc_init_done = psn_init_done && state_init_done && timer_init_done;
   assign issue_open = retx_qpc_init_done && emit_front_open;
   assign drain_issue_open = retx_qpc_init_done && emit_front_drain_open;
+
+  // The front takes these ahead of everything but commands and drains, so a few entries cover
+  // the rate at which frames can end
+  rcz_fifo #(
+      .WIDTH($bits(host_error_t)),
+      .DEPTH(8)
+  ) u_host_error_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(build_retx_error_valid),
+      .push_ready(host_error_push_ready),
+      .push_data (build_retx_error),
+      .pop_valid (host_error_valid),
+      .pop_ready (front_host_error_ready),
+      .pop_data  (host_error),
+      .count     (host_error_count)
+  );
 
   rcz_retx_front u_front (
       .clk                   (clk),
@@ -169,6 +198,9 @@ module rcz_retx
       .timer_front_valid     (timer_front_valid),
       .front_timer_ready     (front_timer_ready),
       .timer_front_event     (timer_front_event),
+      .host_error_valid      (host_error_valid),
+      .front_host_error_ready(front_host_error_ready),
+      .host_error            (host_error),
       .front_psn_op_valid    (front_psn_op_valid),
       .psn_front_op_ready    (psn_front_op_ready),
       .front_psn_op_qpn      (front_psn_op_qpn),

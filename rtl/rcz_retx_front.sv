@@ -26,6 +26,9 @@ module rcz_retx_front
     input  logic         timer_front_valid,
     output logic         front_timer_ready,
     input  timer_event_t timer_front_event,
+    input  logic         host_error_valid,
+    output logic         front_host_error_ready,
+    input  host_error_t  host_error,
     output logic         front_psn_op_valid,
     input  logic         psn_front_op_ready,
     output qpn_t         front_psn_op_qpn,
@@ -41,6 +44,7 @@ module rcz_retx_front
   logic pick_cfg;
   logic pick_drain;
   logic pick_timer;
+  logic pick_host_error;
   logic pick_rsp;
   logic pick_start;
   logic rsp_turn_q;
@@ -57,19 +61,22 @@ module rcz_retx_front
   op_t  op_s1;
   op_t  decoded_s1;
 
-  // Choose a source: commands first, then drains and timers, responses and starts in turn.
-  // Only a drain may issue while the drain queue is full, so admission is part of the choice.
+  // Choose a source: commands first, then drains, host errors and timers, responses and starts
+  // in turn. Only a drain may issue while the drain queue is full, so admission is part of the
+  // choice.
   always_comb begin
     pick_cfg = qpc_retx_cfg_valid && issue_open;
     pick_drain = !pick_cfg && drain_front_valid && drain_issue_open;
-    pick_timer = !pick_cfg && !pick_drain && timer_front_valid && issue_open;
-    pick_rsp   = !pick_cfg && !pick_drain && !pick_timer && rx_retx_hdr_valid && issue_open &&
-        (rsp_turn_q || !sched_retx_start_valid);
-    pick_start = !pick_cfg && !pick_drain && !pick_timer && !pick_rsp &&
+    pick_host_error = !pick_cfg && !pick_drain && host_error_valid && issue_open;
+    pick_timer = !pick_cfg && !pick_drain && !pick_host_error && timer_front_valid && issue_open;
+    pick_rsp   = !pick_cfg && !pick_drain && !pick_host_error && !pick_timer &&
+        rx_retx_hdr_valid && issue_open && (rsp_turn_q || !sched_retx_start_valid);
+    pick_start = !pick_cfg && !pick_drain && !pick_host_error && !pick_timer && !pick_rsp &&
         sched_retx_start_valid && issue_open;
   end
 
-  assign pick_valid = pick_cfg || pick_drain || pick_timer || pick_rsp || pick_start;
+  assign pick_valid = pick_cfg || pick_drain || pick_host_error || pick_timer || pick_rsp ||
+      pick_start;
 
   // Issue to the PSN slice once the state slice takes the op ahead of it
   assign state_take = state_pending_q && state_front_op_ready;
@@ -80,6 +87,7 @@ module rcz_retx_front
   assign retx_qpc_cfg_ready = front_accept && pick_cfg;
   assign front_drain_ready = front_accept && pick_drain;
   assign front_timer_ready = front_accept && pick_timer;
+  assign front_host_error_ready = front_accept && pick_host_error;
   assign retx_rx_hdr_ready = front_accept && pick_rsp;
   assign retx_sched_start_ready = front_accept && pick_start;
 
@@ -115,6 +123,11 @@ module rcz_retx_front
       pick_op.gen  = drain_front_op.gen;
       pick_op.tag  = drain_front_op.tag;
       pick_op.psn  = drain_front_op.psn;
+    end else if (pick_host_error) begin
+      pick_op.kind = OP_HOST_ERR;
+      pick_op.qpn  = host_error.qpn;
+      pick_op.gen  = host_error.gen;
+      pick_op.psn  = psn_t'(host_error.psn);
     end else if (pick_timer) begin
       pick_op.kind = OP_TIMER;
       pick_op.qpn = timer_front_event.qpn;

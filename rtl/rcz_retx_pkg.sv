@@ -20,7 +20,8 @@ package rcz_retx_pkg;
     OP_START = 3'd1,
     OP_RSP   = 3'd2,
     OP_TIMER = 3'd3,
-    OP_DRAIN = 3'd4
+    OP_DRAIN = 3'd4,
+    OP_HOST_ERR = 3'd5
   } op_kind_e;
 
   typedef enum logic [2:0] {

@@ -192,7 +192,7 @@ module rcz_retx_track
   end
 
   // Classify the op against the row
-  assign stale = op_s3.kind inside {OP_RSP, OP_START, OP_DRAIN} && op_s3.gen != st.gen;
+  assign stale = op_s3.kind inside {OP_RSP, OP_START, OP_DRAIN, OP_HOST_ERR} && op_s3.gen != st.gen;
   assign in_send = st.state == QPS_RTS || st.state == QPS_SQD;
   assign before_una = psn_lt(op_s3.psn, st.una);
   assign below_next = (op_s3.rsp == RSP_ACK) ? (below_next_s3 || at_next_s3) : below_next_s3;
@@ -398,6 +398,15 @@ module rcz_retx_track
       end
       OP_DRAIN: begin
         use_cover = !stale;
+      end
+      OP_HOST_ERR: begin
+        // A payload read failed for a packet still unacknowledged: its WQE fails
+        if (!stale && in_send && !st.failed && in_window && contain_any) begin
+          fail_valid  = 1'b1;
+          fail_status = WC_HOST_ERR;
+          fail_cause  = ERR_CAUSE_HOST_READ;
+          fail_index  = contain_index;
+        end
       end
       OP_START: begin
         if (!stale && !op_s3.start_flush && !op_s3.start_rebind) begin

@@ -328,6 +328,7 @@ module rcz_sq_emit
   always_comb begin
     desc = '0;
     desc.qpn = qpn_q;
+    desc.gen = ctx_q.gen;
     desc.epoch = ctx_q.epoch;
     desc.opcode = opcode;
     desc.psn = wire_psn_t'(ctx_q.next_psn);

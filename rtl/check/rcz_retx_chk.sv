@@ -21,6 +21,8 @@ module rcz_retx_chk
     input logic                hdr_valid,
     input logic                hdr_ready,
     input rx_rsp_hdr_t         hdr,
+    input logic                host_error_valid,
+    input logic                host_error_room,
     input logic                disp_valid,
     input logic                disp_ready,
     input disposition_t        disp,
@@ -199,6 +201,10 @@ module rcz_retx_chk
       result_s4.group.count != '0 && 32'(result_s4.group.count) <= GROUP_WQES);
   inflight_a :
   assert property (@(posedge clk) disable iff (!rst_n) inflight <= 4'd8);
+
+  // Host error reports have no backpressure, so their queue never overflows
+  host_error_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) host_error_valid |-> host_error_room);
 
   // Exactly one disposition per response header
   disp_owed_a :

@@ -32,6 +32,8 @@ module tb #(
   logic                            hdr_valid;
   logic                            hdr_ready;
   rx_rsp_hdr_t                     hdr;
+  logic                            host_error_valid;
+  host_error_t                     host_error;
   logic                            disp_valid;
   logic                            disp_ready;
   disposition_t                    disp;
@@ -71,6 +73,7 @@ module tb #(
   qp_cfg_t                         cfg_q          [           $];
   wqe_start_t                      start_q        [           $];
   rx_rsp_hdr_t                     rsp_q          [           $];
+  host_error_t                     host_error_q   [           $];
   int                              ready_pct;
   int                              gap_pct;
   bit                              engine_on;
@@ -125,6 +128,8 @@ module tb #(
       .rx_retx_hdr_valid        (hdr_valid),
       .retx_rx_hdr_ready        (hdr_ready),
       .rx_retx_hdr              (hdr),
+      .build_retx_error_valid   (host_error_valid),
+      .build_retx_error         (host_error),
       .retx_rx_disp_valid       (disp_valid),
       .rx_retx_disp_ready       (disp_ready),
       .retx_rx_disp             (disp),
@@ -310,6 +315,7 @@ module tb #(
       if (measure) measure_starts++;
       void'(start_q.pop_front());
     end
+    if (host_error_valid) model.on_host_error(host_error);
     if (hdr_valid && hdr_ready) begin
       rsp_cycle[int'(rsp_q[0].tag)] = cycle;
       model.on_response(rsp_q[0], cycle, seq_of_tag[int'(rsp_q[0].tag)]);
@@ -455,6 +461,8 @@ module tb #(
       start <= '0;
       hdr_valid <= rsp_q.size() != 0;
       hdr <= (rsp_q.size() != 0) ? rsp_q[0] : '0;
+      host_error_valid <= 1'b0;
+      host_error <= '0;
       disp_ready <= 1'b0;
       progress_ready <= 1'b0;
       rewind_ready <= 1'b0;
@@ -475,6 +483,8 @@ module tb #(
           0, 99
       ) >= gap_pct);
       hdr <= (rsp_q.size() != 0) ? rsp_q[0] : '0;
+      host_error_valid <= host_error_q.size() != 0;
+      host_error <= (host_error_q.size() != 0) ? host_error_q.pop_front() : '0;
       disp_ready <= $urandom_range(0, 99) < ready_pct;
       progress_ready <= $urandom_range(0, 99) < ready_pct;
       rewind_ready <= $urandom_range(0, 99) < ready_pct;
@@ -532,6 +542,7 @@ module tb #(
     return !(cfg_valid || start_valid || hdr_valid || disp_valid || progress_valid ||
              rewind_valid || flushed_valid || cpl_valid || err_valid || drained_valid) &&
         cfg_q.size() == 0 && start_q.size() == 0 && rsp_q.size() == 0 && engine.idle() &&
+        host_error_q.size() == 0 && !host_error_valid &&
         dut.inflight_q == '0 && !dut.drain_front_valid && err_due.size() == 0;
   endfunction
 
@@ -1696,6 +1707,56 @@ module tb #(
     retire_all();
   endtask
 
+  // A payload read error in a started request frame: that WQE completes with HOST_ERR, the QP
+  // goes to ERR and the rest flush in order. A report for an acknowledged PSN or an older
+  // generation changes nothing.
+  task automatic scenario_host_error();
+    wqe_start_t s;
+    int qpn;
+    int first;
+    int slots[$];
+    bit saved_auto_err;
+    $display("scenario host_error: payload read errors of request frames");
+    saved_auto_err = auto_err;
+    auto_err = 1;
+    qpn   = qp(170);
+    first = 24'hFFFFFD;
+    open_qp(qpn, first, 1, 0, 7, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 0, first, 2, WQE_OP_WRITE, 400);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 1, first + 2, 3, WQE_OP_SEND, 700);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 2, first + 5, 1, WQE_OP_WRITE, 64);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 3, first + 6, 2, WQE_OP_WRITE, 300);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    // The first Write is acknowledged, so an error report for it is late and ignored
+    void'(send_response(qpn, OP_ACKNOWLEDGE, first + 1, 0, {AETH_ACK, 5'd16}, 1));
+    wait_quiet(10000);
+    host_error_q.push_back('{qpn: qpn_t'(qpn), gen: setups[qpn].gen, psn: wire_psn_t'(first)});
+    host_error_q.push_back('{qpn: qpn_t'(qpn), gen: gen_t'(setups[qpn].gen - 1),
+                             psn: wire_psn_t'(retx_model::pm(first + 5))});
+    wait_quiet(10000);
+    expect_true(count_status(qpn, WC_HOST_ERR) == 0 && !err_due.exists(qpn),
+                "host_error: a late or stale report must not fail the QP");
+    // The Send's second packet is cut
+    host_error_q.push_back('{qpn: qpn_t'(qpn), gen: setups[qpn].gen,
+                             psn: wire_psn_t'(retx_model::pm(first + 3))});
+    wait_quiet(20000);
+    expect_true(count_status(qpn, WC_SUCCESS) == 1 && count_status(qpn, WC_HOST_ERR) == 1 &&
+                count_status(qpn, WC_WR_FLUSH_ERR) == 2,
+                "host_error: one success, the Send with HOST_ERR and two flushed WQEs expected");
+    check_settled("host_error");
+    auto_err = saved_auto_err;
+    foreach (slots[i]) engine.free_slot(slots[i]);
+    retire_all();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -1738,6 +1799,7 @@ module tb #(
     if (only == "all" || only == "stale_start") scenario_stale_start();
     if (only == "all" || only == "rebind_epoch") scenario_rebind_epoch();
     if (only == "all" || only == "timer_bound") scenario_timer_bound();
+    if (only == "all" || only == "host_error") scenario_host_error();
     if (only == "all" || only == "sqd") scenario_sqd();
     if (only == "all" || only == "reset") scenario_reset();
     if (only == "all" || only == "lossy") scenario_lossy();

@@ -332,6 +332,23 @@ package tb_retx_model_pkg;
       end
     endfunction
 
+    // The builder ended a request frame on a payload read error: the WQE holding the PSN fails
+    // with HOST_ERR if the PSN is still unacknowledged
+    function void on_host_error(host_error_t e);
+      m_qp q;
+      int  pos;
+      q = get(int'(e.qpn));
+      if (e.gen != q.gen) begin
+        counters[CNT_STALE_EVENTS]++;
+        return;
+      end
+      if (!(q.state == QPS_RTS || q.state == QPS_SQD) || q.failed) return;
+      if (!in_window(q, int'(e.psn))) return;
+      pos = holding(q, int'(e.psn));
+      if (pos < 0) return;
+      set_fail(q, pos, WC_HOST_ERR, ERR_CAUSE_HOST_READ);
+    endfunction
+
     // WQE started, flush hand-over or rebind
     function void on_start(wqe_start_t s, longint cycle);
       m_qp q;

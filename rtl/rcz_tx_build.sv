@@ -44,6 +44,8 @@ module rcz_tx_build
     output logic                                               build_rresp_error_valid,
     output qpn_t                                               build_rresp_error_qpn,
     output gen_t                                               build_rresp_error_gen,
+    output logic                                               build_retx_error_valid,
+    output host_error_t                                        build_retx_error,
     output logic                                               build_csr_tx_frame,
     output logic                                               build_csr_tx_abort,
     output logic                                               build_csr_tx_stale_drop,
@@ -241,7 +243,9 @@ module rcz_tx_build
       .build_rresp_done_job   (build_rresp_done_job),
       .build_rresp_error_valid(build_rresp_error_valid),
       .build_rresp_error_qpn  (build_rresp_error_qpn),
-      .build_rresp_error_gen  (build_rresp_error_gen)
+      .build_rresp_error_gen  (build_rresp_error_gen),
+      .build_retx_error_valid (build_retx_error_valid),
+      .build_retx_error       (build_retx_error)
   );
 
 endmodule

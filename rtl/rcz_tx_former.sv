@@ -168,6 +168,7 @@ module rcz_tx_former
     beat.qpn = seq_former_job.qpn;
     beat.epoch = seq_former_job.epoch;
     beat.gen = seq_former_job.gen;
+    beat.psn = seq_former_job.psn;
     beat.job = seq_former_job.job;
   end
 

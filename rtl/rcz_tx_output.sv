@@ -32,7 +32,9 @@ module rcz_tx_output
     output job_t                   build_rresp_done_job,
     output logic                   build_rresp_error_valid,
     output qpn_t                   build_rresp_error_qpn,
-    output gen_t                   build_rresp_error_gen
+    output gen_t                   build_rresp_error_gen,
+    output logic                   build_retx_error_valid,
+    output host_error_t            build_retx_error
 );
 
   localparam int BeatW = $bits(tx_beat_t);
@@ -58,6 +60,7 @@ module rcz_tx_output
   /* verilator lint_on UNUSEDSIGNAL */
   data_t                           icrc_lanes;
   logic                            error_end;
+  logic                            request_error_end;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -122,8 +125,10 @@ module rcz_tx_output
   assign mac_tx_tlast = out_head.last;
   assign mac_tx_tuser = out_head.aborted;
 
-  // Report sent frames, and read response frames cut by a payload error
-  assign error_end = transfer && out_head.last && out_head.fault;
+  // Report sent frames, and frames cut by a payload error: Read responses to the read-response
+  // engine, requests to the tracker
+  assign error_end = transfer && out_head.last && out_head.fault && !out_head.request;
+  assign request_error_end = transfer && out_head.last && out_head.fault && out_head.request;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,11 +136,13 @@ module rcz_tx_output
       build_csr_tx_abort <= 1'b0;
       build_rresp_done_valid <= 1'b0;
       build_rresp_error_valid <= 1'b0;
+      build_retx_error_valid <= 1'b0;
     end else begin
       build_csr_tx_frame <= transfer && out_head.last;
       build_csr_tx_abort <= transfer && out_head.last && out_head.aborted;
       build_rresp_done_valid <= transfer && out_head.report;
       build_rresp_error_valid <= error_end;
+      build_retx_error_valid <= request_error_end;
     end
   end
 
@@ -151,6 +158,12 @@ module rcz_tx_output
     if (error_end) begin
       build_rresp_error_qpn <= out_head.qpn;
       build_rresp_error_gen <= out_head.gen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_error_end) begin
+      build_retx_error <= '{qpn: out_head.qpn, gen: out_head.gen, psn: out_head.psn};
     end
   end
 

@@ -106,6 +106,7 @@ package rcz_tx_pkg;
     qpn_t            qpn;
     epoch_t          epoch;
     gen_t            gen;
+    wire_psn_t       psn;
     job_t            job;
   } tx_beat_t;
 
@@ -250,6 +251,7 @@ package rcz_tx_pkg;
     job = empty_job(port);
     job.client = (port == PORT_RETX) ? PAY_RETX : PAY_REQ;
     job.qpn = desc.qpn;
+    job.gen = desc.gen;
     job.epoch = desc.epoch;
     job.check_epoch = 1'b1;
     job.opcode = desc.opcode;

@@ -179,7 +179,7 @@ module rcz_tx_sequencer
     step.icrc_pos = (LANE_W + 1)'(icrc_pos);
     step.count_clean = job.host && last_beat && !aborted;
     step.report = job.port == PORT_RSP && (aborted || last_beat);
-    step.fault = job.port == PORT_RSP && source_fault;
+    step.fault = source_fault;
     if (job.host) begin
       step_data = rotate_coarse(source_data, job.shift[SHIFT_W-1-:STEP_W]);
     end else begin

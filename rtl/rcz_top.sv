@@ -235,6 +235,8 @@ module rcz_top
   logic                                                    build_rresp_error_valid;
   qpn_t                                                    build_rresp_error_qpn;
   gen_t                                                    build_rresp_error_gen;
+  logic                                                    build_retx_error_valid;
+  host_error_t                                             build_retx_error;
   logic                                                    build_csr_tx_frame;
   logic                                                    build_csr_tx_abort;
   logic                                                    build_csr_tx_stale_drop;
@@ -523,6 +525,8 @@ module rcz_top
       .build_rresp_error_valid(build_rresp_error_valid),
       .build_rresp_error_qpn  (build_rresp_error_qpn),
       .build_rresp_error_gen  (build_rresp_error_gen),
+      .build_retx_error_valid (build_retx_error_valid),
+      .build_retx_error       (build_retx_error),
       .build_csr_tx_frame     (build_csr_tx_frame),
       .build_csr_tx_abort     (build_csr_tx_abort),
       .build_csr_tx_stale_drop(build_csr_tx_stale_drop),
@@ -705,6 +709,8 @@ module rcz_top
       .rx_retx_hdr_valid        (rx_retx_hdr_valid),
       .retx_rx_hdr_ready        (retx_rx_hdr_ready),
       .rx_retx_hdr              (rx_retx_hdr),
+      .build_retx_error_valid   (build_retx_error_valid),
+      .build_retx_error         (build_retx_error),
       .retx_rx_disp_valid       (retx_rx_disp_valid),
       .rx_retx_disp_ready       (rx_retx_disp_ready),
       .retx_rx_disp             (retx_rx_disp),

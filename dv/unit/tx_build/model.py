@@ -237,6 +237,9 @@ class Generator:
         for key in ("gen", "job", "ack_req", "syndrome", "msn", "va", "rkey", "rlen", "plen",
                     "offset", "inline", "job_last", "hold"):
             desc.setdefault(key, 0)
+        # Requests carry a generation for their error reports, drawn without the generator
+        if desc["port"] in (PORT_REQ, PORT_RETX) and desc["gen"] == 0:
+            desc["gen"] = (desc["qpn"] * 7 + 3) & 0xFF
         desc.setdefault("stall", 255)
         desc.setdefault("error_beat", 255)
         desc.setdefault("arrive", 0)
@@ -636,6 +639,7 @@ def read_capture(path):
     releases = {}
     reports = []
     error_reports = []
+    request_errors = []
     counters = []
     marks = []
     for line in path.read_text().splitlines():
@@ -654,6 +658,8 @@ def read_capture(path):
             reports.append(tuple(int(value) for value in fields[1:5]))
         elif tag == "F":
             error_reports.append(tuple(int(value) for value in fields[1:4]))
+        elif tag == "R":
+            request_errors.append(tuple(int(value) for value in fields[1:5]))
         elif tag == "K":
             counters.append(tuple(int(value) for value in fields[1:5]))
         elif tag in ("M", "Z"):
@@ -675,7 +681,7 @@ def read_capture(path):
             current["aborted"] = bool(user)
             frames.append(current)
             current = None
-    return frames, accepts, releases, reports, error_reports, counters, marks
+    return frames, accepts, releases, reports, error_reports, request_errors, counters, marks
 
 
 class Checker:
@@ -685,7 +691,7 @@ class Checker:
         self.phases = plan["phases"]
         self.descs = plan["descs"]
         (self.frames, self.accepts, self.releases, self.reports, self.error_reports,
-         self.counters, self.marks) = capture
+         self.request_errors, self.counters, self.marks) = capture
         self.errors = []
         self.results = []
 
@@ -978,6 +984,30 @@ class Checker:
         else:
             self.results.append(f"read error reports: {len(expected)}, each one cycle after its "
                                 f"aborted response frame, none for {underruns} response frames "
+                                f"cut by an underrun")
+
+        # A request frame aborted by an error beat is reported to the tracker with its PSN
+        expected = []
+        underruns = 0
+        for desc in self.descs:
+            if desc["port"] not in (PORT_REQ, PORT_RETX) or desc["id"] not in matched:
+                continue
+            frame = matched[desc["id"]]
+            if desc["fault_beat"] is not None:
+                expected.append((frame["end"] + 1, desc["qpn"], desc["gen"], desc["psn"]))
+            elif frame["aborted"]:
+                underruns += 1
+        expected.sort()
+        if sorted(self.request_errors) != expected:
+            missing = set(expected) - set(self.request_errors)
+            extra = set(self.request_errors) - set(expected)
+            self.error(f"request error reports differ: {len(missing)} missing, {len(extra)} "
+                       f"unexpected, for example {sorted(missing)[:2]} {sorted(extra)[:2]}")
+        elif not expected:
+            self.error("request error reports not exercised: no request frame cut by an error")
+        else:
+            self.results.append(f"request error reports: {len(expected)}, each one cycle after "
+                                f"its aborted request frame, none for {underruns} request frames "
                                 f"cut by an underrun")
 
     def check_counters(self):

@@ -90,6 +90,8 @@ module tb
   logic                                           error_valid;
   qpn_t                                           error_qpn;
   gen_t                                           error_gen;
+  logic                                           req_error_valid;
+  host_error_t                                    req_error;
   logic                                           count_frame;
   logic                                           count_abort;
   logic                                           count_stale;
@@ -135,6 +137,8 @@ module tb
       .build_rresp_error_valid(error_valid),
       .build_rresp_error_qpn  (error_qpn),
       .build_rresp_error_gen  (error_gen),
+      .build_retx_error_valid (req_error_valid),
+      .build_retx_error       (req_error),
       .build_csr_tx_frame     (count_frame),
       .build_csr_tx_abort     (count_abort),
       .build_csr_tx_stale_drop(count_stale),
@@ -204,6 +208,7 @@ module tb
   function automatic tx_req_desc_t req_of(desc_t desc);
     tx_req_desc_t req;
     req.qpn = qpn_t'(desc.qpn);
+    req.gen = gen_t'(desc.gen);
     req.epoch = epoch_t'(desc.epoch);
     req.opcode = 8'(desc.opcode);
     req.psn = desc.psn;
@@ -393,6 +398,9 @@ module tb
     end
     if (rst_n && error_valid) begin
       $fwrite(capture, "F %0d %0d %0d\n", cycle, error_qpn, error_gen);
+    end
+    if (rst_n && req_error_valid) begin
+      $fwrite(capture, "R %0d %0d %0d %0d\n", cycle, req_error.qpn, req_error.gen, req_error.psn);
     end
     if (!rst_n) begin
       frames_counted <= 0;

@@ -944,6 +944,10 @@ module tb
            "QP %0d PSN %0h sent with the current epoch in state %0d", qpn, psn, qp_state[qpn]));
     end
     packets_sent++;
+    if (int'(desc.gen) != qp_gen[qpn]) begin
+      fail($sformatf("QP %0d PSN %0h sent with generation %0d, expected %0d", qpn, psn, desc.gen,
+                     qp_gen[qpn]));
+    end
     if (cycle >= window_start && cycle < window_end) window_packets++;
     if (measure_latency && ring_block_progress[qpn] >= 0) begin
       longint latency;

@@ -270,8 +270,11 @@ CNT_STALE_EVENTS counts it.
      - a drop disposition is written for its arrival tag
    * - request descriptor
      - its payload beats are read out of the ROB and discarded
-   * - WQE or rewind
+   * - WQE fetch
      - its pool slots are freed
+   * - rewind or progress
+     - nothing. The change that moved the generation on already released the QP's slots, so a
+       stale rewind frees no slot, even one that another QP has filled since
    * - read job
      - it is retired and its job slot freed
 
@@ -356,9 +359,9 @@ Transitions follow "RDMA: Queue Pair", section "QP state machine".
      - SQEr
      - refused, because an RC send error moves the QP to ERR
 
-Modify to RST also releases the QP's pool slots (see `WQE pool`_). SQ doorbells are refused
-outside RTS and SQD. The producer index stays put, CNT_SQ_DB_REFUSED counts the refusal and
-EV_SQ_DB_REFUSED reports it. RQ doorbells are accepted in every state except RST. Destroy is
+A change into ERR or RST also releases the QP's pool slots (see `WQE pool`_). SQ doorbells are
+refused outside RTS and SQD. The producer index stays put, CNT_SQ_DB_REFUSED counts the refusal
+and EV_SQ_DB_REFUSED reports it. RQ doorbells are accepted in every state except RST. Destroy is
 accepted only in RST and puts the QPN at the tail of the free list, so a QPN is reused as late as
 possible.
 
@@ -430,10 +433,11 @@ These cases release slots as well:
    * - RNR wait, or a rewind after an ACK timeout
      - the whole chain from the rewind point onward, started or not, and the fetch index rolls
        back to that WQE
-   * - a sequence NAK or Read rewind into a WQE that is not bound to a slot again yet
+   * - a sequence NAK or Read rewind into a WQE whose tracker entry has no bound slot yet
      - as for a timeout
-   * - Modify to RST
-     - every slot of the QP
+   * - a change into ERR or RST
+     - every slot of the QP, at once. The flush then hands the unstarted WQEs to the tracker
+       by index alone
 
 In each case FILLED slots become FREE and FETCHING slots become CANCELLED. When the QP is sent
 again, the released WQEs are fetched again from the host SQ, and a WQE started event with the
@@ -442,9 +446,18 @@ opcode. A Read response that arrives while its entry has no slot is dropped, bec
 Read request brings it again. A dead peer therefore holds no pool slots while it waits, and
 software must leave a posted WQE unchanged until its CQE arrives.
 
-Starts and rebinds that the scheduler sent before it saw a timeout or RNR rewind carry slots it
-has already given back. From the rewind (or from entering RNR wait) until a rebind that names
-the rewind's WQE arrives, the tracker enters new WQEs unbound and ignores other rebinds.
+The tracker decides each release. It marks the rewind (release_slots) on a timeout or RNR
+rewind and on a rewind into a WQE whose ring entry has no bound slot, and every WQE before the
+rewind point completes in the same op. Entering RNR wait releases too. Each release moves the
+QP's 4-bit bind epoch on in the tracker, and the rewind or the progress that enters RNR wait
+carries the new value. The scheduler keeps the bind epoch of the last release it took (never
+an older one, because a rewind can reach it after a later RNR entry) and stamps every start and
+rebind event with it. The tracker binds a new entry only from a start of the current bind
+epoch and takes only rebinds of the current bind epoch. A start or rebind that the scheduler
+sent before it saw a release carries slots given back since, so its entries stay unbound until
+the rebinds of the new epoch arrive. The check does not depend on which WQE a rebind names, so
+a WQE completed by a late ACK after the rewind, or a second timeout while a rebind is on its
+way, leaves no entry waiting.
 
 Segmenter
 ~~~~~~~~~
@@ -453,10 +466,14 @@ The segmenter serves the rewind queue first and the visit FIFO second, in order.
 from the position in its SQ slice (current WQE and byte offset) rather than from the batch a
 visit fetched. The WQEs of a QP thus leave in SQ order whichever visit sends them. It loads the
 QP's SQ row once per visit, sends up to one packet per cycle from its own copy and writes the
-row back once when the visit ends. A rewind, entry into RNR wait, and a change into ERR or RST
-bump the QP's send epoch and abort a visit in progress. The segmenter sends only from a FILLED
-slot. For each packet it assigns the PSN, updates the SQ slice, sends a descriptor to the
-builder and, for a payload that is not inline, issues a payload read. A Read WQE consumes as
+row back once when the visit ends. The write-back changes only the fields the segmenter owns
+(send position, next and highest PSN, started WQEs, SSN and Reads started). A doorbell or
+tracker progress that the slice applies during the visit therefore stands. The segmenter acts
+on it from the next visit, which the write-back schedules if the QP has work. A rewind, entry
+into RNR wait, and a change into ERR or RST bump the QP's send epoch and abort a visit in
+progress. The segmenter sends only from a FILLED slot. For each packet it assigns the PSN,
+updates the SQ slice, sends a descriptor to the builder and, for a payload that is not inline,
+issues a payload read. A Read WQE consumes as
 many PSNs as it has response packets. A visit ends when its quantum is spent or a limit blocks
 the QP.
 
@@ -508,9 +525,10 @@ re-enters the WQE at that offset. A Write or Send resumes with a middle or last 
 Read with a new Read request whose address and length are advanced by the offset.
 
 Each rewind increments the QP's 4-bit send epoch and sends the new value to the builder's epoch
-table. Request descriptors carry the epoch, and the builder drops those of an older epoch,
-reading out and discarding their payload beats (CNT_TX_STALE_DROPS). A row reset also moves the
-epoch on, and descriptors from before a reset are dropped in the same way.
+table. The send epoch is separate from the bind epoch of `WQE pool`_. Request descriptors carry
+the epoch, and the builder drops those of an older epoch, reading out and discarding their
+payload beats (CNT_TX_STALE_DROPS). A row reset also moves the epoch on, and descriptors from
+before a reset are dropped in the same way.
 
 A packet goes to the retransmit descriptor queue if its PSN is below the highest PSN the QP has
 ever sent, or if the QP's previous packet went there and the retransmit queue is not empty yet.
@@ -566,7 +584,8 @@ slower than one beat per cycle therefore costs latency but still lets large fram
 A payload beat marked with a host read error also aborts the frame and counts in CNT_TX_ABORTS,
 but leaves the threshold alone, because a read error says nothing about the host's speed. For a
 read-response frame the builder reports the abort to rcz_rresp, which moves the QP to ERR with
-cause HOST_READ.
+cause HOST_READ. For a request frame it reports the abort to the tracker (see `Host read errors
+of requests`_).
 
 For each frame the builder reads the TX header table (destination MAC, IPv4 address, UDP source
 port, destination QPN), builds the headers, computes the IPv4 checksum, shifts the payload behind
@@ -820,12 +839,27 @@ Timer scan
 
 The timer table holds, per QP, an armed flag, a mode (ACK timeout or RNR wait), a 6-bit arming
 sequence and a deadline in scan ticks (34 bits wide, so the longest ACK timeout fits a modular
-compare). A row holds 4 QPs, or NUM_QP/256 from 1,024 QPs up, so there are at most 256 rows. The
-scan reads one row every other cycle and so visits every QP once per 1,024 cycles, which is one
-tick (2.56 us), on half of the table's read bandwidth. Timeouts are rounded up to whole ticks,
+compare). A tick is a free-running count of 1,024 cycles (2.56 us), not a scan pass. A row
+holds 4 QPs, or NUM_QP/256 from 1,024 QPs up, so there are at most 256 rows. The scan reads one
+row every other cycle without pause, so a pass takes at most 512 cycles and visits every QP
+twice per tick, on half of the table's read bandwidth. Timeouts are rounded up to whole ticks,
 and a timeout code of 0 disables the ACK timer. An expired entry queues a timer event with its
 arming sequence for the tracker pipeline, which discards the event if the QP has been armed
-again since. An expiry that meets a completion drain of its QP is deferred to the next tick.
+again since. An expiry that meets a completion drain of its QP is put off to the next visit of
+the scan, at most half a tick later. A timer therefore fires between T and T + 1.5 ticks after
+its restart, and by T + 2 ticks when it meets a drain.
+
+Host read errors of requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a payload read of a request frame returns an error, the builder ends the frame with abort
+and reports the QPN, generation and PSN of the frame (host_error_t) to the tracker. The report
+has no backpressure, so the tracker queues it (8 entries) and takes it ahead of timers,
+responses and starts. If the PSN is still unacknowledged, the WQE that holds it fails with
+HOST_ERR and the tracker sends the command engine a QP error with cause HOST_READ. The flush
+that follows completes that WQE with HOST_ERR and the others with WC_WR_FLUSH_ERR, in SSN order.
+A report for an acknowledged PSN, for a QP that has already failed, or of an older generation
+changes nothing.
 
 Flush
 ~~~~~
@@ -1016,8 +1050,13 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - tx_req_desc_t
      - rcz_sq_sched
      - rcz_tx_build
-     - valid and ready, new-request and retransmit queues. Inline payload starts at byte 0
-       of inline_data
+     - valid and ready, new-request and retransmit queues, carrying the generation. Inline
+       payload starts at byte 0 of inline_data
+   * - host_error_t
+     - rcz_tx_build
+     - rcz_retx
+     - valid only, one cycle after the last beat of a request frame cut by a payload read
+       error
    * - epoch_update_t
      - rcz_sq_sched
      - rcz_tx_build
@@ -1038,16 +1077,16 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - wqe_start_t
      - rcz_sq_sched
      - rcz_retx
-     - valid and ready, up to four WQEs of one QP, or flush entries
+     - valid and ready, up to four WQEs of one QP, or flush entries, with the bind epoch
    * - rewind_t
      - rcz_retx
      - rcz_sq_sched
-     - valid and ready into the rewind queue
+     - valid and ready into the rewind queue, with the release flag and the bind epoch
    * - progress_t
      - rcz_retx
      - rcz_sq_sched
      - valid and ready. Completed WQEs, oldest incomplete WQE, oldest unacknowledged PSN and
-       offset, LSN, RNR wait
+       offset, LSN, RNR wait, bind epoch
    * - rx_req_hdr_t
      - rcz_rx
      - rcz_resp

@@ -2706,8 +2706,9 @@ The local ACK timer of a QP runs while any PSN is unacknowledged or any Read res
 outstanding, except in RNR wait. It restarts whenever a new PSN is acknowledged and at every
 rewind. With code ``timeout`` = t from 1 to 31 it expires after ceil(2\ :sup:`t+3` / 5) ticks
 (4.096 us times 2\ :sup:`t`, rounded up to ticks of 1,024 cycles). Code 0 disables it. The
-timer is checked once per tick, so it fires between T and T + 2 ticks after its last restart,
-where T is the tick count. The RNR wait has the same resolution. On expiry the engine counts
+timer is checked twice per tick, so it fires between T and T + 2 ticks after its last restart,
+where T is the tick count, also when the expiry meets completions of the QP that are still
+being issued. The RNR wait has the same resolution. On expiry the engine counts
 ``TIMEOUTS`` and rewinds to u, which counts as a sequence error.
 
 
@@ -2953,6 +2954,9 @@ unanswered and runs out of retries.
      - The CQE is lost. ``STATUS.FATAL`` is set. The QP's state is unchanged and the engine
        keeps running. You should reset the engine.
      - ``DEVICE_FATAL``, ``HOST_WR_ERRS``
+
+A payload read error on a re-sent packet whose PSN the peer has already acknowledged changes
+nothing, because the peer holds that packet's data from an earlier send.
 
 The engine acknowledges a Write once its payload is queued for the host, before the write
 response, so a ``SUCCESS`` CQE or an ACK does not prove that a payload write succeeded. A

@@ -251,3 +251,77 @@ Second review
      - dv/unit/tx_build underrun phase (the threshold doubles after an abort, a re-sent packet
        waits for its whole payload while it is raised, and the threshold steps back after clean
        frames). Top-level test slow_host, planned
+
+Review of the scheduler and tracker as built
+--------------------------------------------
+
+A later review worked cases through the send scheduler and the retransmission tracker as
+"Rochlitz-RDMA architecture" described them. Each case got a directed unit test or check. Three
+of the seven were faults and were fixed. The others were already handled, and their tests stay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A visit sends 16 inline Writes from its copy of the SQ row. A doorbell with producer
+       index 17 and tracker progress land in mid-visit, and the write-back of the copy would
+       undo them, so WQE 16 is never fetched.
+     - none
+     - No fault. The write-back changes only the fields the segmenter owns, so the doorbell and
+       the progress stand, and the write-back schedules the next visit.
+     - dv/unit/sq_sched phase visit_merge (a doorbell taken while the segmenter holds the QP,
+       with Writes and with Sends at few credits, and every WQE completes)
+   * - 2
+     - The tracker waited for a rebind naming the timeout's WQE. A late ACK that completed that
+       WQE left every later WQE unbound, and a rebind sent before a second timeout of the same
+       WQE was taken and bound a slot that went back with the second rewind, so a Read response
+       could land in another QP's buffer.
+     - high
+     - Each release moves a bind epoch on in the tracker. Rewinds carry it and a release flag,
+       the scheduler stamps starts and rebinds with the epoch of the last release it took, and
+       the tracker takes only rebinds of the current epoch, whatever WQE they name.
+     - dv/unit/retx scenarios rebind_epoch and stale_start, and dv/unit/sq_sched phases
+       seq_naks and rnr_timeouts against a tracker model with the same rule
+   * - 3
+     - A timeout rewind of the QP's old generation names slot 17, which Modify to RST released
+       and another QP's fetch filled. Freeing it again would let a fetch overwrite that WQE.
+     - none
+     - No fault. A stale rewind is counted and frees nothing.
+     - dv/unit/sq_sched phase stale_rewind (stale rewinds name slots that another QP holds, and
+       the checker asserts one free per allocation)
+   * - 4
+     - Two busy QPs go to ERR. If their slots stayed FILLED until Modify to RST, they could hold
+       the pool and a healthy QP could not fetch after a timeout.
+     - none
+     - No fault. The change into ERR releases every slot of the QP.
+     - dv/unit/sq_sched phase err_release (two QPs holding 176 slots go to ERR, the pool is
+       whole again before any reset, and a third QP with losses completes)
+   * - 5
+     - The timer tick could be the 512-cycle scan pass rather than 1,024 cycles. An expiry that
+       met a completion drain waited a whole tick and could fire at T + 3 ticks.
+     - medium
+     - The tick is a 1,024-cycle count. The scan now runs without pause, so an expiry put off
+       behind a drain fires half a tick later, within T + 2.
+     - dv/unit/retx scenario timer_bound (ACK timeouts from random phases, and RNR expiries
+       swept against a drain)
+   * - 6
+     - A payload read error cuts a request frame of a started WQE. The frame was aborted, but
+       the WQE never completed and the QP stayed in RTS.
+     - high
+     - The builder reports the QPN, generation and PSN of the cut request frame to the
+       tracker, which fails the WQE holding that PSN with HOST_ERR and moves the QP to ERR.
+     - dv/unit/tx_build (request error reports) and dv/unit/retx scenario host_error. Top-level
+       test of a payload read error, planned
+   * - 7
+     - The scheduler's unit test never moved a QP whose doorbell was refused on to RTS, so it
+       would not see a refused doorbell that still moved the producer index.
+     - low
+     - The test step was added.
+     - dv/unit/sq_sched phase doorbells (a doorbell refused in RTR, then RTS, and no WQE read
+       or descriptor follows)

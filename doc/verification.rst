@@ -151,13 +151,15 @@ output.
    * - rcz_retx (dv/unit/retx)
      - a peer and link model with loss and delay, mid-message NAK, RNR waits, lost ACK and Read
        response, error NAK, ghost ACKs, flush with a full ring, row reset, retry exhaustion,
-       SQD, full-rate ACKs, reset in mid-traffic
+       SQD, full-rate ACKs, reset in mid-traffic, stale starts and rebinds around releases,
+       timer bounds against a completion drain, request payload read errors
      - go-back-N model of the ring, window, counters and timers
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_sq_sched (dv/unit/sq_sched)
      - doorbells on 1 to 256 QPs, every limit, credits, drops with RNR waits and timeouts, SQD,
-       ERR flush, bad WQEs and host read errors, refused doorbells, row reset, reset in
-       mid-traffic, latency and rate phases
+       ERR flush and slot release in ERR, bad WQEs and host read errors, refused doorbells and
+       RTS after them, a doorbell in mid-visit, stale rewinds, row reset, reset in mid-traffic,
+       latency and rate phases
      - independent segmentation of each WQE, a tracker and peer model in the testbench, rate and
        latency targets
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds

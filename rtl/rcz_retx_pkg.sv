@@ -16,9 +16,9 @@ package rcz_retx_pkg;
   typedef logic [GROUP_COUNT_W-1:0] group_count_t;
 
   typedef enum logic [2:0] {
-    OP_CFG   = 3'd0,
+    OP_CFG = 3'd0,
     OP_START = 3'd1,
-    OP_RSP   = 3'd2,
+    OP_RSP = 3'd2,
     OP_TIMER = 3'd3,
     OP_DRAIN = 3'd4,
     OP_HOST_ERR = 3'd5

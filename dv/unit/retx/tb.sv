@@ -68,30 +68,30 @@ module tb #(
   longint                          cycle;
   longint                          seq_next;
   int                              tag_next;
-  longint                          seq_of_tag     [int];
+  longint                          seq_of_tag       [int];
   int                              errors;
-  qp_cfg_t                         cfg_q          [           $];
-  wqe_start_t                      start_q        [           $];
-  rx_rsp_hdr_t                     rsp_q          [           $];
-  host_error_t                     host_error_q   [           $];
+  qp_cfg_t                         cfg_q            [           $];
+  wqe_start_t                      start_q          [           $];
+  rx_rsp_hdr_t                     rsp_q            [           $];
+  host_error_t                     host_error_q     [           $];
   int                              ready_pct;
   int                              gap_pct;
   bit                              engine_on;
   bit                              auto_err;
-  qp_setup_t                       setups         [int];
-  longint                          err_due        [int];
-  int                              count_total    [NUM_COUNTERS];
-  progress_t                       last_progress  [int];
-  int                              progress_done  [int];
-  int                              progress_reads [int];
-  rewind_t                         rewind_log     [int]          [$];
-  longint                          rewind_cycles  [int]          [$];
-  longint                          start_cycle    [int];
-  longint                          rsp_cycle      [int];
+  qp_setup_t                       setups           [int];
+  longint                          err_due          [int];
+  int                              count_total      [NUM_COUNTERS];
+  progress_t                       last_progress    [int];
+  int                              progress_done    [int];
+  int                              progress_reads   [int];
+  rewind_t                         rewind_log       [int]          [$];
+  longint                          rewind_cycles    [int]          [$];
+  longint                          start_cycle      [int];
+  longint                          rsp_cycle        [int];
   int                              timer_defers;
-  longint                          timer_pick     [int];
-  completion_t                     cpl_log        [int]          [$];
-  disposition_t                    disp_seen      [int];
+  longint                          timer_pick       [int];
+  completion_t                     cpl_log          [int]          [$];
+  disposition_t                    disp_seen        [int];
   int                              checked;
   int                              quiet_run;
 
@@ -105,8 +105,8 @@ module tb #(
   longint                          measure_last;
   int                              measure_acks;
   int                              measure_starts;
-  longint                          ack_seen_cycle [int]          [$];
-  int                              ack_seen_una   [int]          [$];
+  longint                          ack_seen_cycle   [int]          [$];
+  int                              ack_seen_una     [int]          [$];
   longint                          latency_max;
   longint                          latency_sum;
   int                              latency_count;
@@ -240,8 +240,10 @@ module tb #(
         int'(r.psn) != e.psn || int'(r.packet_offset) != e.offset || r.gen != gen_t'(q.gen) ||
         r.release_slots != e.release_slots || int'(r.bind_epoch) != e.bind_epoch) begin
       error($sformatf(
-            {"qp %0d rewind reason %0d WQE %0d slot %0d psn %0h offset %0d release %0d epoch %0d, ",
-             "expected %0d %0d %0d %0h %0d %0d %0d"},
+            {
+              "qp %0d rewind reason %0d WQE %0d slot %0d psn %0h offset %0d release %0d epoch %0d, ",
+              "expected %0d %0d %0d %0h %0d %0d %0d"
+            },
             r.qpn,
             r.reason,
             r.wqe_idx,
@@ -1607,8 +1609,9 @@ module tb #(
     checked++;
     if (elapsed < longint'(ticks) * TIMER_TICK_CYCLES ||
         elapsed > longint'(ticks + 2) * TIMER_TICK_CYCLES) begin
-      error($sformatf("%s: fired after %0d cycles, outside %0d to %0d ticks", text, elapsed, ticks,
-                      ticks + 2));
+      error($sformatf(
+            "%s: fired after %0d cycles, outside %0d to %0d ticks", text, elapsed, ticks, ticks + 2
+            ));
     end
   endfunction
 
@@ -1635,9 +1638,9 @@ module tb #(
 
     // ACK timeouts from a random phase of the tick, codes 1 to 3: ceil(2^(t+3) / 5) ticks
     for (int trial = 0; trial < 6; trial++) begin
-      code = 1 + trial % 3;
+      code  = 1 + trial % 3;
       ticks = ((1 << (code + 3)) + 4) / 5;
-      qpn = qp(150 + trial);
+      qpn   = qp(150 + trial);
       first = $urandom_range(0, 24'hFFFFFF);
       open_qp(qpn, first, 1, code, 7, 7, 4);
       engine.qps.delete(qpn);
@@ -1662,9 +1665,9 @@ module tb #(
     // that passes the NAKed PSN completes 15 WQEs, most of them in drain ops, at a sweep of
     // offsets before the expiry; an expiry that meets the drain waits for the next visit.
     latest = 0;
-    wqes = (WQE_INFLIGHT >= 16) ? 16 : 4;
+    wqes   = (WQE_INFLIGHT >= 16) ? 16 : 4;
     for (int trial = 0; trial < 16; trial++) begin
-      qpn = qp(160);
+      qpn   = qp(160);
       first = $urandom_range(0, 24'hFFFFFF);
       open_qp(qpn, first, 1, 0, 7, 7, 4);
       engine.qps.delete(qpn);
@@ -1685,8 +1688,8 @@ module tb #(
       wait_quiet(10000);
       if (trial != 0) begin
         while (cycle < rsp_cycle[nak_tag] + latest - 10 + trial) @(posedge clk);
-        ack_tag = send_response(qpn, OP_ACKNOWLEDGE, first + wqes - 2, 0, {AETH_ACK, 5'd16},
-                                wqes - 1);
+        ack_tag =
+            send_response(qpn, OP_ACKNOWLEDGE, first + wqes - 2, 0, {AETH_ACK, 5'd16}, wqes - 1);
       end
       wait_rewinds(qpn, rewinds + 1, 40000);
       elapsed = rewind_cycles[qpn][rewinds] - rsp_cycle[nak_tag];
@@ -1702,7 +1705,7 @@ module tb #(
       expect_true(timer_defers > 0, "timer_bound: no expiry met a completion drain");
     end
     ready_pct = saved_ready;
-    gap_pct = saved_gap;
+    gap_pct   = saved_gap;
     foreach (slots[i]) engine.free_slot(slots[i]);
     retire_all();
   endtask
@@ -1719,7 +1722,7 @@ module tb #(
     $display("scenario host_error: payload read errors of request frames");
     saved_auto_err = auto_err;
     auto_err = 1;
-    qpn   = qp(170);
+    qpn = qp(170);
     first = 24'hFFFFFD;
     open_qp(qpn, first, 1, 0, 7, 7, 4);
     engine.qps.delete(qpn);
@@ -1740,16 +1743,16 @@ module tb #(
     wait_quiet(10000);
     host_error_q.push_back('{qpn: qpn_t'(qpn), gen: setups[qpn].gen, psn: wire_psn_t'(first)});
     host_error_q.push_back('{qpn: qpn_t'(qpn), gen: gen_t'(setups[qpn].gen - 1),
-                             psn: wire_psn_t'(retx_model::pm(first + 5))});
+                           psn: wire_psn_t'(retx_model::pm(first + 5))});
     wait_quiet(10000);
     expect_true(count_status(qpn, WC_HOST_ERR) == 0 && !err_due.exists(qpn),
                 "host_error: a late or stale report must not fail the QP");
     // The Send's second packet is cut
     host_error_q.push_back('{qpn: qpn_t'(qpn), gen: setups[qpn].gen,
-                             psn: wire_psn_t'(retx_model::pm(first + 3))});
+                           psn: wire_psn_t'(retx_model::pm(first + 3))});
     wait_quiet(20000);
-    expect_true(count_status(qpn, WC_SUCCESS) == 1 && count_status(qpn, WC_HOST_ERR) == 1 &&
-                count_status(qpn, WC_WR_FLUSH_ERR) == 2,
+    expect_true(count_status(qpn, WC_SUCCESS) == 1 && count_status(qpn, WC_HOST_ERR
+                ) == 1 && count_status(qpn, WC_WR_FLUSH_ERR) == 2,
                 "host_error: one success, the Send with HOST_ERR and two flushed WQEs expected");
     check_settled("host_error");
     auto_err = saved_auto_err;
@@ -1808,7 +1811,9 @@ module tb #(
 
     $display("slice stalls: %0d cycles at the PSN slice, %0d at the state slice", psn_stalls,
              state_stalls);
-    if (only == "all") expect_true(state_stalls > 0, "the state slice never stalled, so the hold path went untested");
+    if (only == "all")
+      expect_true(state_stalls > 0,
+                  "the state slice never stalled, so the hold path went untested");
     if (errors == 0 && checked > 0) begin
       $display("PASS retx: %0d checks, %0d cycles", checked, cycle);
     end else begin

@@ -494,7 +494,7 @@ package tb_retx_peer_pkg;
       if (!qps.exists(int'(r.qpn))) return;
       p = qps[int'(r.qpn)];
       if (r.gen != p.gen) return;
-      p.send_psn = int'(r.psn);
+      p.send_psn   = int'(r.psn);
       p.bind_epoch = int'(r.bind_epoch);
       if (r.release_slots) begin
         from = -1;

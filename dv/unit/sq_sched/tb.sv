@@ -626,7 +626,7 @@ module tb
     rw = '0;
     if (reason == REWIND_TIMEOUT || reason == REWIND_RNR || !ring[qpn][index].bound) begin
       for (int later = index; later < ring[qpn].size(); later++) ring[qpn][later].bound = 1'b0;
-      bind_epoch[qpn] = (bind_epoch[qpn] + 1) % 16;
+      bind_epoch[qpn]  = (bind_epoch[qpn] + 1) % 16;
       rw.release_slots = 1'b1;
     end
     rw.bind_epoch = epoch_t'(bind_epoch[qpn]);
@@ -945,8 +945,9 @@ module tb
     end
     packets_sent++;
     if (int'(desc.gen) != qp_gen[qpn]) begin
-      fail($sformatf("QP %0d PSN %0h sent with generation %0d, expected %0d", qpn, psn, desc.gen,
-                     qp_gen[qpn]));
+      fail($sformatf(
+           "QP %0d PSN %0h sent with generation %0d, expected %0d", qpn, psn, desc.gen, qp_gen[qpn]
+           ));
     end
     if (cycle >= window_start && cycle < window_end) window_packets++;
     if (measure_latency && ring_block_progress[qpn] >= 0) begin
@@ -1594,8 +1595,8 @@ module tb
   task automatic report(input string name);
     $display(
         "[%0d] %s: %0d packets, %0d stale, %0d starts, %0d rebinds (%0d stale), %0d flushed, %0d rewinds, %0d slot checks",
-        cycle, name, packets_sent, packets_stale, starts_seen, rebinds_seen, stale_rebinds, flushes_seen,
-        rewinds_sent, slot_checks);
+        cycle, name, packets_sent, packets_stale, starts_seen, rebinds_seen, stale_rebinds,
+        flushes_seen, rewinds_sent, slot_checks);
   endtask
 
   // Post n WQEs per QP in doorbell batches of up to batch
@@ -1874,7 +1875,7 @@ module tb
     phase_name = name;
     default_knobs();
     // The peer answers nothing while the two QPs fill the pool
-    drop_permille = 1000;
+    drop_permille   = 1000;
     wqe_latency_max = 20;
     reset_all();
     pick_qpns(3, qpns);
@@ -1896,7 +1897,7 @@ module tb
     if (free_slots != PoolSlots) begin
       fail($sformatf("QPs in ERR still hold %0d slots", PoolSlots - free_slots));
     end
-    drop_permille = 20;
+    drop_permille  = 20;
     timeout_cycles = 600;
     open_qp(qpns[2], 3, 4, 9);
     post_and_ring(qpns[2:2], 120, 12, 0);
@@ -2179,12 +2180,12 @@ module tb
     repeat (50) @(posedge clk);
     wait fork;
     if (stale_strobes - stale_before != longint'(old_entries.size())) begin
-      fail($sformatf("%0d stale events counted of %0d", stale_strobes - stale_before,
-                     old_entries.size()));
+      fail($sformatf(
+           "%0d stale events counted of %0d", stale_strobes - stale_before, old_entries.size()));
     end
     drain(400000);
-    $display("[%0d] %s: %0d stale rewinds named old slots, %0d of them refilled by QP %0d",
-             cycle, name, old_entries.size(), refilled, qpns[1]);
+    $display("[%0d] %s: %0d stale rewinds named old slots, %0d of them refilled by QP %0d", cycle,
+             name, old_entries.size(), refilled, qpns[1]);
     if (refilled == 0) fail("no released slot was refilled before the stale rewinds");
     finish_phase(name);
   endtask

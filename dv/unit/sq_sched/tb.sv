@@ -319,6 +319,7 @@ module tb
   longint starts_seen;
   longint rebinds_seen;
   longint stale_rebinds;
+  longint stale_starts;
   longint flushes_seen;
   longint rewinds_sent;
   longint events_seen;
@@ -643,11 +644,23 @@ module tb
     last_progress[qpn] = cycle;
   endtask
 
-  // An ACK or NAK reaches the tracker
+  // The PSN after the newest WQE the tracker has seen start
+  function automatic int started_next(input int qpn);
+    if (ring[qpn].size() == 0) return una[qpn];
+    return pmask(ring[qpn][$].first_psn + ring[qpn][$].packets);
+  endfunction
+
+  // An ACK or NAK reaches the tracker. One past the PSNs of the started WQEs, which a slow start
+  // port lets happen, only updates the LSN, as the tracker does.
   task automatic tracker_ack(input ack_t ack);
     int qpn;
     qpn = ack.qpn;
     if (!qp_live[qpn] || flushing[qpn] || ack.gen != qp_gen[qpn]) return;
+    if (!psn_before(ack.psn, started_next(qpn))) begin
+      lsn[qpn] = pmask(ack.msn + ack.credits);
+      queue_progress(qpn);
+      return;
+    end
     lsn[qpn] = pmask(ack.msn + ack.credits);
     if (ack.kind == AckPlain) begin
       if (!psn_before(ack.psn, una[qpn]) && psn_before(ack.psn, hi_psn[qpn])) begin
@@ -809,6 +822,7 @@ module tb
       ring[qpn].push_back('{idx: next_start[qpn], first_psn: w.first_psn, packets: w.packets,
                           opcode: w.opcode, slot: int'(e.slot),
                           bound: int'(event_in.bind_epoch) == bind_epoch[qpn]});
+      if (int'(event_in.bind_epoch) != bind_epoch[qpn]) stale_starts++;
       next_start[qpn]++;
     end
   endtask
@@ -1594,9 +1608,9 @@ module tb
 
   task automatic report(input string name);
     $display(
-        "[%0d] %s: %0d packets, %0d stale, %0d starts, %0d rebinds (%0d stale), %0d flushed, %0d rewinds, %0d slot checks",
-        cycle, name, packets_sent, packets_stale, starts_seen, rebinds_seen, stale_rebinds,
-        flushes_seen, rewinds_sent, slot_checks);
+        "[%0d] %s: %0d packets, %0d stale, %0d starts (%0d stale), %0d rebinds (%0d stale), %0d flushed, %0d rewinds, %0d slot checks",
+        cycle, name, packets_sent, packets_stale, starts_seen, stale_starts, rebinds_seen,
+        stale_rebinds, flushes_seen, rewinds_sent, slot_checks);
   endtask
 
   // Post n WQEs per QP in doorbell batches of up to batch
@@ -1769,6 +1783,33 @@ module tb
     open_all(qpns, 9);
     post_and_ring(qpns, 60, 12, 0);
     drain(2000000);
+    finish_phase(name);
+  endtask
+
+  // Timeouts while the tracker takes starts slowly: starts and rebinds sent before the scheduler
+  // took a release reach the tracker after it, carry the old bind epoch and must bind nothing
+  task automatic phase_stale_binds(input string name);
+    int qpns[$];
+    longint stale_before;
+    phase_name = name;
+    default_knobs();
+    drop_permille = 60;
+    timeout_cycles = 120;
+    start_ready_percent = 8;
+    link_delay = 5;
+    ack_delay = 5;
+    wqe_latency_max = 30;
+    reset_all();
+    stale_before = stale_rebinds + stale_starts;
+    pick_qpns(6, qpns);
+    open_all(qpns, 9);
+    post_and_ring(qpns, 100, 12, 0);
+    drain(2000000);
+    $display("[%0d] %s: %0d starts and rebinds of an old bind epoch", cycle, name,
+             stale_rebinds + stale_starts - stale_before);
+    if (stale_rebinds + stale_starts == stale_before) begin
+      fail("no start or rebind of an old bind epoch reached the tracker");
+    end
     finish_phase(name);
   endtask
 
@@ -2594,6 +2635,7 @@ module tb
     starts_seen = 0;
     rebinds_seen = 0;
     stale_rebinds = 0;
+    stale_starts = 0;
     flushes_seen = 0;
     rewinds_sent = 0;
     events_seen = 0;
@@ -2616,6 +2658,7 @@ module tb
       phase_faults("seq_naks", 20, 0, 6);
       phase_faults("rnr_timeouts", 15, 60, 6);
     end
+    if (only == "all" || only == "stale_binds") phase_stale_binds("stale_binds");
     if (only == "all" || only == "sqd") phase_sqd("sqd");
     if (only == "all" || only == "pool") phase_pool_pressure("pool_pressure");
     if (only == "all" || only == "flush") phase_flush("err_flush");

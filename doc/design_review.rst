@@ -286,8 +286,9 @@ of the seven were faults and were fixed. The others were already handled, and th
      - Each release moves a bind epoch on in the tracker. Rewinds carry it and a release flag,
        the scheduler stamps starts and rebinds with the epoch of the last release it took, and
        the tracker takes only rebinds of the current epoch, whatever WQE they name.
-     - dv/unit/retx scenarios rebind_epoch and stale_start, and dv/unit/sq_sched phases
-       seq_naks and rnr_timeouts against a tracker model with the same rule
+     - dv/unit/retx scenarios rebind_epoch and stale_start, and dv/unit/sq_sched phase
+       stale_binds (timeouts behind a slow start port, so starts and rebinds of an old bind
+       epoch reach a tracker model with the same rule, and every bound slot is checked)
    * - 3
      - A timeout rewind of the QP's old generation names slot 17, which Modify to RST released
        and another QP's fetch filled. Freeing it again would let a fetch overwrite that WQE.

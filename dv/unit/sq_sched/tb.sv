@@ -1590,7 +1590,8 @@ module tb
               "  loader %0d/%0d segmenter %0d/%0d ending %0d visits %0d/%0d rewinds %0d list %0d",
               dut.loader_valid, dut.loader_qpn, dut.emit_active, dut.emit_qpn, dut.u_emit.ending_q,
               dut.visit_pop_valid, dut.visit_pop_qpn, dut.rewind_pop_valid, dut.active_count);
-          break;
+          // Later phases would only wait out their own limits behind a hang
+          $fatal(1, "FAIL sq_sched: stopped at a hang after %0d errors", errors);
         end
       end
     end
@@ -1782,7 +1783,7 @@ module tb
     pick_qpns(qps, qpns);
     open_all(qpns, 9);
     post_and_ring(qpns, 60, 12, 0);
-    drain(2000000);
+    drain(400000);
     finish_phase(name);
   endtask
 
@@ -1804,7 +1805,7 @@ module tb
     pick_qpns(6, qpns);
     open_all(qpns, 9);
     post_and_ring(qpns, 100, 12, 0);
-    drain(2000000);
+    drain(400000);
     $display("[%0d] %s: %0d starts and rebinds of an old bind epoch", cycle, name,
              stale_rebinds + stale_starts - stale_before);
     if (stale_rebinds + stale_starts == stale_before) begin

@@ -7,32 +7,34 @@ module rcz_tx_output
 #(
     parameter int OUT_DEPTH = 16
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   former_out_valid,
-    input  tx_beat_t               former_out_beat,
-    input  data_t                  former_out_data,
-    input  logic     [        2:0] former_inflight,
-    input  logic                   former_out_icrc_valid,
-    input  logic     [CRC32_W-1:0] former_out_icrc,
-    output logic                   out_credit,
-    output logic                   mac_tx_tvalid,
-    input  logic                   mac_tx_tready,
-    output data_t                  mac_tx_tdata,
-    output keep_t                  mac_tx_tkeep,
-    output logic                   mac_tx_tlast,
-    output logic                   mac_tx_tuser,
-    output tx_beat_t               out_head,
-    output logic                   out_icrc_ready,
-    output logic                   build_csr_tx_frame,
-    output logic                   build_csr_tx_abort,
-    output logic                   build_rresp_done_valid,
-    output qpn_t                   build_rresp_done_qpn,
-    output gen_t                   build_rresp_done_gen,
-    output job_t                   build_rresp_done_job,
-    output logic                   build_rresp_error_valid,
-    output qpn_t                   build_rresp_error_qpn,
-    output gen_t                   build_rresp_error_gen
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      former_out_valid,
+    input  tx_beat_t                  former_out_beat,
+    input  data_t                     former_out_data,
+    input  logic        [        2:0] former_inflight,
+    input  logic                      former_out_icrc_valid,
+    input  logic        [CRC32_W-1:0] former_out_icrc,
+    output logic                      out_credit,
+    output logic                      mac_tx_tvalid,
+    input  logic                      mac_tx_tready,
+    output data_t                     mac_tx_tdata,
+    output keep_t                     mac_tx_tkeep,
+    output logic                      mac_tx_tlast,
+    output logic                      mac_tx_tuser,
+    output tx_beat_t                  out_head,
+    output logic                      out_icrc_ready,
+    output logic                      build_csr_tx_frame,
+    output logic                      build_csr_tx_abort,
+    output logic                      build_rresp_done_valid,
+    output qpn_t                      build_rresp_done_qpn,
+    output gen_t                      build_rresp_done_gen,
+    output job_t                      build_rresp_done_job,
+    output logic                      build_rresp_error_valid,
+    output qpn_t                      build_rresp_error_qpn,
+    output gen_t                      build_rresp_error_gen,
+    output logic                      build_retx_error_valid,
+    output host_error_t               build_retx_error
 );
 
   localparam int BeatW = $bits(tx_beat_t);
@@ -58,6 +60,7 @@ module rcz_tx_output
   /* verilator lint_on UNUSEDSIGNAL */
   data_t                           icrc_lanes;
   logic                            error_end;
+  logic                            request_error_end;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -122,8 +125,10 @@ module rcz_tx_output
   assign mac_tx_tlast = out_head.last;
   assign mac_tx_tuser = out_head.aborted;
 
-  // Report sent frames, and read response frames cut by a payload error
-  assign error_end = transfer && out_head.last && out_head.fault;
+  // Report sent frames, and frames cut by a payload error: Read responses to the read-response
+  // engine, requests to the tracker
+  assign error_end = transfer && out_head.last && out_head.fault && !out_head.request;
+  assign request_error_end = transfer && out_head.last && out_head.fault && out_head.request;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,11 +136,13 @@ module rcz_tx_output
       build_csr_tx_abort <= 1'b0;
       build_rresp_done_valid <= 1'b0;
       build_rresp_error_valid <= 1'b0;
+      build_retx_error_valid <= 1'b0;
     end else begin
       build_csr_tx_frame <= transfer && out_head.last;
       build_csr_tx_abort <= transfer && out_head.last && out_head.aborted;
       build_rresp_done_valid <= transfer && out_head.report;
       build_rresp_error_valid <= error_end;
+      build_retx_error_valid <= request_error_end;
     end
   end
 
@@ -151,6 +158,12 @@ module rcz_tx_output
     if (error_end) begin
       build_rresp_error_qpn <= out_head.qpn;
       build_rresp_error_gen <= out_head.gen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_error_end) begin
+      build_retx_error <= '{qpn: out_head.qpn, gen: out_head.gen, psn: out_head.psn};
     end
   end
 

@@ -32,6 +32,8 @@ module tb #(
   logic                            hdr_valid;
   logic                            hdr_ready;
   rx_rsp_hdr_t                     hdr;
+  logic                            host_error_valid;
+  host_error_t                     host_error;
   logic                            disp_valid;
   logic                            disp_ready;
   disposition_t                    disp;
@@ -66,24 +68,30 @@ module tb #(
   longint                          cycle;
   longint                          seq_next;
   int                              tag_next;
-  longint                          seq_of_tag     [int];
+  longint                          seq_of_tag       [int];
   int                              errors;
-  qp_cfg_t                         cfg_q          [           $];
-  wqe_start_t                      start_q        [           $];
-  rx_rsp_hdr_t                     rsp_q          [           $];
+  qp_cfg_t                         cfg_q            [           $];
+  wqe_start_t                      start_q          [           $];
+  rx_rsp_hdr_t                     rsp_q            [           $];
+  host_error_t                     host_error_q     [           $];
   int                              ready_pct;
   int                              gap_pct;
   bit                              engine_on;
   bit                              auto_err;
-  qp_setup_t                       setups         [int];
-  longint                          err_due        [int];
-  int                              count_total    [NUM_COUNTERS];
-  progress_t                       last_progress  [int];
-  int                              progress_done  [int];
-  int                              progress_reads [int];
-  rewind_t                         rewind_log     [int]          [$];
-  completion_t                     cpl_log        [int]          [$];
-  disposition_t                    disp_seen      [int];
+  qp_setup_t                       setups           [int];
+  longint                          err_due          [int];
+  int                              count_total      [NUM_COUNTERS];
+  progress_t                       last_progress    [int];
+  int                              progress_done    [int];
+  int                              progress_reads   [int];
+  rewind_t                         rewind_log       [int]          [$];
+  longint                          rewind_cycles    [int]          [$];
+  longint                          start_cycle      [int];
+  longint                          rsp_cycle        [int];
+  int                              timer_defers;
+  longint                          timer_pick       [int];
+  completion_t                     cpl_log          [int]          [$];
+  disposition_t                    disp_seen        [int];
   int                              checked;
   int                              quiet_run;
 
@@ -97,8 +105,8 @@ module tb #(
   longint                          measure_last;
   int                              measure_acks;
   int                              measure_starts;
-  longint                          ack_seen_cycle [int]          [$];
-  int                              ack_seen_una   [int]          [$];
+  longint                          ack_seen_cycle   [int]          [$];
+  int                              ack_seen_una     [int]          [$];
   longint                          latency_max;
   longint                          latency_sum;
   int                              latency_count;
@@ -120,6 +128,8 @@ module tb #(
       .rx_retx_hdr_valid        (hdr_valid),
       .retx_rx_hdr_ready        (hdr_ready),
       .rx_retx_hdr              (hdr),
+      .build_retx_error_valid   (host_error_valid),
+      .build_retx_error         (host_error),
       .retx_rx_disp_valid       (disp_valid),
       .rx_retx_disp_ready       (disp_ready),
       .retx_rx_disp             (disp),
@@ -219,6 +229,7 @@ module tb #(
     exp_rewind_t e;
     q = model.get(int'(r.qpn));
     rewind_log[int'(r.qpn)].push_back(r);
+    rewind_cycles[int'(r.qpn)].push_back(cycle);
     if (q.rewinds.size() == 0) begin
       error($sformatf("qp %0d unexpected rewind to %0h reason %0d", r.qpn, r.psn, r.reason));
       return;
@@ -226,20 +237,28 @@ module tb #(
     e = q.rewinds.pop_front();
     checked++;
     if (int'(r.reason) != e.reason || int'(r.wqe_idx) != e.wqe_idx || int'(r.slot) != e.slot ||
-        int'(r.psn) != e.psn || int'(r.packet_offset) != e.offset || r.gen != gen_t'(q.gen)) begin
+        int'(r.psn) != e.psn || int'(r.packet_offset) != e.offset || r.gen != gen_t'(q.gen) ||
+        r.release_slots != e.release_slots || int'(r.bind_epoch) != e.bind_epoch) begin
       error($sformatf(
-            "qp %0d rewind reason %0d WQE %0d slot %0d psn %0h offset %0d, expected %0d %0d %0d %0h %0d",
+            {
+              "qp %0d rewind reason %0d WQE %0d slot %0d psn %0h offset %0d release %0d epoch %0d, ",
+              "expected %0d %0d %0d %0h %0d %0d %0d"
+            },
             r.qpn,
             r.reason,
             r.wqe_idx,
             r.slot,
             r.psn,
             r.packet_offset,
+            r.release_slots,
+            r.bind_epoch,
             e.reason,
             e.wqe_idx,
             e.slot,
             e.psn,
-            e.offset
+            e.offset,
+            e.release_slots,
+            e.bind_epoch
             ));
     end
     engine.on_rewind(r);
@@ -292,12 +311,15 @@ module tb #(
       void'(cfg_q.pop_front());
     end
     if (start_valid && start_ready) begin
+      start_cycle[int'(start_q[0].qpn)] = cycle;
       model.on_start(start_q[0], cycle);
       engine.on_start_taken(start_q[0]);
       if (measure) measure_starts++;
       void'(start_q.pop_front());
     end
+    if (host_error_valid) model.on_host_error(host_error);
     if (hdr_valid && hdr_ready) begin
+      rsp_cycle[int'(rsp_q[0].tag)] = cycle;
       model.on_response(rsp_q[0], cycle, seq_of_tag[int'(rsp_q[0].tag)]);
       if (measure) begin
         if (measure_acks == 0) measure_first = cycle;
@@ -309,6 +331,7 @@ module tb #(
       void'(rsp_q.pop_front());
     end
     if (dut.timer_front_valid && dut.front_timer_ready) begin
+      timer_pick[int'(dut.timer_front_event.qpn)] = cycle;
       model.on_timer(int'(dut.timer_front_event.qpn), dut.timer_front_event.rnr, cycle);
     end
 
@@ -360,6 +383,7 @@ module tb #(
       if (count[i]) count_total[i]++;
     end
     if (dut.front_state_op_valid && !dut.state_front_op_ready) state_stalls++;
+    if (dut.state_mod_valid && dut.u_track.timer_defer) timer_defers++;
     if (dut.front_psn_op_valid && !dut.psn_front_op_ready) psn_stalls++;
   endfunction
 
@@ -439,6 +463,8 @@ module tb #(
       start <= '0;
       hdr_valid <= rsp_q.size() != 0;
       hdr <= (rsp_q.size() != 0) ? rsp_q[0] : '0;
+      host_error_valid <= 1'b0;
+      host_error <= '0;
       disp_ready <= 1'b0;
       progress_ready <= 1'b0;
       rewind_ready <= 1'b0;
@@ -459,6 +485,8 @@ module tb #(
           0, 99
       ) >= gap_pct);
       hdr <= (rsp_q.size() != 0) ? rsp_q[0] : '0;
+      host_error_valid <= host_error_q.size() != 0;
+      host_error <= (host_error_q.size() != 0) ? host_error_q.pop_front() : '0;
       disp_ready <= $urandom_range(0, 99) < ready_pct;
       progress_ready <= $urandom_range(0, 99) < ready_pct;
       rewind_ready <= $urandom_range(0, 99) < ready_pct;
@@ -516,6 +544,7 @@ module tb #(
     return !(cfg_valid || start_valid || hdr_valid || disp_valid || progress_valid ||
              rewind_valid || flushed_valid || cpl_valid || err_valid || drained_valid) &&
         cfg_q.size() == 0 && start_q.size() == 0 && rsp_q.size() == 0 && engine.idle() &&
+        host_error_q.size() == 0 && !host_error_valid &&
         dut.inflight_q == '0 && !dut.drain_front_valid && err_due.size() == 0;
   endfunction
 
@@ -678,6 +707,7 @@ module tb #(
     end
     engine.qps.delete();
     rewind_log.delete();
+    rewind_cycles.delete();
     cpl_log.delete();
   endtask
 
@@ -1217,6 +1247,7 @@ module tb #(
     progress_done.delete();
     progress_reads.delete();
     rewind_log.delete();
+    rewind_cycles.delete();
     cpl_log.delete();
     foreach (count_total[i]) count_total[i] = 0;
 
@@ -1253,11 +1284,14 @@ module tb #(
   // Events the scheduler queued before it saw a rewind that gave slots back
   // ---------------------------------------------------------------------------
 
-  function automatic wqe_start_t new_event(int qpn, bit rebind);
+  // A scheduler that has taken every release stamps the reference model's bind epoch; one that
+  // has not seen the latest release yet stamps the epoch before it
+  function automatic wqe_start_t new_event(int qpn, bit rebind, bit before_release = 1'b0);
     wqe_start_t s;
     s = '0;
     s.qpn = qpn_t'(qpn);
     s.gen = setups[qpn].gen;
+    s.bind_epoch = epoch_t'(model.get(qpn).bind_epoch - int'(before_release));
     s.rebind = rebind;
     return s;
   endfunction
@@ -1362,7 +1396,7 @@ module tb #(
     add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 200);
     start_q.push_back(s);
     wait_rewinds(qpn, 1, 20000);
-    s = new_event(qpn, 0);
+    s = new_event(qpn, 0, 1'b1);
     read_slot = engine.bind_slot(read_buffer);
     slots.push_back(read_slot);
     add_entry(s, read_slot, 1, first + 1, 2, WQE_OP_READ, 300);
@@ -1413,7 +1447,7 @@ module tb #(
     add_entry(s, slots[$], 3, first, 1, WQE_OP_WRITE, 64);
     start_q.push_back(s);
     wait_rewinds(qpn, 2, 20000);
-    s = new_event(qpn, 1);
+    s = new_event(qpn, 1, 1'b1);
     stale_slot = engine.bind_slot(read_buffer);
     slots.push_back(stale_slot);
     add_entry(s, stale_slot, 4, first + 1, 2, WQE_OP_READ, 512);
@@ -1455,7 +1489,7 @@ module tb #(
     wait_quiet(10000);
     void'(send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_RNR_NAK, 5'd1}, 0));
     wait_quiet(10000);
-    s = new_event(qpn, 0);
+    s = new_event(qpn, 0, 1'b1);
     read_slot = engine.bind_slot(read_buffer);
     slots.push_back(read_slot);
     add_entry(s, read_slot, 10, first + 1, 1, WQE_OP_READ, 80);
@@ -1483,14 +1517,259 @@ module tb #(
     retire_all();
   endtask
 
+  // Rebinds after a timeout, keyed on the rewind rather than on the WQE index
+  task automatic scenario_rebind_epoch();
+    wqe_start_t s;
+    int qpn;
+    int first;
+    int slots[$];
+    int tag;
+    int tag_last;
+    longint write_buffer;
+    longint read_buffer;
+    int stale_slot;
+    $display("scenario rebind_epoch: a late ACK after a timeout, two timeouts around a rebind");
+
+    // A timeout rewinds into a Write, the late ACK completes it, and the rebind names the Read
+    // after it
+    qpn   = qp(143);
+    first = 24'h3FFFFE;
+    open_qp(qpn, first, 1, 1, 7, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    write_buffer = buffer();
+    read_buffer = buffer();
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(write_buffer));
+    add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 64);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 1, first + 1, 2, WQE_OP_READ, 300);
+    start_q.push_back(s);
+    wait_rewinds(qpn, 1, 20000);
+    void'(send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_ACK, 5'd16}, 1));
+    wait_quiet(10000);
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 1, first + 1, 2, WQE_OP_READ, 300);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 1);
+    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 2, 44, {AETH_ACK, 5'd16}, 2);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "rebind_epoch: first response after a late ACK");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
+                "rebind_epoch: last response after a late ACK");
+    expect_true(count_status(qpn, WC_SUCCESS) == 2 && count_rewinds(qpn, REWIND_TIMEOUT) == 1,
+                "rebind_epoch: one timeout rewind and two successful WQEs expected");
+    check_settled("rebind_epoch late ACK");
+
+    // A second timeout of the same Read meets the rebind of the first: that rebind's slot went
+    // back with the second rewind and another QP has it now
+    qpn   = qp(144);
+    first = 24'h000100;
+    open_qp(qpn, first, 1, 1, 7, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    read_buffer = buffer();
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 5, first, 2, WQE_OP_READ, 400);
+    start_q.push_back(s);
+    wait_rewinds(qpn, 2, 40000);
+    s = new_event(qpn, 1, 1'b1);
+    stale_slot = engine.bind_slot(read_buffer);
+    slots.push_back(stale_slot);
+    add_entry(s, stale_slot, 5, first, 2, WQE_OP_READ, 400);
+    start_q.push_back(s);
+    reuse_slot(stale_slot);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 0);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_DROP, 0, "rebind_epoch: response through the rebind of the first rewind");
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 5, first, 2, WQE_OP_READ, 400);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 0);
+    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 1, 144, {AETH_ACK, 5'd16}, 1);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "rebind_epoch: first response after the rebind");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
+                "rebind_epoch: last response after the rebind");
+    expect_true(count_status(qpn, WC_SUCCESS) == 1 && count_rewinds(qpn, REWIND_TIMEOUT) == 2,
+                "rebind_epoch: two timeout rewinds and one successful Read expected");
+    check_settled("rebind_epoch two timeouts");
+    foreach (slots[i]) engine.free_slot(slots[i]);
+    retire_all();
+  endtask
+
+  // A timer fires between T and T + 2 ticks after its last restart, where T is its wait in ticks
+  function automatic void expect_fire(longint elapsed, int ticks, string text);
+    checked++;
+    if (elapsed < longint'(ticks) * TIMER_TICK_CYCLES ||
+        elapsed > longint'(ticks + 2) * TIMER_TICK_CYCLES) begin
+      error($sformatf(
+            "%s: fired after %0d cycles, outside %0d to %0d ticks", text, elapsed, ticks, ticks + 2
+            ));
+    end
+  endfunction
+
+  task automatic scenario_timer_bound();
+    wqe_start_t s;
+    int qpn;
+    int first;
+    int code;
+    int ticks;
+    int slots[$];
+    int nak_tag;
+    int ack_tag;
+    int rewinds;
+    longint latest;
+    longint elapsed;
+    int saved_ready;
+    int saved_gap;
+    int wqes;
+    $display("scenario timer_bound: ACK timeouts and RNR waits against their tick bound");
+    saved_ready = ready_pct;
+    saved_gap = gap_pct;
+    ready_pct = 100;
+    gap_pct = 0;
+
+    // ACK timeouts from a random phase of the tick, codes 1 to 3: ceil(2^(t+3) / 5) ticks
+    for (int trial = 0; trial < 6; trial++) begin
+      code  = 1 + trial % 3;
+      ticks = ((1 << (code + 3)) + 4) / 5;
+      qpn   = qp(150 + trial);
+      first = $urandom_range(0, 24'hFFFFFF);
+      open_qp(qpn, first, 1, code, 7, 7, 4);
+      engine.qps.delete(qpn);
+      wait_quiet(10000);
+      repeat ($urandom_range(0, TIMER_TICK_CYCLES - 1)) @(posedge clk);
+      rewinds = rewind_log.exists(qpn) ? rewind_log[qpn].size() : 0;
+      s = new_event(qpn, 0);
+      slots.push_back(engine.bind_slot(buffer()));
+      add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 64);
+      start_q.push_back(s);
+      wait_rewinds(qpn, rewinds + 1, 40000);
+      elapsed = rewind_cycles[qpn][rewinds] - start_cycle[qpn];
+      expect_fire(elapsed, ticks, $sformatf("timer_bound: ACK timeout code %0d", code));
+      void'(send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_ACK, 5'd16}, 1));
+      wait_quiet(10000);
+      check_settled("timer_bound ACK timeout");
+      foreach (slots[i]) engine.free_slot(slots[i]);
+      slots.delete();
+    end
+
+    // RNR waits of code 1 (4 ticks), each at the same phase of the tick and the scan. An ACK
+    // that passes the NAKed PSN completes 15 WQEs, most of them in drain ops, at a sweep of
+    // offsets before the expiry; an expiry that meets the drain waits for the next visit.
+    latest = 0;
+    wqes   = (WQE_INFLIGHT >= 16) ? 16 : 4;
+    for (int trial = 0; trial < 16; trial++) begin
+      qpn   = qp(160);
+      first = $urandom_range(0, 24'hFFFFFF);
+      open_qp(qpn, first, 1, 0, 7, 7, 4);
+      engine.qps.delete(qpn);
+      wait_quiet(10000);
+      for (int group = 0; group < wqes / 4; group++) begin
+        s = new_event(qpn, 0);
+        for (int index = 0; index < 4; index++) begin
+          slots.push_back(engine.bind_slot(buffer()));
+          add_entry(s, slots[$], group * 4 + index, first + group * 4 + index, 1, WQE_OP_WRITE, 64);
+        end
+        start_q.push_back(s);
+      end
+      wait_quiet(10000);
+      // The same phase of the tick and the scan each time, so the expiry comes at the same offset
+      while (dut.u_timer.phase_q != '0) @(posedge clk);
+      rewinds = rewind_log.exists(qpn) ? rewind_log[qpn].size() : 0;
+      nak_tag = send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_RNR_NAK, 5'd1}, 0);
+      wait_quiet(10000);
+      if (trial != 0) begin
+        while (cycle < rsp_cycle[nak_tag] + latest - 10 + trial) @(posedge clk);
+        ack_tag =
+            send_response(qpn, OP_ACKNOWLEDGE, first + wqes - 2, 0, {AETH_ACK, 5'd16}, wqes - 1);
+      end
+      wait_rewinds(qpn, rewinds + 1, 40000);
+      elapsed = rewind_cycles[qpn][rewinds] - rsp_cycle[nak_tag];
+      if (trial == 0) latest = timer_pick[qpn] - rsp_cycle[nak_tag];
+      expect_fire(elapsed, 4, "timer_bound: RNR wait code 1");
+      wait_quiet(10000);
+      foreach (slots[i]) engine.free_slot(slots[i]);
+      slots.delete();
+    end
+    $display("  timer_bound: %0d expiries met a completion drain", timer_defers);
+    // A ring of four completes everything in the ACK's own op, so no drain is left to meet
+    if (WQE_INFLIGHT >= 16) begin
+      expect_true(timer_defers > 0, "timer_bound: no expiry met a completion drain");
+    end
+    ready_pct = saved_ready;
+    gap_pct   = saved_gap;
+    foreach (slots[i]) engine.free_slot(slots[i]);
+    retire_all();
+  endtask
+
+  // A payload read error in a started request frame: that WQE completes with HOST_ERR, the QP
+  // goes to ERR and the rest flush in order. A report for an acknowledged PSN or an older
+  // generation changes nothing.
+  task automatic scenario_host_error();
+    wqe_start_t s;
+    int qpn;
+    int first;
+    int slots[$];
+    bit saved_auto_err;
+    $display("scenario host_error: payload read errors of request frames");
+    saved_auto_err = auto_err;
+    auto_err = 1;
+    qpn = qp(170);
+    first = 24'hFFFFFD;
+    open_qp(qpn, first, 1, 0, 7, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 0, first, 2, WQE_OP_WRITE, 400);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 1, first + 2, 3, WQE_OP_SEND, 700);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 2, first + 5, 1, WQE_OP_WRITE, 64);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 3, first + 6, 2, WQE_OP_WRITE, 300);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    // The first Write is acknowledged, so an error report for it is late and ignored
+    void'(send_response(qpn, OP_ACKNOWLEDGE, first + 1, 0, {AETH_ACK, 5'd16}, 1));
+    wait_quiet(10000);
+    host_error_q.push_back('{qpn: qpn_t'(qpn), gen: setups[qpn].gen, psn: wire_psn_t'(first)});
+    host_error_q.push_back('{qpn: qpn_t'(qpn), gen: gen_t'(setups[qpn].gen - 1),
+                           psn: wire_psn_t'(retx_model::pm(first + 5))});
+    wait_quiet(10000);
+    expect_true(count_status(qpn, WC_HOST_ERR) == 0 && !err_due.exists(qpn),
+                "host_error: a late or stale report must not fail the QP");
+    // The Send's second packet is cut
+    host_error_q.push_back('{qpn: qpn_t'(qpn), gen: setups[qpn].gen,
+                           psn: wire_psn_t'(retx_model::pm(first + 3))});
+    wait_quiet(20000);
+    expect_true(count_status(qpn, WC_SUCCESS) == 1 && count_status(qpn, WC_HOST_ERR
+                ) == 1 && count_status(qpn, WC_WR_FLUSH_ERR) == 2,
+                "host_error: one success, the Send with HOST_ERR and two flushed WQEs expected");
+    check_settled("host_error");
+    auto_err = saved_auto_err;
+    foreach (slots[i]) engine.free_slot(slots[i]);
+    retire_all();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
 
   initial begin
+    string only;
     model = new();
     engine = new();
     cycle = 0;
+    timer_defers = 0;
     seq_next = 1;
     tag_next = 0;
     errors = 0;
@@ -1510,25 +1789,31 @@ module tb #(
     $display("tracker init done at cycle %0d (NUM_QP %0d, WQE_INFLIGHT %0d)", cycle, NUM_QP,
              WQE_INFLIGHT);
 
-    scenario_traffic();
-    scenario_nak_mid();
-    scenario_lost_read();
-    scenario_ghost();
-    scenario_flush();
-    scenario_error_nak();
-    scenario_retry();
-    scenario_rnr();
-    scenario_lost_ack();
-    scenario_stale_start();
-    scenario_sqd();
-    scenario_reset();
-    scenario_lossy();
-    scenario_rate();
-    scenario_hard_reset();
+    if (!$value$plusargs("scenario=%s", only)) only = "all";
+    if (only == "all" || only == "traffic") scenario_traffic();
+    if (only == "all" || only == "nak_mid") scenario_nak_mid();
+    if (only == "all" || only == "lost_read") scenario_lost_read();
+    if (only == "all" || only == "ghost") scenario_ghost();
+    if (only == "all" || only == "flush") scenario_flush();
+    if (only == "all" || only == "error_nak") scenario_error_nak();
+    if (only == "all" || only == "retry") scenario_retry();
+    if (only == "all" || only == "rnr") scenario_rnr();
+    if (only == "all" || only == "lost_ack") scenario_lost_ack();
+    if (only == "all" || only == "stale_start") scenario_stale_start();
+    if (only == "all" || only == "rebind_epoch") scenario_rebind_epoch();
+    if (only == "all" || only == "timer_bound") scenario_timer_bound();
+    if (only == "all" || only == "host_error") scenario_host_error();
+    if (only == "all" || only == "sqd") scenario_sqd();
+    if (only == "all" || only == "reset") scenario_reset();
+    if (only == "all" || only == "lossy") scenario_lossy();
+    if (only == "all" || only == "rate") scenario_rate();
+    if (only == "all" || only == "hard_reset") scenario_hard_reset();
 
     $display("slice stalls: %0d cycles at the PSN slice, %0d at the state slice", psn_stalls,
              state_stalls);
-    expect_true(state_stalls > 0, "the state slice never stalled, so the hold path went untested");
+    if (only == "all")
+      expect_true(state_stalls > 0,
+                  "the state slice never stalled, so the hold path went untested");
     if (errors == 0 && checked > 0) begin
       $display("PASS retx: %0d checks, %0d cycles", checked, cycle);
     end else begin

@@ -34,11 +34,12 @@ The table says what has been run and what has not.
        runs make test. All 13 RTL unit testbenches are listed for make mutants, which a unit
        joins when its own tests first pass.
    * - bound checkers
-     - 14 exist in rtl/check, one per unit and wrapper that has a testbench or sits in one.
-       Each unit testbench binds the checkers of everything it contains.
+     - 15 exist in rtl/check, one per unit and wrapper that has a testbench or sits in one, and
+       a second one for the tracker's completion order. Each unit testbench binds the checkers
+       of everything it contains.
    * - proofs
-     - Five of the six required properties exist in formal/, with cover searches. make formal
-       runs them as part of make ci.
+     - All six required properties exist in formal/, with cover searches. make formal runs them
+       as part of make ci. Five are unbounded and the completion proof is bounded.
    * - protocol models
      - Both Murphi models exist in model/. make model runs them outside CI, and their results
        are recorded in the README of model/.
@@ -438,9 +439,11 @@ Proofs
 ------
 
 make formal runs every .sby file in formal/. A proof that ends undecided fails, and each bounded
-proof or cover search states its depth. The slice and responder properties are also concurrent
-assertions in rcz_qpc_slice_chk and rcz_resp_chk, so every simulation of those units checks
-them.
+proof or cover search states its depth. The slice, responder, scheduler and completion
+properties are also concurrent assertions in rcz_qpc_slice_chk, rcz_resp_chk, rcz_sq_sched_chk
+and rcz_retx_compl_chk, so every simulation of those units, and every top-level test, checks
+them. The PSN comparison has no simulation assertion of its own, because its functions have no
+state and the proof covers every input.
 
 .. list-table::
    :header-rows: 1
@@ -467,9 +470,13 @@ them.
      - exists
    * - no completion precedes an ACK or MSN covering the WQE's last PSN, and completions leave in
        SSN order
-     - rcz_retx
-     - bounded, depth to be stated
-     - planned
+     - rcz_retx front, PSN ring, state stage and output queues at 4 QPs and 4 WQEs in flight,
+       over the serial read-modify-write, checked where completions enter the completion queue
+       (retx_compl.sby). The completion queue's own order is checked only in simulation.
+     - bounded, 10 cycles (BMC), which checks the completions of steps 8 and 9 only. A cover
+       search to depth 12 (retx_compl_cover.sby) reaches success completions of a Write, a
+       Send and a Read, a third completion in order, a flush and a WQE across the PSN wrap
+     - exists
    * - no new Send is started past LSN, except the credit probe
      - rcz_sq_sched segmenter at the start decision (sq_lsn_gate.sby) and the modify stage's
        SSN, start count and LSN bookkeeping at 4 QPs (sq_lsn.sby)
@@ -603,8 +610,11 @@ survives, or if more than two rows are waived.
 The table dv/mutants/table.csv holds each row's file, line, kind, operator, old text, new text and
 catching test. It has 31 rows. One left it because it does not build, so 30 are active, 15 in
 control logic and 15 in data. Two of them are waived as equivalent, each with its reason in the
-table. A row leaves the table only if it does not build or its line is gone, and later draws only
-add rows. A survivor gets a new test or is proved equivalent with eqy or mcy. make ci runs every
+table. make mutants-equiv (dv/mutants/equiv.py) applies each waived row to a copy and compares
+it with the original in eqy, M29 in rcz_csr and M15 in the responder's modify stage over a
+serial row store. Neither run has finished yet, so both waivers still rest on their reasons. A
+row leaves the table only if it does not build or its line is gone, and later draws only add
+rows. A survivor gets a new test or is proved equivalent with eqy or mcy. make ci runs every
 active row, because all 13 RTL unit testbenches are listed. The results of the runs are not
 kept in the repository.
 
@@ -637,6 +647,10 @@ Make targets
      - the active rows of the mutant table
      - make ci
      - exists
+   * - mutants-equiv
+     - eqy equivalence of the waived mutant rows
+     - by hand, outside CI
+     - exists, not run to completion
    * - formal
      - every proof and cover search in formal/
      - by hand, CI once every unit runs at the top level

@@ -1137,7 +1137,8 @@ error found while the QP is already in ERR or RST raises no further event.
 Counters
 ~~~~~~~~
 
-Each counter is 32 bits, wraps, and is cleared only by reset.
+Each counter is 32 bits, wraps, and is cleared only by reset. Every event counts, also when
+several units count events of one kind in the same cycle.
 
 .. list-table::
    :header-rows: 1

@@ -6,59 +6,61 @@ module rcz_csr
     parameter int NUM_QP = NUM_QP_DEFAULT,
     parameter int PMTU_MAX = PMTU_MAX_DEFAULT,
     parameter int WQE_INFLIGHT = WQE_INFLIGHT_DEFAULT,
-    parameter int NUM_EVENT_PORTS = 3
+    parameter int NUM_EVENT_PORTS = 3,
+    parameter int NUM_COUNT_SOURCES = 1
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               s_axil_awvalid,
-    output logic                               s_axil_awready,
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   s_axil_awvalid,
+    output logic                                                   s_axil_awready,
     // Byte offsets within a register and the protection bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [               15:0] s_axil_awaddr,
-    input  logic         [                2:0] s_axil_awprot,
+    input  logic         [                 15:0]                   s_axil_awaddr,
+    input  logic         [                  2:0]                   s_axil_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                               s_axil_wvalid,
-    output logic                               s_axil_wready,
-    input  logic         [               31:0] s_axil_wdata,
-    input  logic         [                3:0] s_axil_wstrb,
-    output logic                               s_axil_bvalid,
-    input  logic                               s_axil_bready,
-    output logic         [                1:0] s_axil_bresp,
-    input  logic                               s_axil_arvalid,
-    output logic                               s_axil_arready,
+    input  logic                                                   s_axil_wvalid,
+    output logic                                                   s_axil_wready,
+    input  logic         [                 31:0]                   s_axil_wdata,
+    input  logic         [                  3:0]                   s_axil_wstrb,
+    output logic                                                   s_axil_bvalid,
+    input  logic                                                   s_axil_bready,
+    output logic         [                  1:0]                   s_axil_bresp,
+    input  logic                                                   s_axil_arvalid,
+    output logic                                                   s_axil_arready,
     // Byte offsets within a register and the protection bits are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [               15:0] s_axil_araddr,
-    input  logic         [                2:0] s_axil_arprot,
+    input  logic         [                 15:0]                   s_axil_araddr,
+    input  logic         [                  2:0]                   s_axil_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                               s_axil_rvalid,
-    input  logic                               s_axil_rready,
-    output logic         [               31:0] s_axil_rdata,
-    output logic         [                1:0] s_axil_rresp,
-    output global_cfg_t                        csr_all_cfg,
-    output logic                               csr_sched_sq_db_valid,
-    input  logic                               sched_csr_sq_db_ready,
-    output doorbell_t                          csr_sched_sq_db,
-    output logic                               csr_resp_rq_db_valid,
-    input  logic                               resp_csr_rq_db_ready,
-    output doorbell_t                          csr_resp_rq_db,
-    output logic                               csr_qpc_cmd_valid,
-    input  logic                               qpc_csr_cmd_ready,
-    output cmd_req_t                           csr_qpc_cmd,
-    input  logic                               qpc_csr_rsp_valid,
-    input  cmd_rsp_t                           qpc_csr_rsp,
-    input  logic                               qpc_csr_init_busy,
-    input  logic         [   NUM_COUNTERS-1:0] unit_csr_count,
-    input  logic         [NUM_EVENT_PORTS-1:0] unit_csr_event_valid,
-    output logic         [NUM_EVENT_PORTS-1:0] csr_unit_event_ready,
-    input  async_event_t [NUM_EVENT_PORTS-1:0] unit_csr_event,
-    input  logic                               unit_csr_fatal_set,
-    output logic                               irq
+    output logic                                                   s_axil_rvalid,
+    input  logic                                                   s_axil_rready,
+    output logic         [                 31:0]                   s_axil_rdata,
+    output logic         [                  1:0]                   s_axil_rresp,
+    output global_cfg_t                                            csr_all_cfg,
+    output logic                                                   csr_sched_sq_db_valid,
+    input  logic                                                   sched_csr_sq_db_ready,
+    output doorbell_t                                              csr_sched_sq_db,
+    output logic                                                   csr_resp_rq_db_valid,
+    input  logic                                                   resp_csr_rq_db_ready,
+    output doorbell_t                                              csr_resp_rq_db,
+    output logic                                                   csr_qpc_cmd_valid,
+    input  logic                                                   qpc_csr_cmd_ready,
+    output cmd_req_t                                               csr_qpc_cmd,
+    input  logic                                                   qpc_csr_rsp_valid,
+    input  cmd_rsp_t                                               qpc_csr_rsp,
+    input  logic                                                   qpc_csr_init_busy,
+    input  logic         [NUM_COUNT_SOURCES-1:0][NUM_COUNTERS-1:0] unit_csr_count,
+    input  logic         [  NUM_EVENT_PORTS-1:0]                   unit_csr_event_valid,
+    output logic         [  NUM_EVENT_PORTS-1:0]                   csr_unit_event_ready,
+    input  async_event_t [  NUM_EVENT_PORTS-1:0]                   unit_csr_event,
+    input  logic                                                   unit_csr_fatal_set,
+    output logic                                                   irq
 );
 
   localparam int EventDepth = 64;
   localparam int EventCountW = $clog2(EventDepth + 1);
   localparam int EventPortW = (NUM_EVENT_PORTS > 1) ? $clog2(NUM_EVENT_PORTS) : 1;
+  localparam int CountStepW = $clog2(NUM_COUNT_SOURCES + 1);
   localparam int WordW = 14;
   localparam logic [31:0] IdValue = 32'h52435A01;
   localparam logic [1:0] RespOkay = 2'b00;
@@ -137,6 +139,9 @@ module rcz_csr
   if (NUM_EVENT_PORTS < 1) begin : g_bad_event_ports
     $error("NUM_EVENT_PORTS must be at least 1");
   end
+  if (NUM_COUNT_SOURCES < 1) begin : g_bad_count_sources
+    $error("NUM_COUNT_SOURCES must be at least 1");
+  end
 
   localparam logic [31:0] CapsValue = {
     8'd0, 8'(POOL_SLOTS / 16), 8'(WQE_INFLIGHT), 1'b0, 3'($clog2(PMTU_MAX) - 7), 4'($clog2(NUM_QP))
@@ -211,6 +216,8 @@ module rcz_csr
   doorbell_t                          rq_db_q;
 
   logic         [          CNT_W-1:0] counter_q          [NUM_COUNTERS];
+  logic         [     CountStepW-1:0] count_step         [NUM_COUNTERS];
+  logic         [     CountStepW-1:0] count_step_q       [NUM_COUNTERS];
 
   logic         [NUM_EVENT_PORTS-1:0] event_grant;
   logic                               event_take;
@@ -549,12 +556,29 @@ module rcz_csr
   assign csr_resp_rq_db = rq_db_q;
 
   // Count strobes, each counter on its own
+  // Several sources can strobe one counter in a cycle. Their number is registered first and
+  // added a cycle later, so no event is lost and the adder sees a short operand.
   for (genvar index = 0; index < NUM_COUNTERS; index++) begin : g_counter
+    always_comb begin
+      count_step[index] = '0;
+      for (int source = 0; source < NUM_COUNT_SOURCES; source++) begin
+        count_step[index] = count_step[index] + CountStepW'(unit_csr_count[source][index]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_step_q[index] <= '0;
+      end else begin
+        count_step_q[index] <= count_step[index];
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         counter_q[index] <= '0;
-      end else if (unit_csr_count[index]) begin
-        counter_q[index] <= counter_q[index] + 1'b1;
+      end else if (count_step_q[index] != '0) begin
+        counter_q[index] <= counter_q[index] + CNT_W'(count_step_q[index]);
       end
     end
   end

@@ -108,6 +108,16 @@ module rcz_top
   localparam int EventDmaWr = 2;
   localparam int EventPorts = 3;
 
+  // Counter strobe sources
+  localparam int CountCommon = 0;
+  localparam int CountQpc = 1;
+  localparam int CountRx = 2;
+  localparam int CountResp = 3;
+  localparam int CountRetx = 4;
+  localparam int CountCq = 5;
+  localparam int CountDmaWr = 6;
+  localparam int CountSources = 7;
+
   // Check parameters
   if (NUM_QP < NUM_QP_MIN || NUM_QP > NUM_QP_MAX || (NUM_QP & (NUM_QP - 1)) != 0) begin : g_bad_qp
     $error("NUM_QP must be a power of two from 64 to 4096");
@@ -145,7 +155,7 @@ module rcz_top
   cmd_rsp_t                                                qpc_csr_rsp;
   logic                                                    qpc_csr_init_busy;
   logic                                                    qpc_csr_stale_event;
-  logic           [   NUM_COUNTERS-1:0]                    unit_csr_count;
+  logic           [   CountSources-1:0][ NUM_COUNTERS-1:0] unit_csr_count;
   logic           [     EventPorts-1:0]                    unit_csr_event_valid;
   logic           [     EventPorts-1:0]                    csr_unit_event_ready;
   async_event_t   [     EventPorts-1:0]                    unit_csr_event;
@@ -293,6 +303,7 @@ module rcz_top
   logic                                                    dma_wr_csr_fatal_set;
   logic           [   NUM_COUNTERS-1:0]                    dma_wr_csr_count;
   logic           [   NUM_COUNTERS-1:0]                    unit_strobe_count;
+  logic           [   NUM_COUNTERS-1:0]                    qpc_strobe_count;
 
   // Gather counter strobes
   always_comb begin
@@ -301,22 +312,36 @@ module rcz_top
     unit_strobe_count[CNT_TX_ABORTS]      = build_csr_tx_abort;
     unit_strobe_count[CNT_TX_STALE_DROPS] = build_csr_tx_stale_drop;
     unit_strobe_count[CNT_SQ_DB_REFUSED]  = sched_csr_db_refused;
-    unit_strobe_count[CNT_STALE_EVENTS]   = sched_csr_stale_event || qpc_csr_stale_event;
+    unit_strobe_count[CNT_STALE_EVENTS]   = sched_csr_stale_event;
     unit_strobe_count[CNT_HOST_RD_ERRS]   = dma_rd_csr_error;
   end
 
-  // Several units may strobe one counter in the same cycle; the counter then steps once.
-  assign unit_csr_count = unit_strobe_count | rx_csr_count | resp_csr_count | retx_csr_count |
-      cq_csr_count | dma_wr_csr_count;
+  always_comb begin
+    qpc_strobe_count                   = '0;
+    qpc_strobe_count[CNT_STALE_EVENTS] = qpc_csr_stale_event;
+  end
+
+  // Hand each source to the counters on its own, so strobes of one cycle all count
+  always_comb begin
+    unit_csr_count              = '0;
+    unit_csr_count[CountCommon] = unit_strobe_count;
+    unit_csr_count[CountQpc]    = qpc_strobe_count;
+    unit_csr_count[CountRx]     = rx_csr_count;
+    unit_csr_count[CountResp]   = resp_csr_count;
+    unit_csr_count[CountRetx]   = retx_csr_count;
+    unit_csr_count[CountCq]     = cq_csr_count;
+    unit_csr_count[CountDmaWr]  = dma_wr_csr_count;
+  end
 
   // Hold receive and commands until every table has been swept
   assign init_busy = qpc_csr_init_busy || build_init_busy;
 
   rcz_csr #(
-      .NUM_QP         (NUM_QP),
-      .PMTU_MAX       (PMTU_MAX),
-      .WQE_INFLIGHT   (WQE_INFLIGHT),
-      .NUM_EVENT_PORTS(EventPorts)
+      .NUM_QP           (NUM_QP),
+      .PMTU_MAX         (PMTU_MAX),
+      .WQE_INFLIGHT     (WQE_INFLIGHT),
+      .NUM_EVENT_PORTS  (EventPorts),
+      .NUM_COUNT_SOURCES(CountSources)
   ) u_csr (
       .clk                  (clk),
       .rst_n                (rst_sync_n),

@@ -9,6 +9,8 @@ module tb;
   localparam int NumCfgPorts = 5;
   localparam int NumErrPorts = 4;
   localparam int NumEventPorts = 3;
+  localparam int TbCountSources = 3;
+  localparam int NumCountSources = TbCountSources + 1;
   localparam int WriteCountW = 16;
   localparam int OwnerDelayMax = 6;
   localparam int MrDelayMax = 8;
@@ -67,8 +69,8 @@ module tb;
   cmd_rsp_t qpc_csr_rsp;
   logic qpc_csr_init_busy;
   logic qpc_csr_stale_event;
-  logic [NUM_COUNTERS-1:0] tb_count;
-  logic [NUM_COUNTERS-1:0] unit_csr_count;
+  logic [TbCountSources-1:0][NUM_COUNTERS-1:0] tb_count;
+  logic [NumCountSources-1:0][NUM_COUNTERS-1:0] unit_csr_count;
   logic [NumEventPorts-1:0] unit_csr_event_valid;
   logic [NumEventPorts-1:0] csr_unit_event_ready;
   async_event_t [NumEventPorts-1:0] unit_csr_event;
@@ -104,13 +106,14 @@ module tb;
   qpn_t rx_qpc_state_qpn;
   rx_state_t qpc_rx_state;
 
-  assign unit_csr_count = tb_count | (NUM_COUNTERS'(qpc_csr_stale_event) << StaleCounter);
+  assign unit_csr_count = {tb_count, NUM_COUNTERS'(qpc_csr_stale_event) << StaleCounter};
   assign unit_csr_event_valid = {tb_event_valid, qpc_csr_event_valid};
   assign unit_csr_event = {tb_event, qpc_csr_event};
 
   rcz_csr #(
-      .NUM_QP         (NUM_QP),
-      .NUM_EVENT_PORTS(NumEventPorts)
+      .NUM_QP           (NUM_QP),
+      .NUM_EVENT_PORTS  (NumEventPorts),
+      .NUM_COUNT_SOURCES(NumCountSources)
   ) u_csr (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -1604,20 +1607,41 @@ module tb;
     $display("[%0d] counters, event FIFO overflow, fatal status and irq", cycle);
     repeat (500) begin
       @(negedge clk);
-      tb_count = NUM_COUNTERS'({$urandom, $urandom});
-      tb_count[StaleCounter] = 1'b0;
-      for (int index = 0; index < NUM_COUNTERS; index++) begin
-        if (tb_count[index]) strobe_count[index]++;
+      for (int source = 0; source < TbCountSources; source++) begin
+        tb_count[source] = NUM_COUNTERS'({$urandom, $urandom});
       end
+      count_strobes();
     end
     @(negedge clk);
     tb_count = '0;
-    strobe_count[StaleCounter] = longint'(model.stale_count);
-    for (int index = 0; index < NUM_COUNTERS; index++) begin
-      reg_expect(RegCounterBase + 4 * index, 32'(strobe_count[index]), $sformatf(
-                 "counter %0d", index));
-    end
+    check_counters("random strobes");
 
+    // Every source on one counter in every cycle, beside stale errors from the command engine
+    for (int round = 0; round < 3; round++) begin
+      int target;
+      target = round == 0 ? StaleCounter : $urandom_range(NUM_COUNTERS - 1);
+      fork
+        begin
+          repeat (200) begin
+            @(negedge clk);
+            tb_count = '0;
+            for (int source = 0; source < TbCountSources; source++) begin
+              tb_count[source][target] = 1'b1;
+              tb_count[source] |= NUM_COUNTERS'({$urandom, $urandom} & {$urandom, $urandom});
+            end
+            count_strobes();
+          end
+          @(negedge clk);
+          tb_count = '0;
+        end
+        // QP0 and QP1 are never allocated, so their errors are stale
+        for (int index = 0; index < 6; index++) begin
+          send_error($urandom_range(NumErrPorts - 1), index % 2, 0, ERR_CAUSE_BAD_RESP);
+        end
+      join
+      repeat (SettleCycles) @(negedge clk);
+      check_counters($sformatf("same-cycle strobes on counter %0d", target));
+    end
     // Interrupt follows the FIFO and the fatal status only when enabled
     drain_events("before the FIFO test");
     reg_write(RegControl, 0);
@@ -1659,6 +1683,26 @@ module tb;
     check(data == 32'h0000_0040, $sformatf("EVENT_COUNT 0x%08x after the read", data));
     drain_events("overflow");
     reg_write(RegControl, 32'h2, 4'h1);
+  endtask
+
+  // Add this cycle's strobes of every testbench source to the model
+  function automatic void count_strobes();
+    for (int source = 0; source < TbCountSources; source++) begin
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        if (tb_count[source][index]) strobe_count[index]++;
+      end
+    end
+  endfunction
+
+  // Compare every counter; the stale counter also counts the engine's stale errors
+  task automatic check_counters(input string what);
+    longint expected;
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
+      expected = strobe_count[index];
+      if (index == StaleCounter) expected += longint'(model.stale_count);
+      reg_expect(RegCounterBase + 4 * index, 32'(expected), $sformatf("%s: counter %0d", what, index
+                 ));
+    end
   endtask
 
   task automatic push_tb_event(input int port, input int code, input int qpn);

@@ -31,6 +31,13 @@ module tb
   localparam int NakInvalid = 3;
   localparam int NakAccess = 4;
 
+  // AETH syndromes and receive completion codes as the specification writes them
+  localparam logic [7:0] SyndromeInvalidRequest = 8'h61;
+  localparam logic [7:0] SyndromeRemoteAccess = 8'h62;
+  localparam int StatusNone = -1;
+  localparam int StatusLocLen = 1;
+  localparam int StatusFlush = 5;
+
   localparam int MsgNone = 0;
   localparam int MsgSend = 1;
   localparam int MsgWrite = 2;
@@ -283,6 +290,10 @@ module tb
   int                 seen_seq_naks;
   int                 seen_rnr_naks;
   int                 seen_fatal_naks;
+  logic        [ 7:0] nak_log           [       Slots] [$];
+  err_cause_e         cause_log         [       Slots] [$];
+  int                 status_log        [       Slots] [$];
+  gen_t               status_gen_log    [       Slots] [$];
   int                 counted           [NUM_COUNTERS];
   int                 cmp_received      [       Slots];
   int                 disp_kinds        [           3];
@@ -1291,8 +1302,13 @@ module tb
         AETH_ACK: seen_acks++;
         AETH_RNR_NAK: seen_rnr_naks++;
         default: begin
-          if (resp_build_ack.syndrome[4:0] == NAK_PSN_SEQ_ERR) seen_seq_naks++;
-          else seen_fatal_naks++;
+          if (resp_build_ack.syndrome[4:0] == NAK_PSN_SEQ_ERR) begin
+            seen_seq_naks++;
+          end else begin
+            seen_fatal_naks++;
+            slot = slot_of(resp_build_ack.qpn);
+            if (slot >= 0) nak_log[slot].push_back(resp_build_ack.syndrome);
+          end
         end
       endcase
       check_ack(resp_build_ack);
@@ -1363,6 +1379,10 @@ module tb
     // Completions
     if (resp_cq_cmp_valid && cq_resp_cmp_ready) begin
       slot = slot_of(resp_cq_cmp.qpn);
+      if (slot >= 0) begin
+        status_log[slot].push_back(int'(resp_cq_cmp.status));
+        status_gen_log[slot].push_back(resp_cq_cmp.gen);
+      end
       if (slot >= 0 && opt_cmp[slot].size() > 0 && resp_cq_cmp.gen == opt_cmp[slot][0].gen) begin
         // Flush completions cut short by a row reset leave as an in-order prefix
         if (opt_cmp[slot][0] != resp_cq_cmp) begin
@@ -1404,6 +1424,7 @@ module tb
     // QP errors
     if (resp_qpc_err_valid && qpc_resp_err_ready) begin
       slot = slot_of(resp_qpc_err.qpn);
+      if (slot >= 0) cause_log[slot].push_back(resp_qpc_err.cause);
       if (slot < 0 || exp_err[slot].size() == 0) begin
         fail($sformatf("unexpected QP error QP %0d cause %0d", resp_qpc_err.qpn, resp_qpc_err.cause
              ));
@@ -2006,6 +2027,81 @@ module tb
     settle({name, " reopened"});
   endtask
 
+  // Run one error case and hold it to the specification's NAK, error and receive completions
+  task automatic spec_error_case(input int slot, input string name, input pkt_t pkt,
+                                 input logic [7:0] syndrome, input err_cause_e cause,
+                                 input int first_status);
+    gen_t old_gen;
+    int   old_count;
+    old_gen = m_gen[slot];
+    nak_log[slot].delete();
+    cause_log[slot].delete();
+    status_log[slot].delete();
+    status_gen_log[slot].delete();
+    error_case(slot, name, pkt);
+    if (nak_log[slot].size() != 1 || nak_log[slot][0] != syndrome) begin
+      fail($sformatf(
+           "%s: %0d error NAKs, first syndrome 0x%02x, expected one with 0x%02x",
+           name,
+           nak_log[slot].size(),
+           nak_log[slot].size() > 0 ? nak_log[slot][0] : 8'h00,
+           syndrome
+           ));
+    end
+    if (cause_log[slot].size() != 1 || cause_log[slot][0] != cause) begin
+      fail($sformatf(
+           "%s: %0d QP errors, expected one with cause %0d", name, cause_log[slot].size(), cause));
+    end
+
+    // The old generation's receive completions: the failing WQE first, then flushes
+    old_count = 0;
+    foreach (status_log[slot][index]) begin
+      if (status_gen_log[slot][index] != old_gen) continue;
+      if (old_count == 0 && first_status != StatusNone) begin
+        if (status_log[slot][index] != first_status) begin
+          fail($sformatf(
+               "%s: first receive completion status %0d, expected %0d",
+               name,
+               status_log[slot][index],
+               first_status
+               ));
+        end
+      end else if (status_log[slot][index] != StatusFlush) begin
+        fail($sformatf(
+             "%s: receive completion status %0d after the error, expected %0d",
+             name,
+             status_log[slot][index],
+             StatusFlush
+             ));
+      end
+      old_count++;
+    end
+    if (first_status != StatusNone && old_count == 0) begin
+      fail($sformatf("%s: no receive completion for the failing Send", name));
+    end
+  endtask
+
+  // Queue packets that start a message at the expected PSN; return the PSN after them
+  function automatic longint queue_prefix(input int slot, input logic [7:0] opcodes[$],
+                                          input longint payload);
+    longint psn;
+    psn = m_epsn[slot];
+    foreach (opcodes[index]) begin
+      pkt_t pkt;
+      pkt = '{
+          psn: psn,
+          opcode: opcodes[index],
+          payload: payload,
+          va: va_base[slot] + 4096,
+          rkey: slot_rkey[slot],
+          reth_length: 8 * payload
+      };
+      queue_request(slot, pkt, m_gen[slot]);
+      psn = psn_wrap(psn + 1);
+    end
+    return psn;
+  endfunction
+
   task automatic phase_errors();
     int slot;
     pkt_t pkt;
@@ -2024,7 +2120,8 @@ module tb
         rkey: '0,
         reth_length: 0
     };
-    error_case(slot, "error send length", pkt);
+    spec_error_case(slot, "error send length", pkt, SyndromeInvalidRequest, ERR_CAUSE_LOC_INV_REQ,
+                    StatusLocLen);
 
     // Middle without a First
     pkt = '{
@@ -2035,11 +2132,13 @@ module tb
         rkey: '0,
         reth_length: 0
     };
-    error_case(slot, "error middle without first", pkt);
+    spec_error_case(slot, "error middle without first", pkt, SyndromeInvalidRequest,
+                    ERR_CAUSE_LOC_INV_REQ, StatusNone);
 
     // Opcode with immediate data
     pkt = '{psn: m_epsn[slot], opcode: 8'h05, payload: 8, va: '0, rkey: '0, reth_length: 0};
-    error_case(slot, "error immediate", pkt);
+    spec_error_case(slot, "error immediate", pkt, SyndromeInvalidRequest, ERR_CAUSE_LOC_INV_REQ,
+                    StatusNone);
 
     // Payload length not allowed for the opcode
     pkt = '{
@@ -2050,7 +2149,8 @@ module tb
         rkey: '0,
         reth_length: 0
     };
-    error_case(slot, "error payload length", pkt);
+    spec_error_case(slot, "error payload length", pkt, SyndromeInvalidRequest,
+                    ERR_CAUSE_LOC_INV_REQ, StatusNone);
 
     // Write total not equal to the RETH length
     pkt = '{
@@ -2061,7 +2161,8 @@ module tb
         rkey: slot_rkey[slot],
         reth_length: 101
     };
-    error_case(slot, "error write total", pkt);
+    spec_error_case(slot, "error write total", pkt, SyndromeInvalidRequest, ERR_CAUSE_LOC_INV_REQ,
+                    StatusNone);
 
     // Memory-region failures
     rkey = slot_rkey[slot];
@@ -2073,7 +2174,8 @@ module tb
         rkey: rkey ^ 32'h1,
         reth_length: 64
     };
-    error_case(slot, "error key tag", pkt);
+    spec_error_case(slot, "error key tag", pkt, SyndromeRemoteAccess, ERR_CAUSE_LOC_ACCESS,
+                    StatusNone);
     pkt = '{
         psn: m_epsn[slot],
         opcode: OP_READ_REQUEST,
@@ -2082,7 +2184,8 @@ module tb
         rkey: slot_rkey[slot],
         reth_length: 257
     };
-    error_case(slot, "error read bounds", pkt);
+    spec_error_case(slot, "error read bounds", pkt, SyndromeRemoteAccess, ERR_CAUSE_LOC_ACCESS,
+                    StatusNone);
     pkt = '{
         psn: m_epsn[slot],
         opcode: OP_WRITE_ONLY,
@@ -2091,7 +2194,8 @@ module tb
         rkey: slot_rkey[slot],
         reth_length: 4
     };
-    error_case(slot, "error below region", pkt);
+    spec_error_case(slot, "error below region", pkt, SyndromeRemoteAccess, ERR_CAUSE_LOC_ACCESS,
+                    StatusNone);
     pkt = '{
         psn: m_epsn[slot],
         opcode: OP_WRITE_ONLY,
@@ -2100,7 +2204,8 @@ module tb
         rkey: 32'h0004_0000 | slot_rkey[slot],
         reth_length: 4
     };
-    error_case(slot, "error rkey index range", pkt);
+    spec_error_case(slot, "error rkey index range", pkt, SyndromeRemoteAccess, ERR_CAUSE_LOC_ACCESS,
+                    StatusNone);
     pkt = '{
         psn: m_epsn[slot],
         opcode: OP_READ_REQUEST,
@@ -2109,7 +2214,8 @@ module tb
         rkey: slot_rkey[slot],
         reth_length: 32'h8000_0001
     };
-    error_case(slot, "error read too long", pkt);
+    spec_error_case(slot, "error read too long", pkt, SyndromeInvalidRequest, ERR_CAUSE_LOC_INV_REQ,
+                    StatusNone);
 
     // A region of another protection domain, and one without write access
     begin
@@ -2138,7 +2244,8 @@ module tb
           rkey: {14'h0, index, 8'h5A},
           reth_length: 4
       };
-      error_case(slot, "error protection domain", pkt);
+      spec_error_case(slot, "error protection domain", pkt, SyndromeRemoteAccess,
+                      ERR_CAUSE_LOC_ACCESS, StatusNone);
       pkt = '{
           psn: m_epsn[slot],
           opcode: OP_WRITE_FIRST,
@@ -2147,7 +2254,8 @@ module tb
           rkey: {14'h0, MR_IDX_W'(1001), 8'h5A},
           reth_length: 2000
       };
-      error_case(slot, "error region access", pkt);
+      spec_error_case(slot, "error region access", pkt, SyndromeRemoteAccess, ERR_CAUSE_LOC_ACCESS,
+                      StatusNone);
 
       // Invalidate and check that the old key fails
       mr_q.push_back('{index: MR_IDX_W'(1001), entry: '0});
@@ -2160,7 +2268,107 @@ module tb
           rkey: {14'h0, MR_IDX_W'(1001), 8'h5A},
           reth_length: 16
       };
-      error_case(slot, "error invalidated region", pkt);
+      spec_error_case(slot, "error invalidated region", pkt, SyndromeRemoteAccess,
+                      ERR_CAUSE_LOC_ACCESS, StatusNone);
+
+      // A region that allows writes only
+      entry.valid  = 1'b1;
+      entry.access = '{remote_read: 1'b0, remote_write: 1'b1};
+      mr_q.push_back('{index: MR_IDX_W'(1002), entry: entry});
+      while (mr_q.size() > 0) @(negedge clk);
+      pkt = '{
+          psn: m_epsn[slot],
+          opcode: OP_READ_REQUEST,
+          payload: 0,
+          va: 64'h1000,
+          rkey: {14'h0, MR_IDX_W'(1002), 8'h5A},
+          reth_length: 16
+      };
+      spec_error_case(slot, "error region without read", pkt, SyndromeRemoteAccess,
+                      ERR_CAUSE_LOC_ACCESS, StatusNone);
+    end
+
+    // A Write that runs two bytes past the region end
+    pkt = '{
+        psn: m_epsn[slot],
+        opcode: OP_WRITE_ONLY,
+        payload: 4,
+        va: va_base[slot] + 64'h000F_FFFE,
+        rkey: slot_rkey[slot],
+        reth_length: 4
+    };
+    spec_error_case(slot, "error write past region end", pkt, SyndromeRemoteAccess,
+                    ERR_CAUSE_LOC_ACCESS, StatusNone);
+
+    // A multi-packet Send one byte longer than its receive WQE
+    begin
+      longint head_length;
+      longint bytes;
+      longint psn;
+      head_length = longint'(wqe_mem_len[longint'(wqe_addr_of(slot, m_ci[slot]))]);
+      bytes = longint'(pmtu_bytes(m_pmtu[slot]));
+      psn = queue_prefix(slot, '{OP_SEND_FIRST, OP_SEND_MIDDLE, OP_SEND_MIDDLE, OP_SEND_MIDDLE},
+                         bytes);
+      pkt = '{
+          psn: psn,
+          opcode: OP_SEND_LAST,
+          payload: head_length - 4 * bytes + 1,
+          va: '0,
+          rkey: '0,
+          reth_length: 0
+      };
+      if (pkt.payload < 1 || pkt.payload > bytes) fail("receive WQE length does not suit the case");
+      spec_error_case(slot, "error send last past its WQE", pkt, SyndromeInvalidRequest,
+                      ERR_CAUSE_LOC_INV_REQ, StatusLocLen);
+
+      // Opcode sequence errors inside and outside a message
+      psn = queue_prefix(slot, '{OP_SEND_FIRST}, bytes);
+      pkt = '{psn: psn, opcode: OP_SEND_ONLY, payload: 8, va: '0, rkey: '0, reth_length: 0};
+      spec_error_case(slot, "error send only inside a send", pkt, SyndromeInvalidRequest,
+                      ERR_CAUSE_LOC_INV_REQ, StatusFlush);
+      psn = queue_prefix(slot, '{OP_SEND_FIRST, OP_SEND_MIDDLE}, bytes);
+      pkt = '{
+          psn: psn,
+          opcode: OP_WRITE_ONLY,
+          payload: 8,
+          va: va_base[slot],
+          rkey: slot_rkey[slot],
+          reth_length: 8
+      };
+      spec_error_case(slot, "error write inside a send", pkt, SyndromeInvalidRequest,
+                      ERR_CAUSE_LOC_INV_REQ, StatusFlush);
+      psn = queue_prefix(slot, '{OP_WRITE_FIRST}, bytes);
+      pkt = '{
+          psn: psn,
+          opcode: OP_WRITE_FIRST,
+          payload: bytes,
+          va: va_base[slot],
+          rkey: slot_rkey[slot],
+          reth_length: 4 * bytes
+      };
+      spec_error_case(slot, "error write first inside a write", pkt, SyndromeInvalidRequest,
+                      ERR_CAUSE_LOC_INV_REQ, StatusNone);
+      psn = queue_prefix(slot, '{OP_WRITE_FIRST}, bytes);
+      pkt = '{
+          psn: psn,
+          opcode: OP_READ_REQUEST,
+          payload: 0,
+          va: va_base[slot],
+          rkey: slot_rkey[slot],
+          reth_length: 64
+      };
+      spec_error_case(slot, "error read inside a write", pkt, SyndromeInvalidRequest,
+                      ERR_CAUSE_LOC_INV_REQ, StatusNone);
+      pkt = '{
+          psn: m_epsn[slot],
+          opcode: OP_SEND_LAST,
+          payload: 8,
+          va: '0,
+          rkey: '0,
+          reth_length: 0
+      };
+      spec_error_case(slot, "error send last without first", pkt, SyndromeInvalidRequest,
+                      ERR_CAUSE_LOC_INV_REQ, StatusNone);
     end
 
     // A QP without remote write or read access
@@ -2173,7 +2381,8 @@ module tb
         rkey: slot_rkey[slot],
         reth_length: 8
     };
-    error_case(slot, "error write without access", pkt);
+    spec_error_case(slot, "error write without access", pkt, SyndromeInvalidRequest,
+                    ERR_CAUSE_LOC_INV_REQ, StatusNone);
     attr_qp(slot, 0, 1);
     pkt = '{
         psn: m_epsn[slot],
@@ -2183,7 +2392,8 @@ module tb
         rkey: slot_rkey[slot],
         reth_length: 8
     };
-    error_case(slot, "error read without access", pkt);
+    spec_error_case(slot, "error read without access", pkt, SyndromeInvalidRequest,
+                    ERR_CAUSE_LOC_INV_REQ, StatusNone);
 
     // A row reset cuts a long flush short
     phase = "reset during flush";
@@ -2214,7 +2424,8 @@ module tb
         rkey: slot_rkey[slot],
         reth_length: 16
     };
-    error_case(slot, "error region invalidated just before", pkt);
+    spec_error_case(slot, "error region invalidated just before", pkt, SyndromeRemoteAccess,
+                    ERR_CAUSE_LOC_ACCESS, StatusNone);
     req_gap_percent = 20;
 
     // Too many Reads: hold the done reports and ask for one more than allowed

@@ -850,7 +850,10 @@ it stops the QP's jobs at the next packet boundary, but accepts the broadcast on
 response frame of that QP handed to the builder before it has been reported. The command
 therefore completes only after the QP's last response frame has left, and no Read response of
 the QP follows the completion. When the builder reports a response frame aborted by a host
-read error, rcz_rresp sends the command engine a QP error with cause HOST_READ.
+read error, rcz_rresp marks the frame's job slot, and the mark becomes a QP error with cause
+HOST_READ to the command engine. The builder cannot be held, so the mark is kept in the slot,
+and the slot is not retired until the error has been queued. At most one mark per slot can
+wait, so no error is lost while the command engine is busy with a long command.
 
 The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A
 write counts as issued when its request is taken into the write queue, on the same edge as the

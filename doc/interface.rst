@@ -2944,7 +2944,7 @@ unanswered and runs out of retries.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of data for a Read response
      - The response packet is not sent, or its frame is aborted if it has started. The QP
-       goes to ERR.
+       goes to ERR. Later response packets of the QP can still leave until it is in ERR.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Write of payload (received Send or Write data, or Read response data)
      - The QP goes to ERR. CQEs already queued stand, even ``SUCCESS`` for the failed

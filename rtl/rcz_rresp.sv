@@ -35,11 +35,14 @@ module rcz_rresp
     /* verilator lint_off UNUSEDSIGNAL */
     input  qpn_t                               build_rresp_done_qpn,
     input  gen_t                               build_rresp_done_gen,
-    input  job_t                               build_rresp_done_job,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  job_t                               build_rresp_done_job,
     input  logic                               build_rresp_error_valid,
+    // An error comes with its frame's report, whose job names the QP; the checker compares these
+    /* verilator lint_off UNUSEDSIGNAL */
     input  qpn_t                               build_rresp_error_qpn,
     input  gen_t                               build_rresp_error_gen,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                               rresp_resp_done_valid,
     input  logic                               resp_rresp_done_ready,
     output read_job_done_t                     rresp_resp_done,
@@ -148,19 +151,18 @@ module rcz_rresp
   logic         [              Slots-1:0] slot_finished_q;
   logic         [              Slots-1:0] slot_reported_q;
   logic         [              Slots-1:0] slot_done;
-  frame_count_t                           slot_end_q       [Slots];
+  frame_count_t                           slot_end_q      [Slots];
   frame_count_t                           seg_end_count;
-  qpn_t                                   slot_qpn_q       [Slots];
-  gen_t                                   slot_gen_q       [Slots];
+  qpn_t                                   slot_qpn_q      [Slots];
+  gen_t                                   slot_gen_q      [Slots];
   job_t                                   retire_slot;
   logic                                   retire_fire;
 
   // Error reports
+  logic         [              Slots-1:0] slot_error_q;
+  job_t                                   err_slot;
   logic                                   err_push;
   logic                                   err_push_ready;
-  logic                                   err_last_valid_q;
-  qpn_t                                   err_last_qpn_q;
-  gen_t                                   err_last_gen_q;
 
   // Occupancy and room that flow control does not need
   /* verilator lint_off UNUSEDSIGNAL */
@@ -486,7 +488,7 @@ module rcz_rresp
     end
   end
 
-  assign rresp_resp_done_valid = slot_done[retire_slot];
+  assign rresp_resp_done_valid = slot_done[retire_slot] && !slot_error_q[retire_slot];
   assign rresp_resp_done = '{qpn: slot_qpn_q[retire_slot], gen: slot_gen_q[retire_slot]};
   assign retire_fire = rresp_resp_done_valid && resp_rresp_done_ready;
 
@@ -540,24 +542,33 @@ module rcz_rresp
     end
   end
 
-  // Report payload read errors as QP errors, once per run of reports for one QP
-  assign err_push = build_rresp_error_valid && !(err_last_valid_q &&
-      err_last_qpn_q == build_rresp_error_qpn && err_last_gen_q == build_rresp_error_gen);
-
+  // Report payload read errors as QP errors, one per marked job. The builder has no hold on its
+  // reports, so each error marks its frame's job slot and the slot stays until the mark has
+  // been handed on. The marks can never outnumber the slots, so no error is lost however long
+  // the command engine holds its port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_last_valid_q <= 1'b0;
-    end else if (err_push && err_push_ready) begin
-      err_last_valid_q <= 1'b1;
+      slot_error_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (err_push && err_push_ready && err_slot == job_t'(slot)) begin
+          slot_error_q[slot] <= 1'b0;
+        end else if (build_rresp_error_valid && build_rresp_done_job == job_t'(slot)) begin
+          slot_error_q[slot] <= 1'b1;
+        end
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (err_push && err_push_ready) begin
-      err_last_qpn_q <= build_rresp_error_qpn;
-      err_last_gen_q <= build_rresp_error_gen;
+  // Hand on the lowest marked slot
+  always_comb begin
+    err_slot = '0;
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (slot_error_q[slot]) err_slot = job_t'(slot);
     end
   end
+
+  assign err_push = slot_error_q != '0;
 
   rcz_fifo #(
       .WIDTH($bits(qp_err_t)),
@@ -568,7 +579,7 @@ module rcz_rresp
       .push_valid(err_push),
       .push_ready(err_push_ready),
       .push_data(qp_err_t
-'{qpn: build_rresp_error_qpn, gen: build_rresp_error_gen, cause: ERR_CAUSE_HOST_READ}
+'{qpn: slot_qpn_q[err_slot], gen: slot_gen_q[err_slot], cause: ERR_CAUSE_HOST_READ}
       ),
       .pop_valid(rresp_qpc_err_valid),
       .pop_ready(qpc_rresp_err_ready),

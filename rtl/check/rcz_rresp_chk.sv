@@ -24,6 +24,9 @@ module rcz_rresp_chk
     input qpn_t                               build_rresp_done_qpn,
     input gen_t                               build_rresp_done_gen,
     input job_t                               build_rresp_done_job,
+    input logic                               build_rresp_error_valid,
+    input qpn_t                               build_rresp_error_qpn,
+    input gen_t                               build_rresp_error_gen,
     input logic                               rresp_resp_done_valid,
     input logic                               resp_rresp_done_ready,
     input read_job_done_t                     rresp_resp_done,
@@ -43,10 +46,11 @@ module rcz_rresp_chk
     input logic                               slots_full,
     input logic           [          JOB_W:0] alloc_ptr,
     input logic           [          JOB_W:0] retire_ptr,
-    input qpn_t                               slot_qpn              [1<<JOB_W],
-    input gen_t                               slot_gen              [1<<JOB_W],
+    input qpn_t                               slot_qpn               [1<<JOB_W],
+    input gen_t                               slot_gen               [1<<JOB_W],
     input logic           [   (1<<JOB_W)-1:0] slot_finished,
-    input logic           [   (1<<JOB_W)-1:0] slot_done
+    input logic           [   (1<<JOB_W)-1:0] slot_done,
+    input logic           [   (1<<JOB_W)-1:0] slot_error
 );
 
   // The reset is read as a level by disable iff, not as a clocked input
@@ -201,6 +205,18 @@ module rcz_rresp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     seg_emit |-> !quiet_q[seg_desc.qpn] &&
         !(qpc_rresp_cfg_valid && cfg_stop && qpc_rresp_cfg.qpn == seg_desc.qpn));
+
+  // A payload error comes with its frame's report and names that frame's job
+  error_with_report_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    build_rresp_error_valid |-> build_rresp_done_valid &&
+        build_rresp_error_qpn == slot_qpn[build_rresp_done_job] &&
+        build_rresp_error_gen == slot_gen[build_rresp_done_job]);
+
+  // A job leaves only once its error has been handed on
+  error_before_retire_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rresp_resp_done_valid |-> !slot_error[retire_ptr[JOB_W-1:0]]);
 
   known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -28,6 +28,7 @@ module tb
     job_t              slot;
     bit                stop_allowed;
     int                reports_seen;
+    int                error_frames;
     bit                tag_passed_seen;
     logic [CountW-1:0] issued_at_pass;
   } exp_job_t;
@@ -38,6 +39,7 @@ module tb
     qpn_t   qpn;
     gen_t   gen;
     int     job_index;
+    bit     error;
   } report_t;
 
   logic                        clk;
@@ -136,8 +138,12 @@ module tb
   int             read_job;
   report_t        reports         [  $];
   longint         report_last_due;
-  qp_err_t        errors_expected [  $];
-  qp_err_t        error_reports   [  $];
+  int             error_percent;
+  bit             error_hold;
+  int             error_frames    [int];
+  int             error_jobs      [int];
+  int             qp_errors_seen  [int];
+  int             qp_errors_total;
   int             errors;
   longint         cycle;
   longint         last_progress;
@@ -244,6 +250,7 @@ module tb
     entry.slot = '0;
     entry.stop_allowed = stale;
     entry.reports_seen = 0;
+    entry.error_frames = 0;
     entry.tag_passed_seen = 1'b0;
     entry.issued_at_pass = '0;
     plan_job(entry);
@@ -342,7 +349,14 @@ module tb
       if (due < report_last_due) due = report_last_due;
       report_last_due = due;
       reports.push_back(report_t
-'{due: due, slot: s_rsp.job, qpn: s_rsp.qpn, gen: s_rsp.gen, job_index: index});
+'{
+                            due: due,
+                            slot: s_rsp.job,
+                            qpn: s_rsp.qpn,
+                            gen: s_rsp.gen,
+                            job_index: index,
+                            error: $urandom_range(0, 99) < error_percent
+                        });
     end
     if (reports.size() > outstanding_max) outstanding_max = reports.size();
     if (reports.size() > OutstandingMax) begin
@@ -485,8 +499,7 @@ module tb
       if (s_read_fire) check_read();
       if (s_done_fire) check_done();
       if (s_err_fire) begin
-        if (errors_expected.size() == 0) fail("QP error with none expected");
-        else if (s_err != errors_expected.pop_front()) fail("QP error mismatch");
+        check_qp_error();
       end
 
       // Jobs
@@ -499,13 +512,6 @@ module tb
       // Builder: takes descriptors, reports sent jobs after a delay
       build_rresp_done_valid  = 1'b0;
       build_rresp_error_valid = 1'b0;
-      if (error_reports.size() != 0) begin
-        qp_err_t report;
-        report = error_reports.pop_front();
-        build_rresp_error_valid = 1'b1;
-        build_rresp_error_qpn = report.qpn;
-        build_rresp_error_gen = report.gen;
-      end
       if (reports.size() != 0 && reports[0].due <= cycle) begin
         report_t report;
         report = reports.pop_front();
@@ -514,11 +520,17 @@ module tb
         build_rresp_done_qpn = report.qpn;
         build_rresp_done_gen = report.gen;
         jobs[report.job_index].reports_seen++;
+        if (report.error) begin
+          build_rresp_error_valid = 1'b1;
+          build_rresp_error_qpn   = report.qpn;
+          build_rresp_error_gen   = report.gen;
+          count_error_frame(report);
+        end
       end
       build_rresp_rsp_ready = $urandom_range(0, 99) < build_percent;
       dma_rd_rresp_req_ready = $urandom_range(0, 99) < read_percent;
       resp_rresp_done_ready = $urandom_range(0, 99) < done_percent;
-      qpc_rresp_err_ready = $urandom_range(0, 1);
+      qpc_rresp_err_ready = !error_hold && $urandom_range(0, 1);
 
       // Drain and write fence
       if (!drain_frozen && rx_rresp_drain_next != rx_rresp_arrival_next && $urandom_range(
@@ -557,6 +569,56 @@ module tb
   // Phases
   // -------------------------------------------------------------------------
 
+  function automatic int error_key(input qpn_t qpn, input gen_t gen);
+    return (int'(qpn) << 8) | int'(gen);
+  endfunction
+
+  // Count a response frame reported with a payload read error
+  function automatic void count_error_frame(input report_t report);
+    int key;
+    key = error_key(report.qpn, report.gen);
+    if (!error_frames.exists(key)) begin
+      error_frames[key] = 0;
+      error_jobs[key] = 0;
+      qp_errors_seen[key] = 0;
+    end
+    error_frames[key]++;
+    if (jobs[report.job_index].error_frames == 0) error_jobs[key]++;
+    jobs[report.job_index].error_frames++;
+  endfunction
+
+  // A QP error follows at least one error frame of its QP and generation
+  function automatic void check_qp_error();
+    int key;
+    key = error_key(s_err.qpn, s_err.gen);
+    qp_errors_total++;
+    if (s_err.cause != ERR_CAUSE_HOST_READ) begin
+      fail($sformatf("QP error of qpn %0d with cause %0d", s_err.qpn, s_err.cause));
+    end
+    if (!error_frames.exists(key) || qp_errors_seen[key] >= error_frames[key]) begin
+      fail($sformatf("QP error of qpn %0d gen %0d without an error frame", s_err.qpn, s_err.gen));
+      return;
+    end
+    qp_errors_seen[key]++;
+  endfunction
+
+  // Once idle, every job with an error frame has raised a QP error
+  task automatic check_error_totals(input string name);
+    wait (!rresp_qpc_err_valid);
+    foreach (error_jobs[key]) begin
+      if (qp_errors_seen[key] < error_jobs[key]) begin
+        fail($sformatf(
+             "%s: qpn %0d gen %0d had %0d jobs with error frames but %0d QP errors",
+             name,
+             key >> 8,
+             key & 255,
+             error_jobs[key],
+             qp_errors_seen[key]
+             ));
+      end
+    end
+  endtask
+
   task automatic send_cfg(input cfg_kind_e kind, input int index, input qp_state_e state);
     qp_cfg_t cfg;
     cfg = '0;
@@ -581,8 +643,9 @@ module tb
 
   task automatic wait_idle(input string name);
     wait (jobs_left == 0 && !resp_rresp_job_valid);
-    wait (jobs_retired == jobs_offered && reports.size() == 0 && errors_expected.size() == 0);
+    wait (jobs_retired == jobs_offered && reports.size() == 0);
     repeat (10) @(negedge clk);
+    check_error_totals(name);
     $display("%s: %0d jobs retired, %0d descriptors, %0d stopped", name, jobs_retired,
              window_descs, stops_seen);
   endtask
@@ -630,6 +693,9 @@ module tb
     dma_rd_rresp_req_ready = 1'b0;
     resp_rresp_done_ready = 1'b0;
     qpc_rresp_err_ready = 1'b0;
+    error_percent = 0;
+    error_hold = 1'b0;
+    qp_errors_total = 0;
     job_percent = 50;
     build_percent = 70;
     read_percent = 70;
@@ -797,18 +863,24 @@ module tb
     $display("slow reports: at most %0d frames outstanding", outstanding_max);
     if (outstanding_max < OutstandingMax - 8) fail("slow reports did not reach the frame limit");
 
-    // Payload read errors from the builder become one QP error per run
-    for (int report = 0; report < 3; report++) begin
-      error_reports.push_back(qp_err_t
-'{qpn: qpn_t'(FirstQpn + 3), gen: qp_gen[3], cause: ERR_CAUSE_HOST_READ});
-    end
-    error_reports.push_back(qp_err_t
-'{qpn: qpn_t'(FirstQpn + 2), gen: qp_gen[2], cause: ERR_CAUSE_HOST_READ});
-    errors_expected.push_back(qp_err_t
-'{qpn: qpn_t'(FirstQpn + 3), gen: qp_gen[3], cause: ERR_CAUSE_HOST_READ});
-    errors_expected.push_back(qp_err_t
-'{qpn: qpn_t'(FirstQpn + 2), gen: qp_gen[2], cause: ERR_CAUSE_HOST_READ});
+    // Payload read errors: every job with an error frame raises a QP error, also while the
+    // command engine holds its port far longer than the error queue is deep
+    error_percent = 25;
+    error_hold = 1'b1;
+    fixed_length = 4 * 1024;
+    jobs_left = 24;
+    wait (jobs_left == 0 && !resp_rresp_job_valid);
+    repeat (1500) @(negedge clk);
+    last_progress = cycle;
+    error_hold = 1'b0;
+    wait_idle("read errors with the error port held");
+    $display("read errors: %0d keys, %0d QP errors", error_jobs.size(), qp_errors_total);
+    if (error_jobs.size() < 3) fail("fewer than three QPs had error frames");
+    fixed_length = -1;
+    jobs_left = 60;
+    error_percent = 5;
     wait_idle("read errors");
+    error_percent = 0;
 
     // Back-to-back one-packet Reads with nothing holding them
     build_percent = 100;

@@ -691,7 +691,7 @@ module rcz_dma_wr
       status_valid_q <= b_done;
       fatal_q <= b_done && request_error && b_head.kind == WR_KIND_CQE;
       dma_wr_csr_count <= '0;
-      dma_wr_csr_count[CNT_HOST_WR_ERRS] <= b_done && request_error;
+      dma_wr_csr_count[CNT_HOST_WR_ERRS] <= b_fire && b_error;
     end
   end
 

@@ -215,6 +215,8 @@ module tb
   bit                                s_event_fire;
   async_event_t                      s_event;
   bit                                s_fatal;
+  bit                                b_error_taken;
+  int                                count_error_responses;
   logic           [NUM_COUNTERS-1:0] s_count;
   logic           [      CountW-1:0] s_issued;
   logic           [      CountW-1:0] s_responded;
@@ -455,7 +457,6 @@ module tb
     exp_request_t entry;
     if (!s_status_valid) begin
       if (s_fatal) fail("fatal strobe without a status");
-      if (s_count[CNT_HOST_WR_ERRS]) fail("error count strobe without a status");
       return;
     end
     if (!requests.exists(requests_reported)) begin
@@ -487,7 +488,6 @@ module tb
            ));
     end
     if (s_fatal != (entry.error && entry.kind == WR_KIND_CQE)) fail("fatal strobe mismatch");
-    if (s_count[CNT_HOST_WR_ERRS] != entry.error) fail("error count strobe mismatch");
     if (entry.error) begin
       count_errors++;
       if (entry.kind == WR_KIND_PAYLOAD) begin
@@ -622,6 +622,7 @@ module tb
     if (reset_at > 0 && cycle == longint'(reset_at)) begin
       rst_n = 1'b0;
       clear_models();
+      b_error_taken = 1'b0;
     end
     if (!rst_n && reset_at > 0 && cycle == longint'(reset_at) + 3) begin
       rst_n = 1'b1;
@@ -635,6 +636,9 @@ module tb
   end
 
   task automatic run_cycle();
+    // Each write response with an error counts once, one edge after it is taken
+    if (s_count[CNT_HOST_WR_ERRS] != b_error_taken) fail("error count strobe mismatch");
+    b_error_taken = 1'b0;
     check_status();
     check_reports();
     check_fence();
@@ -687,6 +691,8 @@ module tb
     if (s_b_fire) begin
       b_t response;
       response = b_queue.pop_front();
+      b_error_taken = response.resp[1];
+      if (response.resp[1]) count_error_responses++;
       if (requests.exists(response.request)) begin
         requests[response.request].bursts_answered++;
         if (response.resp[1]) requests[response.request].error = 1'b1;
@@ -722,6 +728,8 @@ module tb
     window_cycles_offered = 0;
     count_bursts = 0;
     count_errors = 0;
+    count_error_responses = 0;
+    b_error_taken = 1'b0;
     count_split = 0;
     last_progress = cycle;
     rx_left = rx_count;
@@ -733,8 +741,8 @@ module tb
     repeat (4) @(negedge clk);
     if (bytes_expected.size() != 0)
       fail($sformatf("%s: %0d bytes never written", name, bytes_expected.size()));
-    $display("%s: %0d requests, %0d bursts, %0d split at 4 KiB, %0d write errors", name,
-             phase_requests, count_bursts, count_split, count_errors);
+    $display("%s: %0d requests, %0d bursts, %0d split at 4 KiB, %0d write errors in %0d responses",
+             name, phase_requests, count_bursts, count_split, count_errors, count_error_responses);
     check_memory(name);
   endtask
 

@@ -37,6 +37,8 @@ module tb
   localparam int StatusNone = -1;
   localparam int StatusLocLen = 1;
   localparam int StatusFlush = 5;
+  localparam int StatusSuccess = 0;
+  localparam int StatusHostErr = 21;
 
   localparam int MsgNone = 0;
   localparam int MsgSend = 1;
@@ -2081,6 +2083,30 @@ module tb
     end
   endtask
 
+  function automatic void clear_case_logs(input int slot);
+    nak_log[slot].delete();
+    cause_log[slot].delete();
+    status_log[slot].delete();
+    status_gen_log[slot].delete();
+  endfunction
+
+  // A receive WQE read error: no NAK, one host read error, and the receive completions listed
+  task automatic check_host_read_case(input int slot, input string name, input int statuses[$]);
+    if (nak_log[slot].size() != 0) begin
+      fail($sformatf("%s: %0d error NAKs for a host error", name, nak_log[slot].size()));
+    end
+    if (cause_log[slot].size() != 1 || cause_log[slot][0] != ERR_CAUSE_HOST_READ) begin
+      fail($sformatf("%s: %0d QP errors, expected one host read error", name, cause_log[slot].size()
+           ));
+    end
+    if (status_log[slot] != statuses) begin
+      string seen;
+      seen = "";
+      foreach (status_log[slot][index]) seen = {seen, $sformatf(" %0d", status_log[slot][index])};
+      fail($sformatf("%s: receive completion statuses%s", name, seen));
+    end
+  endtask
+
   // Queue packets that start a message at the expected PSN; return the PSN after them
   function automatic longint queue_prefix(input int slot, input logic [7:0] opcodes[$],
                                           input longint payload);
@@ -2515,6 +2541,7 @@ module tb
     phase = "fetch error";
     $display("[%0d] phase fetch error: a receive WQE read returns an error", cycle);
     open_qp(slot, 3, 3, 1000, 3, 4);
+    clear_case_logs(slot);
     post_wqes(slot, 2, 3000, -1);
     while (db_q.size() > 0) @(negedge clk);
     send_message(slot, MsgSend, 100, '0, '0);
@@ -2531,9 +2558,20 @@ module tb
     // Doorbells in ERR are flushed too
     post_wqes(slot, 2, 3000, -1);
     settle("fetch error doorbell in ERR");
+    check_host_read_case(slot, "fetch error",
+                         '{
+                             StatusSuccess,
+                             StatusSuccess,
+                             StatusFlush,
+                             StatusHostErr,
+                             StatusFlush,
+                             StatusFlush,
+                             StatusFlush
+                         });
 
     // The head WQE fails while its Send waits
     open_qp(slot, 3, 3, 2000, 3, 4);
+    clear_case_logs(slot);
     dma_hold = 1;
     dma_release_at = 64'h7FFF_FFFF_FFFF;
     post_wqes(slot, 2, 3000, 0);
@@ -2544,6 +2582,7 @@ module tb
     settle("fetch error stalled send");
     error_qp(slot);
     settle("fetch error stalled flush");
+    check_host_read_case(slot, "fetch error stalled send", '{StatusHostErr, StatusFlush});
     open_qp(slot, 3, 3, 2000, 3, 4);
   endtask
 

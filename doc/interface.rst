@@ -2939,8 +2939,10 @@ unanswered and runs out of retries.
        ``HOST_ERR`` and the QP goes to ERR.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of a receive WQE
-     - That receive WQE completes with ``HOST_ERR`` and later ones flush. The Send that needed
-       it is dropped. The QP goes to ERR.
+     - That receive WQE completes with ``HOST_ERR`` and the others not yet completed flush.
+       The QP goes to ERR when the read fails, also if the WQE was read ahead and no Send has
+       needed it yet. The Send that needed it, and every later request, is dropped without a
+       response.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of data for a Read response
      - The response packet is not sent, or its frame is aborted if it has started. The QP
@@ -2954,6 +2956,12 @@ unanswered and runs out of retries.
      - The CQE is lost. ``STATUS.FATAL`` is set. The QP's state is unchanged and the engine
        keeps running. You should reset the engine.
      - ``DEVICE_FATAL``, ``HOST_WR_ERRS``
+
+A payload write that the engine splits into several bursts raises at most one ``QP_FATAL``,
+however many of its write responses carry an error, and ``HOST_WR_ERRS`` counts each of those
+responses. A lost CQE keeps its place in the ring. The CQ's later CQEs are written to the
+following entries, so the lost entry keeps its old contents and its old phase bit, and software
+that polls the ring stops there. Each lost CQE raises its own ``DEVICE_FATAL`` event.
 
 The engine acknowledges a Write once its payload is queued for the host, before the write
 response, so a ``SUCCESS`` CQE or an ACK does not prove that a payload write succeeded. A

@@ -1272,7 +1272,8 @@ module tb;
           reg_write(RegCmdState, target);
           reg_write(RegCmdMask, mask);
           run_cmd(2);
-          if (last_status == StatusOk) run_cmd(3);
+          // A refused Modify changes nothing, which the Query shows
+          run_cmd(3);
         end
       end
 
@@ -1432,6 +1433,81 @@ module tb;
       check(qpn == qpns[index], $sformatf("refill gave QPN %0d, expected %0d", qpn, qpns[index]));
     end
     drain_events("destroy");
+  endtask
+
+  // Every refusal by state, QPN or order of checks, each followed by a Query of what is left
+  task automatic test_refusals(ref int qpns[$]);
+    int qpn;
+    int fresh;
+    int freed;
+    $display("[%0d] refusals: state, freed QPN, order of checks, reuse", cycle);
+    qpn = qpns[$urandom_range(qpns.size()-1)];
+
+    // Destroy outside RST leaves the QP as it was
+    for (int state = StateInit; state <= StateErr; state++) begin
+      if (state == StateSqe) continue;
+      goto_state(qpn, state);
+      reg_write(RegCmdQpn, qpn);
+      expect_cmd(4, StatusBadState, $sformatf("Destroy in state %0d", state));
+      expect_cmd(3, StatusOk, $sformatf("Query after a refused Destroy in state %0d", state));
+      check(int'(regs[RegCmdState]) == state, "refused Destroy changed the state");
+    end
+
+    // SQD to SQD: no attribute is legal at once, a bad value or bit comes before BUSY
+    goto_state(qpn, StateSqd);
+    modify(qpn, StateSqd, bit_of(BitState), StatusOk, "SQD to SQD without attributes");
+    reg_write(RegAttrPmtu, 0);
+    modify(qpn, StateSqd, bit_of(BitState) | bit_of(BitPmtu), StatusBadAttr,
+           "SQD to SQD with the PMTU bit before the drain");
+    reg_write(RegAttrRdAtomic, 32'h0000_0011);
+    modify(qpn, StateSqd, bit_of(BitState) | bit_of(BitMaxRdAtomic), StatusBadAttr,
+           "SQD to SQD max_rd_atomic 17 before the drain");
+    modify(qpn, StateSqd, bit_of(BitState) | bit_of(BitDestQpn), StatusBadAttr,
+           "SQD to SQD with DEST_QPN before the drain");
+    modify(qpn, StateSqd, bit_of(BitState) | bit_of(BitTimeout), StatusBusy,
+           "SQD to SQD with TIMEOUT before the drain");
+    modify(qpn, 7, bit_of(BitState) | bit_of(BitTimeout), StatusBadState,
+           "state code 7 from SQD before the drain");
+    reg_write(RegCmdQpn, qpn);
+    expect_cmd(3, StatusOk, "Query after the SQD refusals");
+
+    // A freed QPN is refused before its state or attributes are looked at
+    goto_state(qpn, StateRst);
+    reg_write(RegCmdQpn, qpn);
+    expect_cmd(4, StatusOk, "Destroy for the refusal test");
+    freed = qpn;
+    modify(freed, StateInit, bit_of(BitState) | bit_of(BitAccess), StatusBadQpn,
+           "Modify of a freed QPN");
+    modify(freed, 7, bit_of(BitState) | bit_of(BitDestQpn), StatusBadQpn,
+           "illegal Modify of a freed QPN");
+    modify(freed, StateRst, bit_of(BitState), StatusBadQpn, "Modify into RST of a freed QPN");
+    reg_write(RegCmdQpn, freed);
+    expect_cmd(3, StatusBadQpn, "Query of a freed QPN");
+    expect_cmd(4, StatusBadQpn, "Destroy of a freed QPN");
+    for (int op = 7; op < 16; op += 4) expect_cmd(op, StatusBadOp, "bad op code on a freed QPN");
+
+    // The reused QPN starts in RST with zero attributes and the new queues
+    write_queues(1'b1);
+    write_random_attrs();
+    reg_write(RegCmdState, StateRts);
+    run_cmd(1);
+    fresh = (last_status == StatusOk) ? int'(regs[RegCmdQpn]) : -1;
+    check(fresh == freed, $sformatf("reuse gave QPN %0d, expected %0d", fresh, freed));
+    expect_cmd(3, StatusOk, "Query of the reused QPN");
+    check(regs[RegCmdState] == StateRst, "reused QPN not in RST");
+    check(
+        regs[RegAttrAccess] == 0 && regs[RegAttrPmtu] == 0 && regs[RegAttrDestQpn] == 0 &&
+              regs[RegAttrRqPsn] == 0 && regs[RegAttrSqPsn] == 0 && regs[RegAttrTimers] == 0,
+        "reused QPN kept attributes of the old QP");
+    modify(fresh, StateRts, bit_of(BitState), StatusBadState, "RST to RTS on the reused QPN");
+    modify(fresh, StateRst, bit_of(BitState) | bit_of(BitAccess), StatusBadAttr,
+           "RST to RST with an attribute");
+    modify(fresh, StateErr, bit_of(BitState) | bit_of(BitPath), StatusBadAttr,
+           "RST to ERR with an attribute");
+    modify(fresh, StateRst, bit_of(BitState), StatusOk, "RST to RST");
+    reg_write(RegCmdQpn, fresh);
+    expect_cmd(3, StatusOk, "Query after RST to RST");
+    drain_events("refusals");
   endtask
 
   // Errors move a QP to ERR only with its current generation
@@ -1816,6 +1892,7 @@ module tb;
     test_flush_wait(qpns[3], StateRst, tag_t'(16'hFFFC));
     test_flush_wait(qpns[4], StateErr, tag_t'(16'h0003));
     test_destroy(qpns);
+    test_refusals(qpns);
     test_errors(qpns);
     test_mr();
     test_counters_events();

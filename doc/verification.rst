@@ -146,7 +146,9 @@ output.
      - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch
        returns at 17 offsets around a Send, WQE read errors, stale events, rates
      - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
-       credits, read jobs, completions, dispositions, counters)
+       credits, read jobs, completions, dispositions, counters). Each directed error case is
+       also held to the specification's AETH syndrome byte, error cause and receive completion
+       codes, written as literals
      - NUM_QP 64, 1,024 and 4,096, 8 banks, six seeds
    * - rcz_retx (dv/unit/retx)
      - a peer and link model with loss and delay, mid-message NAK, RNR waits, lost ACK and Read
@@ -163,8 +165,9 @@ output.
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_qpc, rcz_csr (dv/unit/qpc)
      - every register, doorbells, every command and transition, SQD drain, flush wait on the
-       drain and the write fence, Destroy and QPN reuse, error causes, MR commands, counters,
-       events and irq, reset in mid-traffic, access in the first cycle after reset
+       drain and the write fence, Destroy and QPN reuse, every refusal followed by a Query,
+       error causes, MR commands, counters with same-cycle strobes from four sources, events
+       and irq, reset in mid-traffic, access in the first cycle after reset
      - register and command model in the testbench
      - NUM_QP 64, 1,024 and 4,096, two seeds
    * - rcz_dma_wr (dv/unit/dma_wr)
@@ -180,7 +183,7 @@ output.
      - three seeds
    * - rcz_rresp (dv/unit/rresp)
      - random jobs, frozen drain and fence, a change into ERR in mid-job, row reset, read errors
-       from the builder, back-to-back one-packet Reads
+       from the builder on four QPs while the error port is held, back-to-back one-packet Reads
      - expected packets of each job, fence order, done order, QP errors, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)

@@ -2827,8 +2827,9 @@ Responder errors
      - RNR, for each such Send at e
      - unchanged
    * - opcode with immediate, opcode out of sequence (a Middle or Last without a First, a
-       First or Only inside a message), payload length not allowed for the opcode, Write
-       total not equal to its RETH length, Read length above 2\ :sup:`31`
+       First, Only or Read Request inside a Send or Write message, a Middle or Last of the
+       other kind of message), payload length not allowed for the opcode, Write total not
+       equal to its RETH length, Read length above 2\ :sup:`31`
      - invalid request
      - ERR, ``QP_REQ_ERR``
    * - Write on a QP without remote write access, Read on a QP without remote read access

@@ -2363,6 +2363,10 @@ module tb
       };
       spec_error_case(slot, "error write inside a send", pkt, SyndromeInvalidRequest,
                       ERR_CAUSE_LOC_INV_REQ, StatusFlush);
+      psn = queue_prefix(slot, '{OP_SEND_FIRST}, bytes);
+      pkt = '{psn: psn, opcode: OP_WRITE_MIDDLE, payload: bytes, va: '0, rkey: '0, reth_length: 0};
+      spec_error_case(slot, "error write middle inside a send", pkt, SyndromeInvalidRequest,
+                      ERR_CAUSE_LOC_INV_REQ, StatusFlush);
       psn = queue_prefix(slot, '{OP_WRITE_FIRST}, bytes);
       pkt = '{
           psn: psn,

@@ -1012,6 +1012,11 @@ and the producer holds the struct stable while valid is high and ready is low.
      - rcz_dma_wr
      - rcz_rresp, rcz_qpc
      - level, writes issued and write responses received
+   * - counter strobes
+     - rcz_rx, rcz_resp, rcz_retx, rcz_cq, rcz_dma_wr, rcz_qpc and the other units together
+     - rcz_csr
+     - one strobe vector per source, a pulse per event. rcz_csr registers the number of
+       strobes of each counter in the cycle and adds it one cycle later
    * - drain_next, arrival_next
      - rcz_rx
      - rcz_qpc, rcz_resp, rcz_rresp, rcz_cq

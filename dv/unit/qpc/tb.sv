@@ -1908,6 +1908,22 @@ module tb;
     end
   end
 
+  // Stop a run whose control port hangs, long before the time limit
+  int port_stall = 0;
+  always @(negedge clk) begin
+    if ((s_axil_awvalid && !s_axil_awready) || (s_axil_wvalid && !s_axil_wready) ||
+        (s_axil_bready && !s_axil_bvalid) || (s_axil_arvalid && !s_axil_arready) ||
+        (s_axil_rready && !s_axil_rvalid)) begin
+      port_stall++;
+    end else begin
+      port_stall = 0;
+    end
+    if (port_stall > 4 * SweepLimit) begin
+      $display("FAIL: control port stalled for %0d cycles at cycle %0d", port_stall, cycle);
+      $fatal(1, "control port stalled");
+    end
+  end
+
   // Stop a hung run
   initial begin
     #(10 * 4_000_000);

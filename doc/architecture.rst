@@ -320,7 +320,11 @@ The flush completions of the QP and the completion of the command itself wait fo
 The second condition uses the same write-fence counters as the read-response engine. Together
 they make sure that no payload write lands in a buffer that software already got back with a
 flush or reset completion. The command engine applies both conditions to the command's own
-completion. The owners of the flush completions (rcz_retx and rcz_resp) put the broadcast's tag
+completion. The command waits parked beside the engine, with its QPN and tag in registers of
+their own, and the engine goes on taking error events and SQ drained reports meanwhile. It
+takes no new command until the parked one has pushed CMD_DONE and responded. Units must be
+able to hand over their error events at any time, because a unit whose error waited for the
+engine could otherwise hold up the very drain that the parked command waits for. The owners of the flush completions (rcz_retx and rcz_resp) put the broadcast's tag
 on each of them, and rcz_cq holds them until the drain has passed it.
 
 Transitions follow "RDMA: Queue Pair", section "QP state machine".

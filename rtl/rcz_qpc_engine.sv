@@ -86,8 +86,7 @@ module rcz_qpc_engine
     ST_STATE_BCAST,
     ST_RX_LAST,
     ST_ROW_WRITE,
-    ST_DRAIN_WAIT,
-    ST_FENCE_WAIT,
+    ST_PARK,
     ST_EVENT,
     ST_MR_CHECK_LOW,
     ST_MR_CHECK_HIGH,
@@ -114,7 +113,7 @@ module rcz_qpc_engine
     logic respond;
   } plan_t;
 
-  localparam int NumSteps = 11;
+  localparam int NumSteps = 10;
   localparam engine_state_e StepOrder[NumSteps] = '{
       ST_HDR_WRITE,
       ST_ATTR_BCAST,
@@ -123,8 +122,7 @@ module rcz_qpc_engine
       ST_STATE_BCAST,
       ST_RX_LAST,
       ST_ROW_WRITE,
-      ST_DRAIN_WAIT,
-      ST_FENCE_WAIT,
+      ST_PARK,
       ST_EVENT,
       ST_RESPOND
   };
@@ -137,7 +135,6 @@ module rcz_qpc_engine
     enabled = {
       plan.respond,
       plan.event_push,
-      plan.flush,
       plan.flush,
       plan.row,
       plan.rx_last,
@@ -192,6 +189,13 @@ module rcz_qpc_engine
   logic          [      SettleW-1:0] settle_q;
   tag_t                              flush_tag_q;
   logic          [WRITE_COUNT_W-1:0] fence_target_q;
+  logic                              park_q;
+  logic                              park_fence_q;
+  qpn_t                              park_qpn_q;
+  tag_t                              park_tag_q;
+  tag_t                              wait_tag;
+  logic                              resume;
+  logic                              cmd_valid;
   logic          [NUM_CFG_PORTS-1:0] accepted_q;
   logic                              bcast_active;
   logic                              bcast_done;
@@ -223,28 +227,34 @@ module rcz_qpc_engine
   attr_row_t                         ram_wdata;
   attr_row_t                         ram_rdata;
 
+  // A parked command resumes first and keeps new commands out until it has responded
+  assign cmd_valid = csr_qpc_cmd_valid && !park_q;
+  assign resume = park_q && park_fence_q && fence_reached;
+
   // Arbitrate commands, error events and drain notices, round robin
   always_comb begin
     pick_cmd = 1'b0;
     pick_err = 1'b0;
     pick_drained = 1'b0;
-    case (pick_last_q)
-      2'd0: begin
-        pick_err = arbiter_engine_err_valid;
-        pick_drained = !pick_err && retx_qpc_drained_valid;
-        pick_cmd = !pick_err && !pick_drained && csr_qpc_cmd_valid;
-      end
-      2'd1: begin
-        pick_drained = retx_qpc_drained_valid;
-        pick_cmd = !pick_drained && csr_qpc_cmd_valid;
-        pick_err = !pick_drained && !pick_cmd && arbiter_engine_err_valid;
-      end
-      default: begin
-        pick_cmd = csr_qpc_cmd_valid;
-        pick_err = !pick_cmd && arbiter_engine_err_valid;
-        pick_drained = !pick_cmd && !pick_err && retx_qpc_drained_valid;
-      end
-    endcase
+    if (!resume) begin
+      case (pick_last_q)
+        2'd0: begin
+          pick_err = arbiter_engine_err_valid;
+          pick_drained = !pick_err && retx_qpc_drained_valid;
+          pick_cmd = !pick_err && !pick_drained && cmd_valid;
+        end
+        2'd1: begin
+          pick_drained = retx_qpc_drained_valid;
+          pick_cmd = !pick_drained && cmd_valid;
+          pick_err = !pick_drained && !pick_cmd && arbiter_engine_err_valid;
+        end
+        default: begin
+          pick_cmd = cmd_valid;
+          pick_err = !pick_cmd && arbiter_engine_err_valid;
+          pick_drained = !pick_cmd && !pick_err && retx_qpc_drained_valid;
+        end
+      endcase
+    end
   end
 
   assign engine_arbiter_err_ready = state_q == ST_IDLE && pick_err;
@@ -403,8 +413,11 @@ module rcz_qpc_engine
     endcase
   end
 
-  // Wait for the drain to pass the flush tag, then for the write fence
-  assign drain_passed = tag_passed(flush_tag_q, drain_next, arrival_next);
+  // Wait for the drain to pass the flush tag, then for the write fence. The command waits
+  // parked, off the engine, so error events and drain notices are still taken. Otherwise a unit
+  // whose error the engine does not take could hold up the very drain the command waits for.
+  assign wait_tag = park_q ? park_tag_q : flush_tag_q;
+  assign drain_passed = tag_passed(wait_tag, drain_next, arrival_next);
   assign fence_distance = write_responded - fence_target_q;
   assign fence_reached = !fence_distance[WRITE_COUNT_W-1];
 
@@ -449,7 +462,9 @@ module rcz_qpc_engine
         if (list_engine_init_done && owners_engine_init_done) state_next = ST_IDLE;
       end
       ST_IDLE: begin
-        if (pick_err || pick_drained) begin
+        if (resume) begin
+          state_next = ST_EVENT;
+        end else if (pick_err || pick_drained) begin
           state_next = event_qpn_bad ? ST_IDLE : ST_ROW_READ;
         end else if (pick_cmd) begin
           case (csr_qpc_cmd.op)
@@ -476,12 +491,7 @@ module rcz_qpc_engine
       ST_TAG_SETTLE: begin
         if (settle_q == '0) state_next = next_step(state_q, plan_q);
       end
-      ST_DRAIN_WAIT: begin
-        if (drain_passed) state_next = next_step(state_q, plan_q);
-      end
-      ST_FENCE_WAIT: begin
-        if (fence_reached) state_next = next_step(state_q, plan_q);
-      end
+      ST_PARK: state_next = ST_IDLE;
       ST_EVENT: begin
         if (csr_qpc_event_ready) state_next = next_step(state_q, plan_q);
       end
@@ -532,7 +542,9 @@ module rcz_qpc_engine
 
   always_ff @(posedge clk) begin
     if (state_q == ST_IDLE) begin
-      if (pick_err) begin
+      if (resume) begin
+        qpn_q <= park_qpn_q;
+      end else if (pick_err) begin
         qpn_q <= arbiter_engine_err.qpn;
         event_gen_q <= arbiter_engine_err.gen;
         cause_q <= arbiter_engine_err.cause;
@@ -568,6 +580,9 @@ module rcz_qpc_engine
       plan_q <= plan;
       event_type_q <= event_type;
       reset_kind_q <= reset_kind;
+    end else if (state_q == ST_IDLE && resume) begin
+      plan_q <= '{event_push: 1'b1, respond: 1'b1, default: 1'b0};
+      event_type_q <= EV_CMD_DONE;
     end
   end
 
@@ -586,6 +601,8 @@ module rcz_qpc_engine
         CMD_MR_WRITE, CMD_MR_INVALIDATE: status_q <= CMD_OK;
         default: status_q <= CMD_ERR_BAD_OP;
       endcase
+    end else if (state_q == ST_IDLE && resume) begin
+      status_q <= CMD_OK;
     end else if (state_q == ST_DECIDE) begin
       status_q <= status;
     end else if (state_q == ST_MR_CHECK_HIGH && mr_bad) begin
@@ -613,10 +630,34 @@ module rcz_qpc_engine
     end
   end
 
+  // Park a change into ERR or RST until its drain and fence are reached
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_q <= 1'b0;
+      park_fence_q <= 1'b0;
+    end else if (state_q == ST_PARK) begin
+      park_q <= 1'b1;
+      park_fence_q <= drain_passed;
+    end else if (state_q == ST_IDLE && resume) begin
+      park_q <= 1'b0;
+      park_fence_q <= 1'b0;
+    end else if (park_q && drain_passed) begin
+      park_fence_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ST_PARK) begin
+      park_qpn_q <= qpn_q;
+      park_tag_q <= flush_tag_q;
+    end
+  end
+
+  // Take the fence when the drain passes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fence_target_q <= '0;
-    end else if (state_q == ST_DRAIN_WAIT && drain_passed) begin
+    end else if ((state_q == ST_PARK || park_q) && !park_fence_q && drain_passed) begin
       fence_target_q <= write_issued;
     end
   end

@@ -726,6 +726,26 @@ module tb;
     check(data == 0, $sformatf("%s: EVENT read 0x%08x from an empty FIFO", what, data));
   endtask
 
+  // Pop every event and compare with the model FIFO as a set
+  task automatic drain_events_any_order(input string what);
+    int unsigned data;
+    int unsigned expected[$];
+    int unsigned seen[$];
+    axil_read(RegEventCount, data);
+    check(data[6:0] == 7'(model.event_fifo.size()) && data[31] == model.take_overflow(), $sformatf(
+          "%s: EVENT_COUNT 0x%08x, expected count %0d", what, data, model.event_fifo.size()));
+    while (model.event_fifo.size() != 0) begin
+      expected.push_back(model.event_fifo.pop_front());
+      axil_read(RegEvent, data);
+      seen.push_back(data);
+    end
+    expected.sort();
+    seen.sort();
+    check(seen == expected, $sformatf("%s: events differ from the model as a set", what));
+    axil_read(RegEvent, data);
+    check(data == 0, $sformatf("%s: EVENT read 0x%08x from an empty FIFO", what, data));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
@@ -1603,6 +1623,7 @@ module tb;
     other = qpns[6];
     goto_state(qpn, StateRts);
     goto_state(other, StateRts);
+    drain_events("before the error in a flush wait");
     @(negedge clk);
     traffic_free_run = 1'b0;
     drain_next = arrival_next - 3;
@@ -1624,6 +1645,15 @@ module tb;
       join_none
       repeat (50) @(negedge clk);
       check(model.state[other] == StateErr, "error in flush wait not taken by the model");
+
+      // The engine has taken the error and raised its event while the command still waits
+      axil_read(RegEventCount, status_value);
+      check(status_value == 32'd1, $sformatf(
+            "EVENT_COUNT 0x%08x while the command waits, expected the error's event alone",
+            status_value
+            ));
+      axil_read(RegCmdStatus, status_value);
+      check(status_value[31] && !status_value[8], "command done before its drain");
       drain_next = arrival_next;
       write_responded = write_issued;
       poll_done(status_value);
@@ -1634,7 +1664,8 @@ module tb;
       check_tables(qpn);
       check_tables(other);
     end
-    drain_events("errors");
+    // The engine takes the error while the command waits, so the order of the two events is free
+    drain_events_any_order("error during a flush wait");
   endtask
 
   // MR write and invalidate, bounds

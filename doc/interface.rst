@@ -1484,7 +1484,9 @@ must have passed every frame that arrived before the state changed, and every ho
 queued up to then must have its write response. It then pushes a ``CMD_DONE`` event. RST to
 RST and ERR to ERR are Modifies of this kind too. RST to RST restarts the QP once more, and
 ERR to ERR waits again for the frames that arrived before it. Every other command completes
-without waiting for traffic.
+without waiting for traffic. While a Modify waits, the engine still moves other QPs to ERR on
+datapath errors and raises their events, so those events can enter the FIFO before its
+``CMD_DONE``.
 
 Query
 ~~~~~

@@ -165,7 +165,8 @@ output.
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_qpc, rcz_csr (dv/unit/qpc)
      - every register, doorbells, every command and transition, SQD drain, flush wait on the
-       drain and the write fence, Destroy and QPN reuse, every refusal followed by a Query,
+       drain and the write fence, an error event taken while a flush waits, Destroy and QPN
+       reuse, every refusal followed by a Query,
        error causes, MR commands, counters with same-cycle strobes from four sources, events
        and irq, reset in mid-traffic, access in the first cycle after reset
      - register and command model in the testbench

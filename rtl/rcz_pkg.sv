@@ -747,6 +747,7 @@ package rcz_pkg;
   // One packet of a request
   typedef struct packed {
     qpn_t qpn;
+    gen_t gen;
     epoch_t epoch;
     logic [7:0] opcode;
     wire_psn_t psn;
@@ -803,15 +804,24 @@ package rcz_pkg;
   // Up to WQE_PER_START newly started WQEs of one QP, oldest first. A flush event hands
   // over WQEs that never started so they complete with flush status. A rebind event gives
   // re-fetched WQEs their new pool slots and leaves the rest of their ring entries alone.
+  // The bind epoch is the one of the latest rewind that gave slots back when it was sent.
   typedef struct packed {
     qpn_t qpn;
     gen_t gen;
+    epoch_t bind_epoch;
     logic flush;
     wc_status_e flush_status;
     logic rebind;
     logic [$clog2(WQE_PER_START+1)-1:0] count;
     wqe_start_entry_t [WQE_PER_START-1:0] entries;
   } wqe_start_t;
+
+  // A request frame that the builder ended because a payload read failed
+  typedef struct packed {
+    qpn_t qpn;
+    gen_t gen;
+    wire_psn_t psn;
+  } host_error_t;
 
   typedef enum logic [1:0] {
     REWIND_SEQ_NAK = 2'd0,
@@ -820,10 +830,12 @@ package rcz_pkg;
     REWIND_READ    = 2'd3
   } rewind_reason_e;
 
-  // Re-enter a WQE at a packet offset
+  // Re-enter a WQE at a packet offset, first giving back the slots from it onward on release
   typedef struct packed {
     qpn_t qpn;
     gen_t gen;
+    logic release_slots;
+    epoch_t bind_epoch;
     rewind_reason_e reason;
     wqe_idx_t wqe_idx;
     slot_t slot;
@@ -842,6 +854,7 @@ package rcz_pkg;
     logic [6:0] completed_reads;
     msn_t lsn;
     logic rnr_wait;
+    epoch_t bind_epoch;
     logic idle;
   } progress_t;
 

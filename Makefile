@@ -1,6 +1,7 @@
 # Rochlitz-RDMA checks
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD_DIR ?= build
 TEST_SEEDS ?= 1
@@ -14,7 +15,7 @@ SLANG_LINT := slang --quiet -Werror
 
 comma := ,
 
-.PHONY: ci lint test elab formal model clean FORCE
+.PHONY: ci lint test elab formal model synth clean FORCE
 .DELETE_ON_ERROR:
 
 ci:
@@ -123,6 +124,11 @@ elab-$(call build_top,$1): $(call build_list,$1)
 	$(call ELAB_CMD,$(call build_list,$1),$(call build_top,$1))
 endef
 $(foreach top,$(ELAB_TOPS),$(eval $(call elab_rule,$(top))))
+
+# Synthesize the whole default build at the slow corner, with the RAM macros, and time it
+synth:
+	@echo "synth: rcz_top"
+	@$(call SYNTH_CMD,$(BUILD_DIR)/synth,syn/rcz_top.sdc,rtl/rcz.f,rcz_top,RCZ_ASAP7_MACROS)
 
 # Every dv/unit/NAME/tb.f (top module tb) runs under the simulator at each seed and parameter set.
 # An optional dv/unit/NAME/test.mk may set SEEDS, PARAMS (sets such as DEPTH=4,WIDTH=8, or default), ARGS (plusargs),

@@ -1,0 +1,18 @@
+# Rochlitz-RDMA timing constraints
+
+# Clock, 400 MHz
+set clock_period 2500
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Port budget: the logic outside takes up to a fifth of the period and at least 50 ps
+set port_delay_max [expr {$clock_period * 0.2}]
+set port_delay_min 50
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $port_delay_max -clock clk $data_inputs
+set_input_delay -min $port_delay_min -clock clk $data_inputs
+set_output_delay -max $port_delay_max -clock clk [all_outputs]
+set_output_delay -min $port_delay_min -clock clk [all_outputs]
+
+# Leave the reset pins untimed until placement, because the synchronized reset is not yet
+# buffered and its recovery check would only measure an unbuilt tree
+set_false_path -to [all_registers -async_pins]

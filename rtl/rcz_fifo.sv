@@ -32,6 +32,18 @@ module rcz_fifo #(
     return pointer + 1'b1;
   endfunction
 
+  // Step a count by a write and a read
+  function automatic logic [CountWidth-1:0] ram_count_step(input logic [CountWidth-1:0] value,
+                                                           input logic write, input logic read);
+    if (write && !read) begin
+      return value + 1'b1;
+    end
+    if (read && !write) begin
+      return value - 1'b1;
+    end
+    return value;
+  endfunction
+
   assign push_ready = count_q != CountWidth'(DEPTH);
   assign push_fire = push_valid && push_ready;
   assign pop_fire = pop_valid && pop_ready;
@@ -95,6 +107,15 @@ module rcz_fifo #(
     logic [       WIDTH-1:0] ram_rd_data;
     logic [             1:0] prefetch_kept;
     logic [             1:0] prefetch_filled;
+    logic [             1:0] filled_hold;
+    logic [             1:0] filled_pop;
+    logic                    ram_empty;
+    logic                    bypass_hold;
+    logic                    bypass_pop;
+    logic                    ram_rd_en_hold;
+    logic                    ram_rd_en_pop;
+    logic [  CountWidth-1:0] ram_count_hold;
+    logic [  CountWidth-1:0] ram_count_pop;
     logic                    bypass;
     logic                    ram_wr_en;
     logic                    ram_rd_en;
@@ -108,10 +129,22 @@ module rcz_fifo #(
     assign prefetch_kept = prefetch_count_q - {1'b0, pop_fire};
     assign prefetch_filled = prefetch_kept + {1'b0, read_pending_q};
 
-    // Route the push past the RAM when the RAM is empty and a prefetch word is free
-    assign bypass = push_fire && (ram_count_q == '0) && (prefetch_filled < 2'(PrefetchDepth));
+    // Route the push past the RAM when the RAM is empty and a prefetch word is free.
+    // Both outcomes of the pop are worked out ahead, because the pop comes late in the cycle.
+    assign filled_hold = prefetch_count_q + {1'b0, read_pending_q};
+    assign filled_pop = filled_hold - 2'd1;
+    assign ram_empty = ram_count_q == '0;
+    assign bypass_hold = push_fire && ram_empty && (filled_hold < 2'(PrefetchDepth));
+    assign bypass_pop = push_fire && ram_empty && (filled_pop < 2'(PrefetchDepth));
+    assign ram_rd_en_hold = !ram_empty && (filled_hold < 2'(PrefetchDepth));
+    assign ram_rd_en_pop = !ram_empty && (filled_pop < 2'(PrefetchDepth));
+    assign bypass = pop_fire ? bypass_pop : bypass_hold;
     assign ram_wr_en = push_fire && !bypass;
-    assign ram_rd_en = (ram_count_q != '0) && (prefetch_filled < 2'(PrefetchDepth));
+    assign ram_rd_en = pop_fire ? ram_rd_en_pop : ram_rd_en_hold;
+
+    // Step the RAM count for both outcomes of the pop
+    assign ram_count_hold = ram_count_step(ram_count_q, push_fire && !bypass_hold, ram_rd_en_hold);
+    assign ram_count_pop = ram_count_step(ram_count_q, push_fire && !bypass_pop, ram_rd_en_pop);
 
     rcz_ram_1r1w #(
         .WIDTH(WIDTH),
@@ -131,8 +164,8 @@ module rcz_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ram_count_q <= '0;
-      end else if (ram_wr_en != ram_rd_en) begin
-        ram_count_q <= ram_wr_en ? ram_count_q + 1'b1 : ram_count_q - 1'b1;
+      end else begin
+        ram_count_q <= pop_fire ? ram_count_pop : ram_count_hold;
       end
     end
 

@@ -119,7 +119,7 @@ module rcz_resp
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                     ack_head_passed;
   tag_t                                     drain_next_q;
-  tag_t                                     arrival_next_q;
+  tag_t                                     drain_span_q;
   logic                                     flush_queue_valid;
   qpn_t                                     flush_queue_head;
   logic                                     flush_queue_pop;
@@ -363,19 +363,20 @@ module rcz_resp
       .count     (ack_queue_count)
   );
 
-  // Register the drain pointers. A cycle-old pair only delays the decision, because every
-  // queued tag arrived before the registered arrival pointer was taken.
+  // Register the drain pointer and its distance to the arrival pointer. A cycle-old pair only
+  // delays the decision, because every queued tag arrived before the registered arrival pointer
+  // was taken. The distance is taken before the register to keep the ack pick short.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_next_q   <= '0;
-      arrival_next_q <= '0;
+      drain_next_q <= '0;
+      drain_span_q <= '0;
     end else begin
-      drain_next_q   <= rx_resp_drain_next;
-      arrival_next_q <= rx_resp_arrival_next;
+      drain_next_q <= rx_resp_drain_next;
+      drain_span_q <= tag_t'(rx_resp_arrival_next - rx_resp_drain_next);
     end
   end
 
-  assign ack_head_passed = tag_passed(ack_queue_head.tag, drain_next_q, arrival_next_q);
+  assign ack_head_passed = tag_t'(ack_queue_head.tag - drain_next_q) >= drain_span_q;
 
   // Queue QPNs whose receive queue flushes, each at most once
   rcz_fifo #(

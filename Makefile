@@ -245,7 +245,7 @@ model-%: model/%.m FORCE
 	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,test formal model)
+	rm -rf $(addprefix $(BUILD_DIR)/,test formal model synth)
 
 FORCE:
 

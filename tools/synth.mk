@@ -16,5 +16,5 @@ SYNTH_CMD = test -n "$(SYNTH_MACRO_LIBS)" || { echo "synth: FAIL, no macro Liber
   $(SYNTH) tools/synth.tcl $1 $2 $3 $4 $5 $(SYNTH_THREADS) $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) > $1/synth.log 2>&1 || \
   { tail -n 30 $1/synth.log; echo "synth: FAIL, log $1/synth.log"; exit 1; }; \
   cat $1/summary.txt && \
-  { grep -h "FLOW-040" $1/synth.log | sed 's/^Note: \[FLOW-040\] /layout estimate: /' | grep . || \
+  { grep -h "\\[FLOW-040\\]" $1/synth.log | sed 's/^Note: \[FLOW-040\] /layout estimate: /' | grep . || \
     { echo "synth: FAIL, no layout estimate in $1/synth.log"; exit 1; }; }

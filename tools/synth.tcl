@@ -79,8 +79,9 @@ set_design_rules -same_polarity
 read_rtl -top $top_name -define $define {*}$files
 read_sdc $sdc_file
 
-# Build the buffer trees into the netlist, so the path report times them
-set_layout_estimate -figures {hand_over 0 pin_trees 4}
+# Build the buffer trees into the netlist, so the path report times them, and aim at 95% of the
+# period to leave room for what placement loses, since gatesyn keeps no margin of its own
+set_layout_estimate -figures {hand_over 0 pin_trees 4 aim 0.95}
 set_max_fanout 24 [current_design]
 synthesize
 write_netlist $out_dir/$top_name.v

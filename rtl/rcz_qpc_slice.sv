@@ -81,18 +81,20 @@ module rcz_qpc_slice #(
   logic        [         ROW_W-1:0] captured_row_s1;
   logic        [         ROW_W-1:0] row_s1;
   logic        [         ROW_W-1:0] row_next_s2;
+  logic                             row_load_s2;
 
   // Stage s2
   logic                             valid_s2;
   logic        [rcz_pkg::QPN_W-1:0] qpn_s2;
   logic        [         TAG_W-1:0] tag_s2;
   logic        [         ROW_W-1:0] row_s2;
-  logic        [         ROW_W-1:0] result_s2;
 
   // Stage s3
   logic                             valid_s3;
   logic        [   QpAddrWidth-1:0] qpn_s3;
   logic                             write_s3;
+  logic        [         ROW_W-1:0] row_kept_s3;
+  logic        [         ROW_W-1:0] row_written_s3;
   logic        [         ROW_W-1:0] row_s3;
   bank_t                            bank_s3;
   row_addr_t                        row_addr_s3;
@@ -195,8 +197,10 @@ module rcz_qpc_slice #(
     endcase
   end
 
-  // Take the result of the op one ahead at the last moment
-  assign row_next_s2 = (source_s1 == SOURCE_MODIFY) ? result_s2 : row_s1;
+  // Take the result of the op one ahead at the last moment. Its write flag comes late, so it
+  // only decides whether s2 keeps its row.
+  assign row_next_s2 = (source_s1 == SOURCE_MODIFY) ? mod_row_new : row_s1;
+  assign row_load_s2 = valid_s1 && (source_s1 != SOURCE_MODIFY || mod_write);
 
   // Advance to s2
   always_ff @(posedge clk or negedge rst_n) begin
@@ -211,6 +215,11 @@ module rcz_qpc_slice #(
     if (valid_s1) begin
       qpn_s2 <= qpn_s1;
       tag_s2 <= tag_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_load_s2) begin
       row_s2 <= row_next_s2;
     end
   end
@@ -220,7 +229,6 @@ module rcz_qpc_slice #(
   assign mod_qpn   = qpn_s2;
   assign mod_tag   = tag_s2;
   assign mod_row   = row_s2;
-  assign result_s2 = mod_write ? mod_row_new : row_s2;
 
   // Advance to s3
   always_ff @(posedge clk or negedge rst_n) begin
@@ -231,13 +239,17 @@ module rcz_qpc_slice #(
     end
   end
 
+  // Keep both rows and choose in s3, so the late write flag of the owner does not steer the row
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      qpn_s3   <= qpn_s2[QpAddrWidth-1:0];
-      write_s3 <= mod_write;
-      row_s3   <= result_s2;
+      qpn_s3         <= qpn_s2[QpAddrWidth-1:0];
+      write_s3       <= mod_write;
+      row_kept_s3    <= row_s2;
+      row_written_s3 <= mod_row_new;
     end
   end
+
+  assign row_s3 = write_s3 ? row_written_s3 : row_kept_s3;
 
   assign bank_s3 = qpn_s3[BankWidth-1:0];
   assign row_addr_s3 = qpn_s3[QpAddrWidth-1:BankWidth];

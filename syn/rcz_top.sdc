@@ -4,7 +4,7 @@
 set clock_period 2500
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Port budget: the logic outside takes up to a fifth of the period and at least 50 ps
+# Give the logic outside every data port at most a fifth of the period and at least 50 ps
 set port_delay_max [expr {$clock_period * 0.2}]
 set port_delay_min 50
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]

@@ -235,7 +235,9 @@ each bank a single-port RAM, and runs an operation through four stages at a fixe
 The row reaches the owner two cycles after the op is accepted, whatever its source. The owner sees
 its ops in issue order and needs no tags for them. An op that follows an op on the same QP takes
 that op's result straight from the modify output. Back-to-back ops on one QP therefore issue every
-cycle without a stall.
+cycle without a stall. The owner works out its write flag late in the cycle, so the flag only
+decides whether s2 keeps its row, and s3 holds both the presented and the new row and picks one
+by the registered flag. The flag steers no row multiplexer on the modify path.
 
 A bank port serves, in order of priority, an op read, a write-back and a drain of the bank's
 write-back buffer (two entries by default). A write-back that loses the port to a read goes into

@@ -50,7 +50,8 @@ The table says what has been run and what has not.
    * - coverage
      - Not measured yet.
    * - synthesis and layout
-     - make synth and make pnr are not written. Neither has been run.
+     - make synth synthesizes the whole default build at the slow corner with the RAM macros and
+       times it against syn/rcz_top.sdc. make pnr is not written and has not been run.
 
 Reference model
 ---------------
@@ -650,7 +651,7 @@ Make targets
    * - synth
      - synthesis and timing of the full-size design
      - release
-     - planned
+     - exists
    * - pnr
      - synthesis, place and route, equivalence of the routed netlist, a gate-level test from an
        unknown state

@@ -40,8 +40,8 @@ module rcz_resp_decode
   logic         [    MR_IDX_W-1:0] sweep_index_q;
   logic                            write_valid_q;
   logic         [    MR_IDX_W-1:0] write_index_q;
-  table_entry_t                    write_entry_q;
-  table_entry_t                    command_entry;
+  mr_entry_t                       write_command_q;
+  table_entry_t                    write_entry;
   logic         [  EntryWidth-1:0] table_read_data;
   logic                            forward_m1_q;
   table_entry_t                    forward_entry_m1_q;
@@ -95,17 +95,7 @@ module rcz_resp_decode
     end
   end
 
-  // Work out the region end and host offset of a command
   assign resp_qpc_mr_ready = decode_init_done;
-  assign command_entry = '{
-          valid: qpc_resp_mr_entry.valid,
-          key: qpc_resp_mr_entry.key,
-          pd: qpc_resp_mr_entry.pd,
-          access : qpc_resp_mr_entry.access,
-          va: qpc_resp_mr_entry.va,
-          region_end: {1'b0, qpc_resp_mr_entry.va} + (ADDR_W + 1)'(qpc_resp_mr_entry.length),
-          host_offset: qpc_resp_mr_entry.host_base - qpc_resp_mr_entry.va
-      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,10 +107,21 @@ module rcz_resp_decode
 
   always_ff @(posedge clk) begin
     if (sweep_active || qpc_resp_mr_valid) begin
-      write_index_q <= sweep_active ? sweep_index_q : qpc_resp_mr_index;
-      write_entry_q <= sweep_active ? '0 : command_entry;
+      write_index_q   <= sweep_active ? sweep_index_q : qpc_resp_mr_index;
+      write_command_q <= sweep_active ? '0 : qpc_resp_mr_entry;
     end
   end
+
+  // Work out the region end and host offset of the registered command, away from the command mux
+  assign write_entry = '{
+          valid: write_command_q.valid,
+          key: write_command_q.key,
+          pd: write_command_q.pd,
+          access : write_command_q.access,
+          va: write_command_q.va,
+          region_end: {1'b0, write_command_q.va} + (ADDR_W + 1)'(write_command_q.length),
+          host_offset: write_command_q.host_base - write_command_q.va
+      };
 
   rcz_ram_1r1w #(
       .WIDTH(EntryWidth),
@@ -133,14 +134,14 @@ module rcz_resp_decode
       .rd_data(table_read_data),
       .wr_en  (write_valid_q),
       .wr_addr(write_index_q),
-      .wr_data(write_entry_q)
+      .wr_data(write_entry)
   );
 
   // A read in the cycle of the write takes the new entry
   always_ff @(posedge clk) begin
     if (ring_decode_valid) begin
       forward_m1_q <= write_valid_q && write_index_q == ring_decode_hdr.reth_rkey[8+:MR_IDX_W];
-      forward_entry_m1_q <= write_entry_q;
+      forward_entry_m1_q <= write_entry;
     end
   end
 

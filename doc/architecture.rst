@@ -235,7 +235,9 @@ each bank a single-port RAM, and runs an operation through four stages at a fixe
 The row reaches the owner two cycles after the op is accepted, whatever its source. The owner sees
 its ops in issue order and needs no tags for them. An op that follows an op on the same QP takes
 that op's result straight from the modify output. Back-to-back ops on one QP therefore issue every
-cycle without a stall.
+cycle without a stall. The owner works out its write flag late in the cycle, so the flag only
+decides whether s2 keeps its row, and s3 holds both the presented and the new row and picks one
+by the registered flag. The flag steers no row multiplexer on the modify path.
 
 A bank port serves, in order of priority, an op read, a write-back and a drain of the bank's
 write-back buffer (two entries by default). A write-back that loses the port to a read goes into
@@ -323,7 +325,11 @@ The flush completions of the QP and the completion of the command itself wait fo
 The second condition uses the same write-fence counters as the read-response engine. Together
 they make sure that no payload write lands in a buffer that software already got back with a
 flush or reset completion. The command engine applies both conditions to the command's own
-completion. The owners of the flush completions (rcz_retx and rcz_resp) put the broadcast's tag
+completion. The command waits parked beside the engine, with its QPN and tag in registers of
+their own, and the engine goes on taking error events and SQ drained reports meanwhile. It
+takes no new command until the parked one has pushed CMD_DONE and responded. Units must be
+able to hand over their error events at any time, because a unit whose error waited for the
+engine could otherwise hold up the very drain that the parked command waits for. The owners of the flush completions (rcz_retx and rcz_resp) put the broadcast's tag
 on each of them, and rcz_cq holds them until the drain has passed it.
 
 Transitions follow "RDMA: Queue Pair", section "QP state machine".
@@ -884,7 +890,10 @@ it stops the QP's jobs at the next packet boundary, but accepts the broadcast on
 response frame of that QP handed to the builder before it has been reported. The command
 therefore completes only after the QP's last response frame has left, and no Read response of
 the QP follows the completion. When the builder reports a response frame aborted by a host
-read error, rcz_rresp sends the command engine a QP error with cause HOST_READ.
+read error, rcz_rresp marks the frame's job slot, and the mark becomes a QP error with cause
+HOST_READ to the command engine. The builder cannot be held, so the mark is kept in the slot,
+and the slot is not retired until the error has been queued. At most one mark per slot can
+wait, so no error is lost while the command engine is busy with a long command.
 
 The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A
 write counts as issued when its request is taken into the write queue, on the same edge as the
@@ -1043,6 +1052,11 @@ and the producer holds the struct stable while valid is high and ready is low.
      - rcz_dma_wr
      - rcz_rresp, rcz_qpc
      - level, writes issued and write responses received
+   * - counter strobes
+     - rcz_rx, rcz_resp, rcz_retx, rcz_cq, rcz_dma_wr, rcz_qpc and the other units together
+     - rcz_csr
+     - one strobe vector per source, a pulse per event. rcz_csr registers the number of
+       strobes of each counter in the cycle and adds it one cycle later
    * - drain_next, arrival_next
      - rcz_rx
      - rcz_qpc, rcz_resp, rcz_rresp, rcz_cq

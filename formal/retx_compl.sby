@@ -14,8 +14,8 @@
 # the MSN takes no part. Bounded: checked by BMC to a depth of 10 cycles (steps 0 to 9). Reset,
 # the first issue slot and the change to RTS take the first 3, a start and its ACK follow, and
 # the ACK's completions enter the queue 4 cycles after it issues, so completions are checked
-# in steps 8 and 9 only, after at most two responses behind the first starts. Each further
-# step took several times as long as the one before it.
+# in steps 8 and 9 only, after at most two responses behind the first starts. A single run to
+# 11 cycles also passed, but its last step took longer than the first ten together.
 
 [options]
 mode bmc

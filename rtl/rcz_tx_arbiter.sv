@@ -53,8 +53,12 @@ module rcz_tx_arbiter
   logic    [   TX_PORTS-1:0]             head_valid;
   tx_job_t [   TX_PORTS-1:0]             head_job;
   logic    [   TX_PORTS-1:0]             pop;
-  data_t                                 retx_head_inline;
   data_t                                 req_head_inline;
+
+  // Retransmit descriptor seen at its port but not taken yet
+  logic                                  retx_seen_q;
+  tx_job_t                               retx_seen_job_q;
+  data_t                                 retx_seen_inline_q;
 
   // Candidates
   logic    [   TX_PORTS-1:0]             candidate_valid;
@@ -96,8 +100,12 @@ module rcz_tx_arbiter
   assign retx_inline = place_inline(sched_build_retx.opcode, sched_build_retx.inline_data);
   assign req_inline = place_inline(sched_build_req.opcode, sched_build_req.inline_data);
 
-  // Take descriptors while the epoch sweep is not running
-  assign in_ready = push_ready & {TX_PORTS{!epoch_arb_busy}};
+  // Take descriptors while the epoch sweep is not running, and a retransmit only as it starts
+  always_comb begin
+    in_ready = push_ready & {TX_PORTS{!epoch_arb_busy}};
+    in_ready[PORT_RETX] = grant[PORT_RETX];
+  end
+
   assign build_resp_ack_ready = in_ready[PORT_ACK];
   assign build_sched_retx_ready = in_ready[PORT_RETX];
   assign build_sched_req_ready = in_ready[PORT_REQ];
@@ -126,20 +134,33 @@ module rcz_tx_arbiter
       .count     (queue_count[PORT_ACK])
   );
 
-  rcz_fifo #(
-      .WIDTH(RequestW),
-      .DEPTH(QUEUE_DEPTH)
-  ) u_retx_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid[PORT_RETX]),
-      .push_ready(push_ready[PORT_RETX]),
-      .push_data ({in_job[PORT_RETX], retx_inline}),
-      .pop_valid (head_valid[PORT_RETX]),
-      .pop_ready (pop[PORT_RETX]),
-      .pop_data  ({head_job[PORT_RETX], retx_head_inline}),
-      .count     (queue_count[PORT_RETX])
-  );
+  // Keep a retransmit descriptor at its port until its frame starts
+  // The scheduler routes a QP's later packets behind a re-sent one only while the re-sent one
+  // is still in its own queue, so taking it early would let a new packet of the QP pass it.
+  // The derived frame is registered from the port, which holds its offer, to keep the start
+  // check off the port's path.
+  assign push_ready[PORT_RETX] = !retx_seen_q;
+  assign queue_count[PORT_RETX] = CountW'(retx_seen_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retx_seen_q <= 1'b0;
+    end else if (pop[PORT_RETX]) begin
+      retx_seen_q <= 1'b0;
+    end else if (push_valid[PORT_RETX] && push_ready[PORT_RETX]) begin
+      retx_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid[PORT_RETX] && push_ready[PORT_RETX]) begin
+      retx_seen_job_q    <= in_job[PORT_RETX];
+      retx_seen_inline_q <= retx_inline;
+    end
+  end
+
+  assign head_valid[PORT_RETX] = retx_seen_q;
+  assign head_job[PORT_RETX] = retx_seen_job_q;
 
   rcz_fifo #(
       .WIDTH(RequestW),
@@ -260,7 +281,7 @@ module rcz_tx_arbiter
       end
     end
     if (grant[PORT_RETX]) begin
-      arb_seq_inline = head_valid[PORT_RETX] ? retx_head_inline : retx_inline;
+      arb_seq_inline = retx_seen_q ? retx_seen_inline_q : retx_inline;
     end
   end
 

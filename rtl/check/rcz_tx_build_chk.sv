@@ -269,6 +269,11 @@ module rcz_tx_build_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant) && grant_valid == |grant)
   else $error("more than one descriptor queue granted");
 
+  assert_retx_taken_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retx_valid && retx_ready |-> grant[PORT_RETX])
+  else $error("retransmit descriptor taken before its frame starts");
+
   assert_no_update_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_valid |-> !init_busy)
   else $error("epoch update during the initial sweep");

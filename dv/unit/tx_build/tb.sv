@@ -270,10 +270,6 @@ module tb
           end
           id = port_current[port];
           $fwrite(capture, "A %0d %0d\n", id, cycle);
-          if (is_host(descs[id]) && descs[id].arrive >= 0 && descs[id].hold == 0) begin
-            descs[id].avail_known = 1'b1;
-            descs[id].avail_cycle = cycle + longint'(descs[id].arrive);
-          end
           free = 1'b1;
         end
         if (free) begin
@@ -284,6 +280,12 @@ module tb
             int id;
             id = port_queue[port].pop_front();
             port_current[port] = id;
+            // Start the payload read at the offer, because the builder takes a retransmit
+            // descriptor only once its payload is buffered
+            if (is_host(descs[id]) && descs[id].arrive >= 0 && descs[id].hold == 0) begin
+              descs[id].avail_known = 1'b1;
+              descs[id].avail_cycle = cycle + 1 + longint'(descs[id].arrive);
+            end
             // Send an update in the cycle its descriptor is first offered
             if (descs[id].update_with) begin
               epoch_update <= '{

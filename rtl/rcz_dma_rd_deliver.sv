@@ -16,6 +16,7 @@ module rcz_dma_rd_deliver
     input logic issue_deliver_push_last,
     input logic [RD_TAG_W-1:0] issue_deliver_push_tag,
     input logic [5:0] issue_deliver_push_beat_index,
+    input logic [6:0] issue_deliver_grant_beats,
     output logic [2:0] deliver_issue_order_ready,
     output logic [2:0][$clog2(ORDER_DEPTH)-1:0] deliver_table_order_slot,
     output logic [2:0][$clog2(ROB_BYTES/BEAT_BYTES)-1:0] deliver_table_order_position,
@@ -27,6 +28,9 @@ module rcz_dma_rd_deliver
     input logic table_deliver_done_valid,
     input logic [1:0] table_deliver_done_client,
     input logic [$clog2(ORDER_DEPTH)-1:0] table_deliver_done_slot,
+    input logic table_deliver_start_valid,
+    input logic [1:0] table_deliver_start_client,
+    input logic [$clog2(ORDER_DEPTH)-1:0] table_deliver_start_slot,
     input logic [RD_IDS-1:0][5:0] table_deliver_received,
     output logic deliver_issue_rob_release,
     output logic [2:0] deliver_client_beat_valid,
@@ -70,6 +74,19 @@ module rcz_dma_rd_deliver
   // Issued-order queues
   order_entry_t                                          order_entry_q      [Clients] [ORDER_DEPTH];
   logic         [    ORDER_DEPTH-1:0]                    order_done_q       [Clients];
+  logic         [    ORDER_DEPTH-1:0]                    order_whole_q      [Clients];
+  logic         [    ORDER_DEPTH-1:0]                    order_open_q       [Clients];
+  logic         [    ORDER_DEPTH-1:0]                    order_started_q    [Clients];
+  logic         [    ORDER_DEPTH-1:0]                    order_wait_q       [Clients];
+  logic         [     OrderWidth-1:0]                    order_release_q    [Clients] [ORDER_DEPTH];
+  logic         [    ORDER_DEPTH-1:0]                    order_free       [Clients];
+  logic         [                6:0]                    order_need_q       [Clients] [ORDER_DEPTH];
+  logic         [                6:0]                    request_cycles_q   [Clients];
+  logic         [                6:0]                    request_beats_q    [Clients];
+  logic         [                6:0]                    request_issued_q   [Clients];
+  logic         [     OrderWidth-1:0]                    request_first_q    [Clients];
+  logic         [        Clients-1:0]                    early_release;
+  logic         [     OrderWidth-1:0]                    early_release_slot [Clients];
   logic         [     OrderWidth-1:0]                    order_head_q       [Clients];
   logic         [     OrderWidth-1:0]                    order_tail_q       [Clients];
   logic         [OrderCountWidth-1:0]                    order_count_q      [Clients];
@@ -200,9 +217,134 @@ module rcz_dma_rd_deliver
       end
     end
 
+    // Mark the bursts of a request once its last burst is issued
+    // A request whose later bursts still wait for buffer space is neither counted nor read out,
+    // because its beats could not follow on consecutive cycles.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        order_whole_q[client] <= '0;
+        order_open_q[client]  <= '0;
+      end else if (push) begin
+        for (int slot = 0; slot < ORDER_DEPTH; slot++) begin
+          if (order_tail_q[client] == OrderWidth'(slot)) begin
+            order_whole_q[client][slot] <= issue_deliver_push_last;
+          end else if (issue_deliver_push_last && order_open_q[client][slot]) begin
+            order_whole_q[client][slot] <= 1'b1;
+          end
+        end
+        if (issue_deliver_push_last) begin
+          order_open_q[client] <= '0;
+        end else begin
+          order_open_q[client] <= order_open_q[client] |
+              (ORDER_DEPTH'(1) << order_tail_q[client]);
+        end
+      end
+    end
+
+    // Time each later burst of a request against the beats issued before it
+    // The read data channel returns one beat per cycle at best, so a later burst arrives no
+    // sooner than the request's first burst plus the cycles since it was issued, or plus the
+    // beats of every burst issued in between, of any client. When that exceeds the request's
+    // own beats before the burst, it returns after a gap, and the earlier bursts wait until it
+    // starts to arrive, or until enough of the first burst has arrived to cover the gap.
+    logic [7:0] request_waited;
+    logic [7:0] request_elapsed;
+    logic       request_late;
+    logic [8:0] request_gap;
+    logic [6:0] request_need;
+
+    assign request_waited = 8'(request_cycles_q[client]) + 8'd1;
+    assign request_elapsed = (request_waited > 8'(request_issued_q[client])) ? request_waited :
+        8'(request_issued_q[client]);
+    assign request_late = push && order_open_q[client] != '0 &&
+        request_elapsed > 8'(request_beats_q[client]);
+    assign request_gap = 9'(request_elapsed) + 9'd1 - 9'(request_beats_q[client]);
+    assign request_need = (request_gap > 9'd127) ? '1 : request_gap[6:0];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_cycles_q[client] <= '0;
+        request_beats_q[client]  <= '0;
+        request_issued_q[client] <= '0;
+        request_first_q[client]  <= '0;
+      end else if (push && order_open_q[client] == '0) begin
+        request_cycles_q[client] <= '0;
+        request_beats_q[client]  <= issue_deliver_push_beats;
+        request_issued_q[client] <= issue_deliver_push_beats;
+        request_first_q[client]  <= order_tail_q[client];
+      end else begin
+        if (request_cycles_q[client] != '1) begin
+          request_cycles_q[client] <= request_cycles_q[client] + 1'b1;
+        end
+        if (8'(request_issued_q[client]) + 8'(issue_deliver_grant_beats) > 8'd127) begin
+          request_issued_q[client] <= '1;
+        end else begin
+          request_issued_q[client] <= request_issued_q[client] + issue_deliver_grant_beats;
+        end
+        if (push) begin
+          request_beats_q[client] <= request_beats_q[client] + issue_deliver_push_beats;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        order_wait_q[client] <= '0;
+        order_started_q[client] <= '0;
+      end else begin
+        for (int slot = 0; slot < ORDER_DEPTH; slot++) begin
+          if (push && order_tail_q[client] == OrderWidth'(slot)) begin
+            order_wait_q[client][slot] <= 1'b0;
+            order_started_q[client][slot] <= 1'b0;
+          end else begin
+            if (request_late && order_open_q[client][slot]) begin
+              order_wait_q[client][slot] <= 1'b1;
+            end else if (early_release[client] &&
+                         order_release_q[client][slot] == early_release_slot[client]) begin
+              order_wait_q[client][slot] <= 1'b0;
+            end
+            if (table_deliver_start_valid && table_deliver_start_client == 2'(client) &&
+                table_deliver_start_slot == OrderWidth'(slot)) begin
+              order_started_q[client][slot] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int slot = 0; slot < ORDER_DEPTH; slot++) begin
+        if (request_late && order_open_q[client][slot]) begin
+          order_release_q[client][slot] <= order_tail_q[client];
+        end
+      end
+    end
+
+    // Keep the beats the first burst must hold, the largest gap of the request
+    always_ff @(posedge clk) begin
+      for (int slot = 0; slot < ORDER_DEPTH; slot++) begin
+        if (push && order_tail_q[client] == OrderWidth'(slot)) begin
+          order_need_q[client][slot] <= (order_open_q[client] == '0) ? '0 : '1;
+        end else if (request_late && request_first_q[client] == OrderWidth'(slot) &&
+                     request_need > order_need_q[client][slot]) begin
+          order_need_q[client][slot] <= request_need;
+        end
+      end
+    end
+
+    // A burst is free to count and read out once its request is whole and on time
+    always_comb begin
+      for (int slot = 0; slot < ORDER_DEPTH; slot++) begin
+        order_free[client][slot] = order_whole_q[client][slot] &&
+            (!order_wait_q[client][slot] ||
+             order_started_q[client][order_release_q[client][slot]]);
+      end
+    end
+
     // Check the head burst for its next beat and for output space
     assign head_entry[client] = order_entry_q[client][order_head_q[client]];
     assign head_ready[client] = (order_count_q[client] != '0) &&
+        order_free[client][order_head_q[client]] &&
         (order_done_q[client][order_head_q[client]] ||
          (table_deliver_received[head_entry[client].id] > beat_q[client])) &&
         (out_used_q[client] < OutCountWidth'(OUT_DEPTH));
@@ -455,6 +597,8 @@ module rcz_dma_rd_deliver
     logic [      IdWidth-1:0] bound_id_q;
     logic [              6:0] bound_beats_q;
     logic [              5:0] bound_counted_q;
+    logic                     bound_whole;
+    logic                     bound_finished;
     logic                     bound_done;
     logic [              6:0] bound_arrived;
     logic [              6:0] bound_gain;
@@ -479,9 +623,19 @@ module rcz_dma_rd_deliver
     // Take arrivals of the boundary burst
     // The received count of an ID is read only while its burst is open, because a finished
     // burst frees its ID for reuse.
-    assign bound_done = bound_valid_q && order_done_q[client][bound_slot_q];
-    assign bound_arrived = bound_done ? bound_beats_q : 7'(table_deliver_received[bound_id_q]);
-    assign bound_gain = bound_valid_q ? bound_arrived - 7'(bound_counted_q) : '0;
+    assign bound_whole = bound_valid_q && order_free[client][bound_slot_q];
+    assign bound_finished = bound_valid_q && order_done_q[client][bound_slot_q];
+    assign bound_done = bound_whole && bound_finished;
+    assign bound_arrived = bound_finished ? bound_beats_q :
+        7'(table_deliver_received[bound_id_q]);
+    assign bound_gain = bound_whole ? bound_arrived - 7'(bound_counted_q) : '0;
+
+    // Release a waiting request once its first burst holds enough beats to cover the gap
+    assign early_release[client] = bound_valid_q && order_whole_q[client][bound_slot_q] &&
+        order_wait_q[client][bound_slot_q] &&
+        !order_started_q[client][order_release_q[client][bound_slot_q]] &&
+        bound_arrived >= order_need_q[client][bound_slot_q];
+    assign early_release_slot[client] = order_release_q[client][bound_slot_q];
 
     // Move to the next burst once every beat has arrived
     assign next_slot = bound_slot_q + 1'b1;
@@ -496,9 +650,9 @@ module rcz_dma_rd_deliver
         bound_slot_q <= next_slot;
         bound_valid_q <= next_stored || push;
         bound_counted_q <= '0;
-      end else if (bound_valid_q) begin
+      end else if (bound_whole) begin
         bound_counted_q <= 6'(bound_arrived);
-      end else if (push) begin
+      end else if (!bound_valid_q && push) begin
         bound_valid_q <= 1'b1;
       end
     end

@@ -27,7 +27,8 @@ module tb
     TRAFFIC_PAYLOAD_4K_UN = 2,
     TRAFFIC_WQE_64        = 3,
     TRAFFIC_WQE_SPLIT     = 4,
-    TRAFFIC_SHARE         = 5
+    TRAFFIC_SHARE         = 5,
+    TRAFFIC_SPLIT_WAIT    = 6
   } traffic_e;
 
   // Consumer behaviour
@@ -164,6 +165,7 @@ module tb
   bit                  other_taken_q        [PayClients];
   int                  quota                [   Clients];
   longint              addressed_beats;
+  longint              read_beats_taken;
   longint              promise_checks;
   int                  ready_max_seen;
   int                  exact_checks;
@@ -285,6 +287,10 @@ module tb
         request.addr[11:0] = 12'd0;
         request.length = (client == int'(RD_CLIENT_REQ_PAY)) ? 13'd4096 :
             13'(64 * $urandom_range(8, 31));
+      end
+      TRAFFIC_SPLIT_WAIT: begin
+        request.addr[11:0] = 12'd0;
+        request.length = (client == int'(RD_CLIENT_RETX_PAY)) ? 13'd1024 : 13'd4096;
       end
       TRAFFIC_WQE_SPLIT: begin
         request.addr[11:0] = 12'(PageBytes - 64 * $urandom_range(1, 3) + $urandom_range(0, 63));
@@ -597,6 +603,7 @@ module tb
     int id;
     id = int'(m_axi_rid);
     if (m_axi_rresp[1]) error_beats_sent++;
+    read_beats_taken++;
     pending[id][0].sent++;
     if (pending[id][0].sent == pending[id][0].beats) begin
       void'(pending[id].pop_front());
@@ -930,6 +937,104 @@ module tb
     drain("ready count");
   endtask
 
+  // Request one payload read on a client and wait until it is accepted
+  task automatic request_one(input int client);
+    longint start;
+    start = cycle;
+    quota[client] = 1;
+    generate_on[client] = 1'b1;
+    request_percent[client] = 100;
+    while (quota[client] != 0) begin
+      @(posedge clk);
+      if (cycle - start > longint'(WatchdogCycles)) begin
+        fail($sformatf("client %0d request not accepted", client));
+        $fatal(1, "hang");
+      end
+    end
+  endtask
+
+  // Wait until a number of beats has been addressed and every burst has returned
+  task automatic wait_addressed(input longint target, input string name);
+    longint start;
+    start = cycle;
+    while (addressed_beats < target || inflight != 0) begin
+      @(posedge clk);
+      if (cycle - start > longint'(WatchdogCycles)) begin
+        fail($sformatf("%s: %0d of %0d beats addressed", name, addressed_beats, target));
+        $fatal(1, "hang");
+      end
+    end
+    repeat (SettleCycles) @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // A 4 KiB read whose second burst waits for buffer space shows no ready beat and no data
+  // until that burst is issued, and its whole payload once every beat has arrived
+  task automatic run_split_wait();
+    longint start;
+    longint arrived;
+    int     held_cycles;
+    traffic = TRAFFIC_SPLIT_WAIT;
+    for (int client = 0; client < Clients; client++) begin
+      generate_on[client]  = 1'b0;
+      consume_mode[client] = CONSUME_NEVER;
+    end
+    ar_ready_percent = 100;
+    r_gap_percent = 0;
+    r_switch_percent = 0;
+    latency_min = 20;
+    latency_max = 20;
+    error_divisor = 0;
+    repeat (SettleCycles) @(posedge clk);
+
+    // Leave 56 beats of the buffer free: three 4 KiB reads and a 1 KiB read, less the beats
+    // already moved to the output queues
+    start = addressed_beats;
+    for (int count = 0; count < 3; count++) request_one(int'(RD_CLIENT_RSP_PAY));
+    request_one(int'(RD_CLIENT_RETX_PAY));
+    wait_addressed(start + 3 * 64 + 16, "split wait fill");
+    check_ready_exact("buffer filled");
+
+    // The new read gets its first burst only
+    start = addressed_beats;
+    request_one(int'(RD_CLIENT_REQ_PAY));
+    wait_addressed(start + 32, "split wait first burst");
+    for (int count = 0; count < 100; count++) begin
+      if (addressed_beats != start + 32) fail("second burst issued without buffer space");
+      if (ready_beats[0] != '0) begin
+        fail($sformatf("ready count %0d for a read whose second burst waits", ready_beats[0]));
+      end
+      if (dma_rd_client_beat_valid[RD_CLIENT_REQ_PAY]) begin
+        fail("beat shown for a read whose second burst waits");
+      end
+      @(negedge clk);
+    end
+    $display("[%0d] split read held for 100 cycles with its first burst in the buffer", cycle);
+
+    // Free space. The second burst, issued long after the first, returns after a gap, so the
+    // first burst stays uncounted until the second one starts to arrive.
+    consume_mode[RD_CLIENT_RETX_PAY] = CONSUME_ALWAYS;
+    while (addressed_beats != start + 64) @(negedge clk);
+    arrived = read_beats_taken;
+    held_cycles = 0;
+    while (read_beats_taken == arrived) begin
+      if (ready_beats[0] != '0) begin
+        fail($sformatf("ready count %0d before the late second burst arrives", ready_beats[0]));
+      end
+      if (dma_rd_client_beat_valid[RD_CLIENT_REQ_PAY]) begin
+        fail("beat shown before the late second burst arrives");
+      end
+      held_cycles++;
+      @(negedge clk);
+    end
+    $display("[%0d] split read held %0d more cycles until its late second burst arrived", cycle,
+             held_cycles);
+    if (held_cycles < 20) fail("late second burst returned too soon to test the hold");
+    wait_addressed(start + 64, "split wait release");
+    check_ready_exact("second burst arrived");
+    drain("split wait");
+  endtask
+
   real payload_rate;
   real share;
   real payload_rate_unaligned;
@@ -948,6 +1053,7 @@ module tb
     r_stalls = 0;
     race_hits = 0;
     addressed_beats = 0;
+    read_beats_taken = 0;
     promise_checks = 0;
     ready_max_seen = 0;
     exact_checks = 0;
@@ -1035,6 +1141,10 @@ module tb
     run_ready_rounds(24);
     $display("[%0d] ready counts checked exactly %0d times, largest %0d", cycle, exact_checks,
              ready_max_seen);
+
+    // A split read waiting for buffer space
+    $display("[%0d] phase split wait: a read whose second burst waits for buffer space", cycle);
+    run_split_wait();
 
     // 4 KiB reads on one payload client and shorter ones on another share the buffer
     $display("[%0d] phase share: 4 KiB and shorter payload reads on two clients", cycle);

@@ -580,6 +580,27 @@ class Generator:
                           job_last=1))
         run(self.response(self.fresh_qpn(), READ_LAST, 700, job_last=1))
 
+    def followers_phase(self):
+        """QP A is rewound to PSN p. Packets p to h-1 and the new packet h that follows them go
+        to the retransmit port and read through the retransmit client; QP B's new packet N
+        comes after h on the request port. p's payload arrives 400 cycles late, so N passes the
+        re-sent packets and must still carry its own payload."""
+        self.phase("followers", "followers")
+        qpn_a = self.fresh_qpn()
+        qpn_b = self.fresh_qpn()
+        self.update_epoch(qpn_a)
+        resent = []
+        for index in range(4):
+            desc = self.request(PORT_RETX, qpn_a, WRITE_MIDDLE, 600 + 64 * index,
+                                arrive=STALL_CYCLES if index == 0 else 0)
+            desc["expect"] = "complete"
+            resent.append(desc)
+        self.delay(4)
+        new = self.request(PORT_REQ, qpn_b, SEND_ONLY, 900)
+        new["expect"] = "complete"
+        self.phases[-1]["checks"] = {"resent": [desc["id"] for desc in resent], "new": new["id"]}
+        self.wait_idle()
+
     def build(self):
         self.latency_phase()
         self.rate_small_phase()
@@ -596,6 +617,7 @@ class Generator:
         self.random_phase("random_zero_start", 200, 90, 0, 20, 0, 0.1, 0.1)
         self.reset_phase()
         self.read_error_phase()
+        self.followers_phase()
         self.events.append(("W",))
         self.events.append(("X",))
 
@@ -817,6 +839,8 @@ class Checker:
                 self.check_retx_rule(phase, descs, matched)
             elif kind == "order_round_robin":
                 self.check_round_robin(descs, matched)
+            elif kind == "followers":
+                self.check_followers(phase, matched)
             elif kind == "underrun":
                 aborted = sum(1 for desc in descs if desc["id"] in matched
                               and matched[desc["id"]]["aborted"])
@@ -842,9 +866,9 @@ class Checker:
                 continue
             latency = matched[desc["id"]]["start"] - self.accepts[desc["id"]]
             host, _, shift, _ = placement(desc)
-            # A descriptor with host payload is never taken straight from its port, so it
-            # reaches the head of its queue one cycle after it is accepted. A payload that
-            # starts before its header ends takes one more cycle.
+            # A new request or response with host payload is never taken straight from its
+            # port, so it reaches the head of its queue one cycle after it is accepted. A
+            # payload that starts before its header ends takes one more cycle.
             limit = LATENCY_TARGET + (1 if host else 0) + (1 if shift < 0 else 0)
             label = (f"{PORT_NAMES[desc['port']]} opcode 0x{desc['opcode']:02x}, "
                      f"{'host' if host else ('inline' if desc['inline'] else 'no')} payload "
@@ -912,6 +936,26 @@ class Checker:
                        f"limit {RETX_RELEASE_CYCLES}")
         self.results.append(f"order: {before} frames passed the waiting retransmit, which "
                             f"started {start - release} cycles after its payload came")
+
+    def check_followers(self, phase, matched):
+        resent = phase["checks"]["resent"]
+        new = phase["checks"]["new"]
+        ids = resent + [new]
+        if any(desc_id not in matched or desc_id not in self.accepts for desc_id in ids):
+            self.error("followers phase lost frames")
+            return
+        if matched[new]["start"] > matched[resent[0]]["start"]:
+            self.error("the new packet of the other QP did not pass the waiting re-sent packets")
+        # A re-sent descriptor is taken from its port only as its frame starts
+        late = [desc_id for desc_id in resent
+                if matched[desc_id]["start"] - self.accepts[desc_id] > LATENCY_TARGET]
+        if late:
+            self.error(f"re-sent descriptors {late} taken before their frames started")
+        if self.accepts[resent[0]] < matched[new]["start"]:
+            self.error("the first re-sent descriptor was taken while its payload was missing")
+        lead = matched[resent[0]]["start"] - matched[new]["start"]
+        self.results.append(f"followers: the other QP's packet left {lead} cycles before the "
+                            f"re-sent packets, each frame with its own payload")
 
     def check_round_robin(self, descs, matched):
         sent = sorted((desc for desc in descs if desc["id"] in matched),

@@ -79,7 +79,7 @@ module rcz_dma_rd_deliver
   logic         [    ORDER_DEPTH-1:0]                    order_started_q    [Clients];
   logic         [    ORDER_DEPTH-1:0]                    order_wait_q       [Clients];
   logic         [     OrderWidth-1:0]                    order_release_q    [Clients] [ORDER_DEPTH];
-  logic         [    ORDER_DEPTH-1:0]                    order_free       [Clients];
+  logic         [    ORDER_DEPTH-1:0]                    order_free         [Clients];
   logic         [                6:0]                    order_need_q       [Clients] [ORDER_DEPTH];
   logic         [                6:0]                    request_cycles_q   [Clients];
   logic         [                6:0]                    request_beats_q    [Clients];
@@ -235,8 +235,7 @@ module rcz_dma_rd_deliver
         if (issue_deliver_push_last) begin
           order_open_q[client] <= '0;
         end else begin
-          order_open_q[client] <= order_open_q[client] |
-              (ORDER_DEPTH'(1) << order_tail_q[client]);
+          order_open_q[client] <= order_open_q[client] | (ORDER_DEPTH'(1) << order_tail_q[client]);
         end
       end
     end
@@ -626,8 +625,7 @@ module rcz_dma_rd_deliver
     assign bound_whole = bound_valid_q && order_free[client][bound_slot_q];
     assign bound_finished = bound_valid_q && order_done_q[client][bound_slot_q];
     assign bound_done = bound_whole && bound_finished;
-    assign bound_arrived = bound_finished ? bound_beats_q :
-        7'(table_deliver_received[bound_id_q]);
+    assign bound_arrived = bound_finished ? bound_beats_q : 7'(table_deliver_received[bound_id_q]);
     assign bound_gain = bound_whole ? bound_arrived - 7'(bound_counted_q) : '0;
 
     // Release a waiting request once its first burst holds enough beats to cover the gap

@@ -98,7 +98,7 @@ module rcz_tx_arbiter
   endfunction
 
   assign retx_inline = place_inline(sched_build_retx.opcode, sched_build_retx.inline_data);
-  assign req_inline = place_inline(sched_build_req.opcode, sched_build_req.inline_data);
+  assign req_inline  = place_inline(sched_build_req.opcode, sched_build_req.inline_data);
 
   // Take descriptors while the epoch sweep is not running, and a retransmit only as it starts
   always_comb begin
@@ -106,10 +106,10 @@ module rcz_tx_arbiter
     in_ready[PORT_RETX] = grant[PORT_RETX];
   end
 
-  assign build_resp_ack_ready = in_ready[PORT_ACK];
+  assign build_resp_ack_ready   = in_ready[PORT_ACK];
   assign build_sched_retx_ready = in_ready[PORT_RETX];
-  assign build_sched_req_ready = in_ready[PORT_REQ];
-  assign build_rresp_rsp_ready = in_ready[PORT_RSP];
+  assign build_sched_req_ready  = in_ready[PORT_REQ];
+  assign build_rresp_rsp_ready  = in_ready[PORT_RSP];
 
   // A descriptor taken straight from its port is not queued
   always_comb begin
@@ -139,7 +139,7 @@ module rcz_tx_arbiter
   // is still in its own queue, so taking it early would let a new packet of the QP pass it.
   // The derived frame is registered from the port, which holds its offer, to keep the start
   // check off the port's path.
-  assign push_ready[PORT_RETX] = !retx_seen_q;
+  assign push_ready[PORT_RETX]  = !retx_seen_q;
   assign queue_count[PORT_RETX] = CountW'(retx_seen_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -160,7 +160,7 @@ module rcz_tx_arbiter
   end
 
   assign head_valid[PORT_RETX] = retx_seen_q;
-  assign head_job[PORT_RETX] = retx_seen_job_q;
+  assign head_job[PORT_RETX]   = retx_seen_job_q;
 
   rcz_fifo #(
       .WIDTH(RequestW),

@@ -17,6 +17,7 @@ rcz_tx_payload.sv
 rcz_tx_sequencer.sv
 rcz_tx_former.sv
 rcz_tx_output.sv
+rcz_tx_fence.sv
 rcz_tx_build.sv
 rcz_dma_wr.sv
 rcz_cq.sv

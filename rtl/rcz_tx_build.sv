@@ -23,6 +23,9 @@ module rcz_tx_build
     input  tx_rsp_desc_t                                       rresp_build_rsp,
     input  logic                                               sched_build_epoch_valid,
     input  epoch_update_t                                      sched_build_epoch,
+    input  logic                                               qpc_build_cfg_valid,
+    output logic                                               build_qpc_cfg_ready,
+    input  qp_cfg_t                                            qpc_build_cfg,
     output logic                                               build_qpc_hdr_read,
     output qpn_t                                               build_qpc_hdr_qpn,
     input  tx_hdr_t                                            qpc_build_hdr,
@@ -73,6 +76,7 @@ module rcz_tx_build
 
   // Sequencer to former
   logic                               epoch_stale;
+  logic                               epoch_fresh;
   logic                               seq_former_valid;
   tx_step_t                           seq_former_step;
   data_t                              seq_former_data;
@@ -89,6 +93,7 @@ module rcz_tx_build
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                               arb_raised;
+  logic                               fence_stop;
   logic        [PAY_CLIENTS-1:0]      pay_seq_last;
   logic        [PAY_CLIENTS-1:0]      pay_discard_pop;
   tx_beat_t                           out_head;
@@ -109,14 +114,28 @@ module rcz_tx_build
       .seq_epoch_qpn          (arb_seq_job.qpn),
       .seq_epoch_epoch        (arb_seq_job.epoch),
       .epoch_stale            (epoch_stale),
+      .epoch_fresh            (epoch_fresh),
       .epoch_busy             (epoch_busy)
   );
 
   assign build_csr_tx_stale_drop = epoch_stale;
 
+  // Hold a command that stops a QP until the frames already started have left
+  rcz_tx_fence u_fence (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .qpc_build_cfg_valid(qpc_build_cfg_valid),
+      .build_qpc_cfg_ready(build_qpc_cfg_ready),
+      .qpc_build_cfg      (qpc_build_cfg),
+      .arb_fence_start    (arb_seq_valid && !arb_seq_job.check_epoch),
+      .epoch_fence_start  (epoch_fresh),
+      .out_fence_end      (mac_tx_tvalid && mac_tx_tready && mac_tx_tlast),
+      .fence_stop         (fence_stop)
+  );
+
   // Read the header row as a frame starts
   assign build_qpc_hdr_read = arb_seq_valid;
-  assign build_qpc_hdr_qpn = arb_seq_job.qpn;
+  assign build_qpc_hdr_qpn  = arb_seq_job.qpn;
 
   // Queue descriptors and pick the next frame
   rcz_tx_arbiter u_arbiter (

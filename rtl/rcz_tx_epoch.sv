@@ -13,6 +13,7 @@ module rcz_tx_epoch
     input  qpn_t          seq_epoch_qpn,
     input  epoch_t        seq_epoch_epoch,
     output logic          epoch_stale,
+    output logic          epoch_fresh,
     output logic          epoch_busy
 );
 
@@ -90,5 +91,6 @@ module rcz_tx_epoch
   assign current = (update_q && update_data_q.qpn == check_qpn_q) ? update_data_q.epoch :
       table_epoch;
   assign epoch_stale = check_q && current != check_epoch_q;
+  assign epoch_fresh = check_q && current == check_epoch_q;
 
 endmodule

@@ -29,6 +29,12 @@ module rcz_tx_build_chk
     input gen_t                                              done_gen,
     input job_t                                              done_job,
     input logic                                              epoch_valid,
+    input logic                                              cfg_valid,
+    input logic                                              cfg_ready,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the fields that name the QP and its new state are checked.
+    input qp_cfg_t                                           cfg,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                                              init_busy,
     input logic         [PAY_CLIENTS-1:0]                    beat_valid,
     input logic         [PAY_CLIENTS-1:0]                    beat_ready,
@@ -83,6 +89,9 @@ module rcz_tx_build_chk
   logic frame_start;
   logic [WIRE_PSN_W-1:0] frame_psn;
   logic [(1<<QPN_W)-1:0] seen;
+  logic [(1<<QPN_W)-1:0] stopped;
+  logic cfg_stop;
+  logic cfg_live;
   logic [WIRE_PSN_W-1:0] last_psn[1<<QPN_W];
   epoch_t last_epoch[1<<QPN_W];
   rsp_frame_t rsp_frames_q[RspSlots];
@@ -126,6 +135,32 @@ module rcz_tx_build_chk
       last_psn[head.qpn]   <= frame_psn;
     end
   end
+
+  // No beat of a request frame of a QP is on the MAC port after the builder took a change that
+  // stops it, until a later change makes the QP live again
+  assign cfg_stop = cfg.kind == CFG_ROW_RESET ||
+      (cfg.kind == CFG_STATE && (cfg.state == QPS_ERR || cfg.state == QPS_RST));
+  assign cfg_live = cfg.kind != CFG_ATTR && (cfg.state == QPS_RTS || cfg.state == QPS_SQD);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped <= '0;
+    end else if (cfg_valid && cfg_ready && (cfg_stop || cfg_live)) begin
+      stopped[cfg.qpn] <= cfg_stop;
+    end
+  end
+
+  assert_no_frame_after_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tvalid && head.request |-> !stopped[head.qpn])
+  else $error("request frame of QP %0d on the MAC port after a change that stops it", head.qpn);
+
+  assert_cfg_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cfg_valid && !cfg_ready |=> cfg_valid && $stable(
+      cfg
+  ))
+  else $error("context broadcast withdrawn or changed");
 
   // Keep the response descriptors taken until their reports
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,6 +348,9 @@ module rcz_tx_build_chk
 
   cover_raised :
   cover property (@(posedge clk) disable iff (!rst_n) raised);
+
+  cover_fence_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_valid && cfg_stop && !cfg_ready);
 
   cover_stale :
   cover property (@(posedge clk) disable iff (!rst_n) stale);

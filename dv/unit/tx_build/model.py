@@ -29,6 +29,10 @@ THRESHOLD_MAX = 127
 STALL_CYCLES = 400
 
 PORT_ACK, PORT_RETX, PORT_REQ, PORT_RSP = range(4)
+
+# Context broadcast kinds and QP states, as in the interface specification
+CFG_ROW_RESET, CFG_ATTR, CFG_STATE = range(3)
+QPS_RST, QPS_RTS, QPS_ERR = 0, 3, 6
 PORT_NAMES = ["ack", "retx", "req", "rsp"]
 
 SEND_FIRST, SEND_MIDDLE, SEND_LAST, SEND_ONLY = 0x00, 0x01, 0x02, 0x04
@@ -601,6 +605,30 @@ class Generator:
         self.phases[-1]["checks"] = {"resent": [desc["id"] for desc in resent], "new": new["id"]}
         self.wait_idle()
 
+    def broadcast(self, qpn, kind, state):
+        self.events.append(("S", qpn, kind, state))
+
+    def fence_phase(self):
+        """A change into ERR arrives while a long frame of the QP is on the MAC port, after the
+        scheduler has moved the QP's send epoch on. The builder takes it only once that frame
+        has left and drops the QP's later descriptors. A change that keeps a QP live is taken
+        at once."""
+        self.phase("fence", "fence", tready=30)
+        qpn = self.fresh_qpn()
+        live_qpn = self.fresh_qpn()
+        other = self.fresh_qpn()
+        first = self.request(PORT_REQ, qpn, WRITE_MIDDLE, MAX_PAYLOAD, offset=0, arrive=-1)
+        first["expect"] = "complete"
+        self.wait_start()
+        self.update_epoch(qpn)
+        self.request(PORT_REQ, qpn, SEND_ONLY, 100, stale_epoch=True, arrive=-1)
+        self.broadcast(qpn, CFG_STATE, QPS_ERR)
+        self.broadcast(live_qpn, CFG_STATE, QPS_RTS)
+        self.request(PORT_REQ, other, SEND_ONLY, 100, arrive=-1)["expect"] = "complete"
+        self.broadcast(qpn, CFG_ROW_RESET, QPS_RST)
+        self.phases[-1]["checks"] = {"qpn": qpn, "live": live_qpn, "first": first["id"]}
+        self.wait_idle()
+
     def build(self):
         self.latency_phase()
         self.rate_small_phase()
@@ -618,6 +646,7 @@ class Generator:
         self.reset_phase()
         self.read_error_phase()
         self.followers_phase()
+        self.fence_phase()
         self.events.append(("W",))
         self.events.append(("X",))
 
@@ -660,6 +689,7 @@ def read_capture(path):
     error_reports = []
     counters = []
     marks = []
+    broadcasts = []
     for line in path.read_text().splitlines():
         fields = line.split()
         if not fields:
@@ -680,6 +710,8 @@ def read_capture(path):
             counters.append(tuple(int(value) for value in fields[1:5]))
         elif tag in ("M", "Z"):
             marks.append((tag, int(fields[1]), int(fields[2])))
+        elif tag in ("O", "C"):
+            broadcasts.append((tag, int(fields[1]), int(fields[2])))
 
     # Assemble frames, dropping one that a reset cut
     resets = [cycle for tag, _, cycle in marks if tag == "Z"]
@@ -697,7 +729,7 @@ def read_capture(path):
             current["aborted"] = bool(user)
             frames.append(current)
             current = None
-    return frames, accepts, releases, reports, error_reports, counters, marks
+    return frames, accepts, releases, reports, error_reports, counters, marks, broadcasts
 
 
 class Checker:
@@ -707,7 +739,7 @@ class Checker:
         self.phases = plan["phases"]
         self.descs = plan["descs"]
         (self.frames, self.accepts, self.releases, self.reports, self.error_reports,
-         self.counters, self.marks) = capture
+         self.counters, self.marks, self.broadcasts) = capture
         self.errors = []
         self.results = []
 
@@ -841,6 +873,8 @@ class Checker:
                 self.check_round_robin(descs, matched)
             elif kind == "followers":
                 self.check_followers(phase, matched)
+            elif kind == "fence":
+                self.check_fence(phase, descs, matched)
             elif kind == "underrun":
                 aborted = sum(1 for desc in descs if desc["id"] in matched
                               and matched[desc["id"]]["aborted"])
@@ -956,6 +990,40 @@ class Checker:
         lead = matched[resent[0]]["start"] - matched[new]["start"]
         self.results.append(f"followers: the other QP's packet left {lead} cycles before the "
                             f"re-sent packets, each frame with its own payload")
+
+    def check_fence(self, phase, descs, matched):
+        checks = phase["checks"]
+        offers = [(qpn, cycle) for tag, qpn, cycle in self.broadcasts if tag == "O"]
+        takes = [(qpn, cycle) for tag, qpn, cycle in self.broadcasts if tag == "C"]
+        if len(offers) != 3 or len(takes) != 3:
+            self.error(f"fence phase: {len(offers)} broadcasts offered, {len(takes)} taken")
+            return
+        (_, stop_offer), (_, live_offer), (_, reset_offer) = offers
+        (_, stop_take), (_, live_take), (_, reset_take) = takes
+        first = checks["first"]
+        if first not in matched:
+            self.error("fence phase lost the long frame")
+            return
+        # Every frame started before the stop was offered has left before it is taken
+        started = [frame for frame in self.frames if frame["start"] < stop_offer]
+        open_frames = [frame["start"] for frame in started if frame["end"] >= stop_take]
+        if open_frames:
+            self.error(f"change into ERR taken at cycle {stop_take} before frames starting at "
+                       f"{open_frames} had left")
+        if matched[first]["start"] >= stop_offer:
+            self.error("the long frame did not start before the change into ERR")
+        own = [desc for desc in descs if desc["qpn"] == checks["qpn"] and desc["id"] in matched
+               and matched[desc["id"]]["start"] > stop_take]
+        if own:
+            self.error(f"frames of the stopped QP left after the change was taken: "
+                       f"{[desc['id'] for desc in own]}")
+        if live_take - live_offer > 1:
+            self.error(f"change to RTS waited {live_take - live_offer} cycles")
+        if reset_take < reset_offer:
+            self.error("row reset taken before it was offered")
+        wait = stop_take - stop_offer
+        self.results.append(f"fence: change into ERR waited {wait} cycles for the QP's frame on "
+                            f"the MAC port, a change to RTS {live_take - live_offer}")
 
     def check_round_robin(self, descs, matched):
         sent = sorted((desc for desc in descs if desc["id"] in matched),

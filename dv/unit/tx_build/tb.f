@@ -9,6 +9,7 @@
 ../../../rtl/rcz_tx_sequencer.sv
 ../../../rtl/rcz_tx_former.sv
 ../../../rtl/rcz_tx_output.sv
+../../../rtl/rcz_tx_fence.sv
 ../../../rtl/rcz_tx_build.sv
 ../../../rtl/check/rcz_fifo_chk.sv
 ../../../rtl/check/rcz_fifo_bind.sv

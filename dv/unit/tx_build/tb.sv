@@ -69,6 +69,9 @@ module tb
   tx_rsp_desc_t                                   rsp_desc;
   logic                                           epoch_valid;
   epoch_update_t                                  epoch_update;
+  logic                                           cfg_valid;
+  logic                                           cfg_ready;
+  qp_cfg_t                                        cfg_data;
   logic                                           hdr_read;
   qpn_t                                           hdr_qpn;
   tx_hdr_t                                        hdr_data;
@@ -114,6 +117,9 @@ module tb
       .rresp_build_rsp        (rsp_desc),
       .sched_build_epoch_valid(epoch_valid),
       .sched_build_epoch      (epoch_update),
+      .qpc_build_cfg_valid    (cfg_valid),
+      .build_qpc_cfg_ready    (cfg_ready),
+      .qpc_build_cfg          (cfg_data),
       .build_qpc_hdr_read     (hdr_read),
       .build_qpc_hdr_qpn      (hdr_qpn),
       .qpc_build_hdr          (hdr_data),
@@ -523,6 +529,8 @@ module tb
     tready_percent = 100;
     gap_percent = 0;
     stall_cycles = 400;
+    cfg_valid = 1'b0;
+    cfg_data = '0;
     ack_desc = '0;
     retx_desc = '0;
     req_desc = '0;
@@ -626,6 +634,22 @@ module tb
           descs[id].avail_known = 1'b1;
           descs[id].avail_cycle = cycle;
           $fwrite(capture, "L %0d %0d\n", id, cycle);
+        end
+        "S": begin
+          int qpn;
+          int kind;
+          int state;
+          void'($sscanf(line, "S %d %d %d", qpn, kind, state));
+          cfg_data.kind  <= cfg_kind_e'(kind);
+          cfg_data.qpn   <= qpn_t'(qpn);
+          cfg_data.state <= qp_state_e'(state);
+          cfg_data.gen   <= gen_t'($urandom);
+          cfg_valid      <= 1'b1;
+          @(posedge clk);
+          $fwrite(capture, "O %0d %0d\n", qpn, cycle);
+          while (!cfg_ready) @(posedge clk);
+          $fwrite(capture, "C %0d %0d\n", qpn, cycle);
+          cfg_valid <= 1'b0;
         end
         "W": wait_idle();
         "V": begin

@@ -92,7 +92,8 @@ module rcz_top
   localparam int CfgResp = 2;
   localparam int CfgCq = 3;
   localparam int CfgRresp = 4;
-  localparam int CfgPorts = 5;
+  localparam int CfgBuild = 5;
+  localparam int CfgPorts = 6;
 
   // Units that report QP errors, in port order
   localparam int ErrSched = 0;
@@ -239,6 +240,7 @@ module rcz_top
   logic                                                    build_csr_tx_abort;
   logic                                                    build_csr_tx_stale_drop;
   logic                                                    build_init_busy;
+  logic                                                    build_cfg_valid;
 
   // Receive path
   logic                                                    rx_resp_req_valid;
@@ -479,9 +481,12 @@ module rcz_top
     end
   end
 
-  assign client_dma_rd_beat_ready[RD_CLIENT_REQ_PAY]  = build_dma_beat_ready[0];
+  assign client_dma_rd_beat_ready[RD_CLIENT_REQ_PAY] = build_dma_beat_ready[0];
   assign client_dma_rd_beat_ready[RD_CLIENT_RETX_PAY] = build_dma_beat_ready[1];
-  assign client_dma_rd_beat_ready[RD_CLIENT_RSP_PAY]  = build_dma_beat_ready[2];
+  assign client_dma_rd_beat_ready[RD_CLIENT_RSP_PAY] = build_dma_beat_ready[2];
+
+  // Offer the builder a broadcast once the scheduler has taken it and moved the send epoch on
+  assign build_cfg_valid = qpc_owner_cfg_valid[CfgBuild] && !qpc_owner_cfg_valid[CfgSched];
 
   rcz_tx_build #(
       .NUM_QP(NUM_QP)
@@ -502,6 +507,9 @@ module rcz_top
       .rresp_build_rsp        (rresp_build_rsp),
       .sched_build_epoch_valid(sched_build_epoch_valid),
       .sched_build_epoch      (sched_build_epoch),
+      .qpc_build_cfg_valid    (build_cfg_valid),
+      .build_qpc_cfg_ready    (owner_qpc_cfg_ready[CfgBuild]),
+      .qpc_build_cfg          (qpc_owner_cfg),
       .build_qpc_hdr_read     (build_qpc_hdr_read),
       .build_qpc_hdr_qpn      (build_qpc_hdr_qpn),
       .qpc_build_hdr          (qpc_build_hdr),
@@ -808,5 +816,6 @@ module rcz_top
 
   // The builder sweeps its epoch table alongside the scheduler
   assign owner_qpc_init_done[CfgSched] = sched_init_done && !build_init_busy;
+  assign owner_qpc_init_done[CfgBuild] = !build_init_busy;
 
 endmodule

@@ -320,7 +320,9 @@ The flush completions of the QP and the completion of the command itself wait fo
 The second condition uses the same write-fence counters as the read-response engine. Together
 they make sure that no payload write lands in a buffer that software already got back with a
 flush or reset completion. The command engine applies both conditions to the command's own
-completion. The owners of the flush completions (rcz_retx and rcz_resp) put the broadcast's tag
+completion. The builder also receives the broadcast, once the scheduler has taken it and moved
+the QP's send epoch on. It takes a row reset or a change into ERR or RST only once every frame
+it started before has left on mac_tx, so no request frame of the QP follows the completion. The owners of the flush completions (rcz_retx and rcz_resp) put the broadcast's tag
 on each of them, and rcz_cq holds them until the drain has passed it.
 
 Transitions follow "RDMA: Queue Pair", section "QP state machine".
@@ -514,9 +516,13 @@ epoch on, and descriptors from before a reset are dropped in the same way.
 
 A packet goes to the retransmit descriptor queue if its PSN is below the highest PSN the QP has
 ever sent, or if the QP's previous packet went there and the retransmit queue is not empty yet.
-Its stale new-request descriptors are dropped by epoch. Per-QP PSN order therefore holds across
-the two queues, and no new packet of the QP overtakes a re-sent one. Payload reads of re-sent
-packets use the retransmit read client, which keeps issue priority in the read DMA.
+Its stale new-request descriptors are dropped by epoch. Because the builder leaves a retransmit
+descriptor in the scheduler's queue until its frame starts, per-QP PSN order holds across the
+two queues, and no new packet of the QP overtakes a re-sent one. Every packet in the retransmit
+queue, a new one that follows re-sent ones included, reads its payload through the retransmit
+read client, which keeps issue priority in the read DMA. The builder pairs a frame with the
+beats of its own queue's client, so a new packet of another QP on the new-request queue never
+takes the payload of a re-sent one.
 
 An epoch update that the builder accepts in cycle t applies to every request frame that starts
 in cycle t or later.
@@ -549,7 +555,9 @@ The builder serves four descriptor queues.
 While the retransmit head waits for its payload, the builder keeps serving new requests and read
 responses. Their frames drain the ROB, the retransmit read finds space in the end, and a
 full ROB cannot deadlock the retransmission. The builder takes a retransmit descriptor from its
-port only in the cycle it starts that frame.
+port only in the cycle it starts that frame. It registers the frame derived from the offered
+descriptor one cycle after the offer, without taking it, and judges the start threshold on that
+register. A retransmit without host payload can still start straight from the port.
 
 A frame with a host payload starts once its first TX_START beats (8 after reset), or the whole
 payload if shorter, are in the ROB. If the host then stalls and a beat is missing when due, the
@@ -562,6 +570,12 @@ whole payload. While the threshold is raised, a re-sent packet waits for its who
 before it starts, so a retry cannot abort again. Otherwise re-sent packets use the register
 threshold. After 64 frames without an underrun the threshold steps back toward TX_START. A host
 slower than one beat per cycle therefore costs latency but still lets large frames through.
+
+A change into ERR or RST waits at the builder for the frames already started. The builder
+counts the frames that will reach mac_tx, a request frame once its epoch check has passed, and
+the frames that have left. It takes a row reset or a change into ERR or RST once the frames
+counted when the change arrived have all left, which costs at most the frames already in the
+builder. Other changes are taken at once. The QP's later request frames are dropped by epoch.
 
 A payload beat marked with a host read error also aborts the frame and counts in CNT_TX_ABORTS,
 but leaves the threshold alone, because a read error says nothing about the host's speed. For a
@@ -578,9 +592,11 @@ checksum adder tree are split over two stages. The ICRC is inserted on the outpu
 builder's output queue, so mac_tx_tdata is not registered at the port. When the last frame of a
 read job has been sent, the builder reports it to rcz_rresp.
 
-A descriptor with host payload always passes through its queue before it starts, so its first
-beat is valid 7 cycles after the descriptor is accepted, 6 after it reaches the queue head.
-Frames without host payload start 6 cycles after acceptance.
+A new-request or response descriptor with host payload always passes through its queue before
+it starts, so its first beat is valid 7 cycles after the descriptor is accepted, 6 after it
+reaches the queue head. A retransmit descriptor with host payload is accepted as its frame
+starts, 6 cycles before its first beat and at least one cycle after it was offered. Frames
+without host payload start 6 cycles after acceptance.
 
 Receive path
 ------------
@@ -913,6 +929,19 @@ will deliver on consecutive cycles, saturating at 127. The builder uses it to de
 may start. To keep the count true, a client whose consumer took a beat in the previous cycle is
 served first by the ROB read.
 
+The count must also promise that the rest of the payload follows at one beat per cycle once the
+host returns it at that rate, or the builder starts a frame at its threshold and aborts it. The
+read DMA therefore neither counts nor reads out the beats of a payload read until every burst of
+that read is issued, so a read whose later burst still waits for ROB space shows nothing. It
+also times each later burst of a read against its first one. The burst's data cannot arrive
+sooner after the first burst's data than the cycles between their issues, nor sooner than the
+beats of every burst issued in between, of any client, because the read data channel carries
+one beat per cycle. Where that span exceeds the read's own beats before the burst, the burst
+returns after a gap even from a host at one beat per cycle and a fixed latency. The read's
+beats then wait until that burst starts to arrive, or until the first burst has delivered the
+span less those beats, plus one, which covers the gap. Reads whose bursts issue back to back
+are counted as their first beats arrive.
+
 rcz_dma_wr takes payload writes from the receive drain and CQE writes from rcz_cq into one
 in-order queue and issues them on AWID 0, aligning bytes with WSTRB. Because the fabric keeps
 same-ID writes in order, as a PCIe bridge does with posted writes, a CQE is never visible before
@@ -960,7 +989,7 @@ and the producer holds the struct stable while valid is high and ready is low.
      - valid, once per command
    * - qp_cfg_t
      - rcz_qpc
-     - every slice owner
+     - every slice owner and rcz_tx_build
      - valid and ready per owner. The command engine waits for all owners before the next step
    * - rx_state_t
      - rcz_qpc (RX state table)
@@ -1092,7 +1121,10 @@ The figures below were recomputed from the rates above. All are measured at the 
        16 KiB ROB (131,072 bits) carries about 298 bits per cycle. With the threshold raised to a
        whole 64-beat payload it is about 494 cycles and 265 bits per cycle. No ROB space is
        reserved for retransmission, because that would miss the figure. Payload bursts of 32
-       beats keep a new burst from waiting for a whole 4 KiB of free space
+       beats keep a new burst from waiting for a whole 4 KiB of free space. The second burst of
+       a read still often waits for space and returns after a gap, and the frame then starts
+       only once the gap is covered, which lengthens the hold. 239.9 bits per cycle are
+       measured, with no frame aborted
    * - 64-byte Writes, 256 QPs
      - 1 packet per 4 cycles per direction
      - A Write Only frame is 138 bytes (3 beats) and an ACK 62 bytes (1 beat), so 4 beats per
@@ -1108,8 +1140,8 @@ The figures below were recomputed from the rates above. All are measured at the 
    * - sequence NAK to first re-sent packet
      - 64 cycles plus one host read latency (464)
      - About 25 cycles through receive, tracker, rewind, segmenter and builder, the 400-cycle
-       read and the 8-beat threshold give about 433 cycles, measured in the five-packet Write
-       case with no other QP sending. Inline WQEs need no read. Under full load the read may also
+       read and the 8-beat threshold give about 433 cycles. The five-packet Write case with no
+       other QP sending measures 437. Inline WQEs need no read. Under full load the read may also
        wait up to one frame time (about 124 cycles at line rate) for ROB space
    * - ACK and NAK processing
      - one per two cycles

@@ -2892,7 +2892,8 @@ This section states the outcome wherever two requests meet on one address or res
    * - Modify into ERR or RST during traffic
      - Frames that arrive after the change are dropped. Frames that arrived before are
        executed or dropped. No payload write of the QP is made after its first flush CQE or
-       after ``DONE``.
+       after ``DONE``. No beat of a request frame or Read response of the QP is on ``mac_tx``
+       after ``DONE``. A frame already started when the change is made is sent whole first.
    * - Destroy and QPN reuse
      - After the Modify into RST has completed, nothing of the old QP (CQE, payload write,
        event, frame) reaches the new QP with the reused QPN.

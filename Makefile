@@ -189,7 +189,7 @@ include dv/top/top.mk
 
 # Top-level tests that fail today; each is in the README's known issues with its reason.
 # They still run, and their failures are reported but do not fail the target.
-TOP_KNOWN_FAIL := reset_mid_traffic perf_64b_1qp perf_nak_retransmit
+TOP_KNOWN_FAIL := perf_64b_1qp
 
 # Count the runs
 test: $(TEST_RESULTS) $(TOP_RESULTS)

@@ -87,7 +87,7 @@ First review
      - events of an old generation or send epoch in dv/unit/retx scenario reset, dv/unit/resp
        phase stale events, dv/unit/sq_sched phase row_reset, dv/unit/rresp and the
        dv/unit/tx_build rewind phase (stale descriptors with payload). The rcz_rx checker
-       asserts exactly one disposition per tag. Top-level test reset_mid_traffic, fails at seed 2 (known issue)
+       asserts exactly one disposition per tag. Top-level test reset_mid_traffic, seeds 1 to 6
    * - 7
      - A QP with three Read response frames still in the receive buffer moves to ERR. The flush
        CQEs carry no tag and are written before the drain writes the three payloads, which then
@@ -132,8 +132,7 @@ First review
        client of their own, and a send epoch drops stale descriptors. The figure is measured
        with no other QP sending.
      - dv/unit/tx_build underrun phase (frames aborted on a missing payload beat). Top-level
-       test perf_nak_retransmit (perf_nak_latency), in progress, and read_stall_abort,
-       planned
+       test perf_nak_retransmit (perf_nak_latency), and read_stall_abort, planned
    * - 11
      - 64-byte Writes on one QP. Sixteen WQEs in flight at one per 4 cycles allow a 64-cycle
        round trip, but a stage-by-stage count with RAM output registers and FIFO cycles gives

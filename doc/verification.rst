@@ -126,13 +126,15 @@ output.
      - one seed
    * - rcz_dma_rd (dv/unit/dma_rd)
      - five clients at random, random latency, ID reordering, error responses, consumer stalls,
-       reset under traffic, two-burst WQE reads, aligned and unaligned 4 KiB runs
+       reset under traffic, two-burst WQE reads, a payload read whose second burst waits for
+       buffer space, aligned and unaligned 4 KiB runs
      - memory contents and error map as functions of the address, per-client order, burst
        rules, ROB accounting, ready-beat counts, payload rate
      - three seeds
    * - rcz_tx_build (dv/unit/tx_build)
      - descriptors of every queue and opcode, queue order, underruns, stale epochs, read errors,
-       random traffic with backpressure, reset
+       random traffic with backpressure, reset, a new packet passing re-sent ones of another QP,
+       a change into ERR while a frame of the QP is on the MAC port
      - frames predicted with scapy by the testbench's model and checked in the capture, latency,
        frame rates, queue order, abort reports
      - one seed
@@ -271,7 +273,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
    * - reset_mid_traffic
      - Modify to RST and ERR, Destroy and QPN reuse in mid-traffic, nothing of the old QP
        reaches the new one
-     - fails at seed 2 (known issue)
+     - passes at seeds 1 to 6
    * - first_cycle_after_reset
      - accesses on every port in the first cycle after each reset, and one engine reset alone
        in mid-traffic
@@ -348,7 +350,7 @@ Each performance test measures at the stream ports and fails below its target.
    * - 237 payload bits per cycle
      - perf_4k_64qp (perf_write4k_64qp)
      - 4 KiB Writes, PMTU 4,096, 64 QPs, 400-cycle read latency, 50,000 cycles
-     - measured 258.2, meets the target
+     - measured 239.9 with no frame aborted, meets the target
    * - 1 packet per 4 cycles per direction
      - perf_64b_256qp (perf_write64_256qp)
      - 64-byte inline Writes, 256 QPs, 16 WQEs per doorbell
@@ -360,7 +362,7 @@ Each performance test measures at the stream ports and fails below its target.
    * - 64 cycles plus one read latency
      - perf_nak_retransmit (perf_nak_latency)
      - five-packet Write, NAK for packet 3, no other QP sending
-     - measured 494 cycles, misses (known issue)
+     - measured 437 cycles, meets the target
 
 The unit testbenches of the read DMA, the builder, the receive unit, the responder, the tracker
 and the scheduler measure their own parts of these figures, and the README gives the results.
@@ -397,7 +399,8 @@ the whole design.
      - exists
    * - rcz_tx_build_chk
      - MAC stream rules, per-QP PSN order within a send epoch, output queue and ICRC results,
-       ready-beat counts, queue selection
+       ready-beat counts, queue selection, retransmit descriptors taken only as their frames
+       start, no request beat of a QP after the builder took a change that stops it
      - exists
    * - rcz_rx_chk
      - known controls, output handshakes, no queue overflow, exactly one disposition per tag,

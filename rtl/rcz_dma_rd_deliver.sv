@@ -224,7 +224,7 @@ module rcz_dma_rd_deliver
       if (!rst_n) begin
         order_whole_q[client] <= '0;
         order_open_q[client]  <= '0;
-      end else if (push) begin
+      end else if (issue_deliver_push_valid && issue_deliver_push_client == 2'(client)) begin
         for (int slot = 0; slot < ORDER_DEPTH; slot++) begin
           if (order_tail_q[client] == OrderWidth'(slot)) begin
             order_whole_q[client][slot] <= issue_deliver_push_last;
@@ -648,9 +648,11 @@ module rcz_dma_rd_deliver
         bound_slot_q <= next_slot;
         bound_valid_q <= next_stored || push;
         bound_counted_q <= '0;
-      end else if (bound_whole) begin
-        bound_counted_q <= 6'(bound_arrived);
-      end else if (!bound_valid_q && push) begin
+      end else if (bound_valid_q) begin
+        if (bound_whole) begin
+          bound_counted_q <= 6'(bound_arrived);
+        end
+      end else if (push) begin
         bound_valid_q <= 1'b1;
       end
     end

@@ -3109,8 +3109,11 @@ RTL must meet its lines. Steps 8 and 9 may overlap.
      - 5
      - 60
 
-The loop takes 60 cycles, 4 under the limit. The table below gives the resulting budget of
-each unit.
+The loop takes 60 cycles, 4 under the limit. The builder's lines assume a free port. At the
+figure's rate each port carries a Write frame and, with ACKs coalesced, about 0.7 ACK frames
+per 4 cycles, so it is busy about 92% of the time. A Write frame was measured to wait for it
+3.1 cycles on average and an ACK frame 0.8 cycles, which takes the 4 spare cycles. The table
+below gives the resulting budget of each unit.
 
 .. list-table::
    :header-rows: 1

@@ -565,6 +565,11 @@ builder ends the frame at once with tuser set, so the MAC sends it with a bad FC
 abort in CNT_TX_ABORTS and discards the rest of that payload as it arrives. The peer does not
 accept the aborted frame, and go-back-N recovers it like a lost packet.
 
+Discards of stale and aborted payloads wait while a frame of another client runs, and the discard
+beats already buffered drain before the next frame with host payload starts. The read DMA's ROB
+read serves in turn the clients whose consumers took a beat in the previous cycle, so a discard
+beside a frame would halve the frame's beat rate and break the ready count it started on.
+
 After a frame aborted by an underrun the builder doubles its working start threshold, up to the
 whole payload. While the threshold is raised, a re-sent packet waits for its whole payload
 before it starts, so a retry cannot abort again. Otherwise re-sent packets use the register

@@ -24,6 +24,7 @@ module rcz_tx_arbiter
     input  logic         [            6:0]                    csr_arb_start_beats,
     input  logic         [PAY_CLIENTS-1:0]                    pay_arb_idle,
     input  logic         [PAY_CLIENTS-1:0][              1:0] pay_arb_held,
+    input  logic                                              pay_arb_draining,
     input  logic         [PAY_CLIENTS-1:0][READY_BEATS_W-1:0] dma_arb_ready_beats,
     input  logic                                              seq_arb_free,
     input  logic                                              out_arb_credit,
@@ -229,7 +230,8 @@ module rcz_tx_arbiter
         PORT_RSP:  client = PAY_RSP;
         default:   client = PAY_REQ;
       endcase
-      eligible[port] = candidate_valid[port] && (!candidate_job[port].host || payload_ready(
+      eligible[port] = candidate_valid[port] && (!candidate_job[port].host || !pay_arb_draining &&
+          payload_ready(
         candidate_job[port].port,
         candidate_job[port].src_beats,
         candidate_job[port].first_need,

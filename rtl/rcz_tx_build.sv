@@ -69,7 +69,9 @@ module rcz_tx_build
   logic        [PAY_CLIENTS-1:0]      pay_seq_error;
   logic        [PAY_CLIENTS-1:0]      pay_arb_idle;
   logic        [PAY_CLIENTS-1:0][1:0] pay_arb_held;
+  logic                               pay_arb_draining;
   logic        [PAY_CLIENTS-1:0]      seq_pay_pop;
+  logic        [PAY_CLIENTS-1:0]      seq_pay_active;
   logic                               seq_pay_discard_valid;
   pay_client_e                        seq_pay_discard_client;
   logic        [SRC_BEATS_W-1:0]      seq_pay_discard_beats;
@@ -157,6 +159,7 @@ module rcz_tx_build
       .csr_arb_start_beats   (csr_build_cfg.tx_start_beats),
       .pay_arb_idle          (pay_arb_idle),
       .pay_arb_held          (pay_arb_held),
+      .pay_arb_draining      (pay_arb_draining),
       .dma_arb_ready_beats   (dma_build_ready_beats),
       .seq_arb_free          (seq_arb_free),
       .out_arb_credit        (out_credit),
@@ -177,6 +180,7 @@ module rcz_tx_build
       .build_dma_beat_ready  (build_dma_beat_ready),
       .dma_build_beat        (dma_build_beat),
       .seq_pay_pop           (seq_pay_pop),
+      .seq_pay_active        (seq_pay_active),
       .seq_pay_discard_valid (seq_pay_discard_valid),
       .seq_pay_discard_client(seq_pay_discard_client),
       .seq_pay_discard_beats (seq_pay_discard_beats),
@@ -186,6 +190,7 @@ module rcz_tx_build
       .pay_seq_last          (pay_seq_last),
       .pay_arb_idle          (pay_arb_idle),
       .pay_arb_held          (pay_arb_held),
+      .pay_arb_draining      (pay_arb_draining),
       .pay_discard_pop       (pay_discard_pop)
   );
 
@@ -202,6 +207,7 @@ module rcz_tx_build
       .pay_seq_data          (pay_seq_data),
       .pay_seq_error         (pay_seq_error),
       .seq_pay_pop           (seq_pay_pop),
+      .seq_pay_active        (seq_pay_active),
       .seq_pay_discard_valid (seq_pay_discard_valid),
       .seq_pay_discard_client(seq_pay_discard_client),
       .seq_pay_discard_beats (seq_pay_discard_beats),

@@ -13,6 +13,7 @@ module rcz_tx_payload
     output logic         [PAY_CLIENTS-1:0]      build_dma_beat_ready,
     input  dma_rd_beat_t [PAY_CLIENTS-1:0]      dma_build_beat,
     input  logic         [PAY_CLIENTS-1:0]      seq_pay_pop,
+    input  logic         [PAY_CLIENTS-1:0]      seq_pay_active,
     input  logic                                seq_pay_discard_valid,
     input  pay_client_e                         seq_pay_discard_client,
     input  logic         [SRC_BEATS_W-1:0]      seq_pay_discard_beats,
@@ -22,6 +23,7 @@ module rcz_tx_payload
     output logic         [PAY_CLIENTS-1:0]      pay_seq_last,
     output logic         [PAY_CLIENTS-1:0]      pay_arb_idle,
     output logic         [PAY_CLIENTS-1:0][1:0] pay_arb_held,
+    output logic                                pay_arb_draining,
     output logic         [PAY_CLIENTS-1:0]      pay_discard_pop
 );
 
@@ -37,6 +39,7 @@ module rcz_tx_payload
   logic [PAY_CLIENTS-1:0][CountW-1:0] skid_count;
   logic [PAY_CLIENTS-1:0][DiscardW-1:0] discard_q;
   logic [PAY_CLIENTS-1:0] pop;
+  logic [PAY_CLIENTS-1:0] draining;
   logic [PAY_CLIENTS-1:0] push_ready;
 
   for (genvar client = 0; client < PAY_CLIENTS; client++) begin : g_client
@@ -62,9 +65,12 @@ module rcz_tx_payload
         .count(skid_count[client])
     );
 
-    // Drop beats of stale and aborted frames as they arrive
+    // Drop beats of stale and aborted frames as they arrive, but not while a frame of another
+    // client runs. The read DMA serves the clients that took a beat last cycle first and in
+    // turn, so a discard beside a frame halves the frame's beat rate and breaks the ready count
+    // the frame started on.
     assign pay_discard_pop[client] = discard_q[client] != '0 && pay_seq_valid[client] &&
-        !seq_pay_pop[client];
+        !seq_pay_pop[client] && !(seq_pay_active != '0 && !seq_pay_active[client]);
     assign pop[client] = seq_pay_pop[client] || pay_discard_pop[client];
     assign add = seq_pay_discard_valid && seq_pay_discard_client == pay_client_e'(client);
 
@@ -77,9 +83,13 @@ module rcz_tx_payload
       end
     end
 
+    assign draining[client] = discard_q[client] != '0 && pay_seq_valid[client];
     assign pay_arb_idle[client] = discard_q[client] == '0;
     assign pay_arb_held[client] = (skid_count[client] >= CountW'(2)) ? 2'd2 :
         2'(skid_count[client]);
   end
+
+  // Let discard beats that are here drain before the next payload frame starts
+  assign pay_arb_draining = |draining;
 
 endmodule

@@ -15,6 +15,7 @@ module rcz_tx_sequencer
     input  data_t       [PAY_CLIENTS-1:0] pay_seq_data,
     input  logic        [PAY_CLIENTS-1:0] pay_seq_error,
     output logic        [PAY_CLIENTS-1:0] seq_pay_pop,
+    output logic        [PAY_CLIENTS-1:0] seq_pay_active,
     output logic                          seq_pay_discard_valid,
     output pay_client_e                   seq_pay_discard_client,
     output logic        [SRC_BEATS_W-1:0] seq_pay_discard_beats,
@@ -136,6 +137,13 @@ module rcz_tx_sequencer
       active_next = 1'b1;
     end else if (beat_step) begin
       active_next = !frame_done;
+    end
+  end
+
+  // Name the client whose payload the running frame takes
+  always_comb begin
+    for (int client = 0; client < PAY_CLIENTS; client++) begin
+      seq_pay_active[client] = active_q && job_q.host && job_q.client == pay_client_e'(client);
     end
   end
 

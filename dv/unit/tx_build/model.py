@@ -613,13 +613,14 @@ class Generator:
         scheduler has moved the QP's send epoch on. The builder takes it only once that frame
         has left and drops the QP's later descriptors. A change that keeps a QP live is taken
         at once."""
-        self.phase("fence", "fence", tready=30)
+        self.phase("fence", "fence")
         qpn = self.fresh_qpn()
         live_qpn = self.fresh_qpn()
         other = self.fresh_qpn()
         first = self.request(PORT_REQ, qpn, WRITE_MIDDLE, MAX_PAYLOAD, offset=0, arrive=-1)
         first["expect"] = "complete"
         self.wait_start()
+        self.delay(10)
         self.update_epoch(qpn)
         self.request(PORT_REQ, qpn, SEND_ONLY, 100, stale_epoch=True, arrive=-1)
         self.broadcast(qpn, CFG_STATE, QPS_ERR)

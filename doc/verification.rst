@@ -268,7 +268,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - passes
    * - pool_blocked
      - QPs blocked on credits and in SQD beside QPs that keep sending, then released
-     - passes
+     - fails at seed 1 (known issue)
    * - lost_final_ack
      - the peer's ACKs come after the ACK timeout, one CQE per WQE, later Sends not held at LSN
      - passes

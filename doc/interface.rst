@@ -2897,7 +2897,8 @@ This section states the outcome wherever two requests meet on one address or res
    * - Modify into ERR or RST during traffic
      - Frames that arrive after the change are dropped. Frames that arrived before are
        executed or dropped. No payload write of the QP is made after its first flush CQE or
-       after ``DONE``.
+       after ``DONE``. No beat of a request frame or Read response of the QP is on ``mac_tx``
+       after ``DONE``. A frame already started when the change is made is sent whole first.
    * - Destroy and QPN reuse
      - After the Modify into RST has completed, nothing of the old QP (CQE, payload write,
        event, frame) reaches the new QP with the reused QPN.
@@ -3124,8 +3125,11 @@ RTL must meet its lines. Steps 8 and 9 may overlap.
      - 5
      - 60
 
-The loop takes 60 cycles, 4 under the limit. The table below gives the resulting budget of
-each unit.
+The loop takes 60 cycles, 4 under the limit. The builder's lines assume a free port. At the
+figure's rate each port carries a Write frame and, with ACKs coalesced, about 0.7 ACK frames
+per 4 cycles, so it is busy about 92% of the time. A Write frame was measured to wait for it
+3.1 cycles on average and an ACK frame 0.8 cycles, which takes the 4 spare cycles. The table
+below gives the resulting budget of each unit.
 
 .. list-table::
    :header-rows: 1

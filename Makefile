@@ -191,6 +191,9 @@ include dv/top/top.mk
 # They still run, and their failures are reported but do not fail the target.
 TOP_KNOWN_FAIL := reset_mid_traffic perf_64b_1qp perf_nak_retransmit
 
+# Line and branch coverage under Verilator
+include dv/coverage.mk
+
 # Count the runs
 test: $(TEST_RESULTS) $(TOP_RESULTS)
 ifeq ($(TESTS),)
@@ -239,7 +242,7 @@ model-%: model/%.m FORCE
 	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,test formal model)
+	rm -rf $(addprefix $(BUILD_DIR)/,test formal model coverage)
 
 FORCE:
 

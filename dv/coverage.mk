@@ -28,8 +28,13 @@ cov_seed_args = +verilator+seed+$1 +verilator+rand+reset+2
 # Top-level runs that fail today, by test and seed; each is in the README's known issues
 COV_KNOWN_FAIL := reset_mid_traffic.2 perf_64b_1qp.1 perf_nak_retransmit.1
 
-# The verification plan's cover points, bound into the units of every build
+# The verification plan's cover points; the top-level build takes them all, and a unit build
+# those whose bind target it contains
 COV_POINTS := dv/cover/cover.f $(wildcard dv/cover/*.sv)
+cov_bind_target = $(shell sed -n 's/^bind \([a-z0-9_]*\) .*/\1/p' $1)
+cov_unit_lists = dv/$1/tb.f $(if $(shell grep -l common.f dv/$1/tb.f),rtl/common.f)
+cov_unit_points = $(foreach point,$(wildcard dv/cover/*.sv), \
+  $(if $(shell grep -lE '(^|/)$(call cov_bind_target,$(point))\.sv$$' $(call cov_unit_lists,$1)),$(CURDIR)/$(point)))
 
 COV_RESULTS :=
 COV_BINARIES :=
@@ -45,7 +50,7 @@ $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb: $(wildcard dv/$1/*.sv) $(w
 	@mkdir -p $$(@D)
 	@cd $$(@D) && start=$$$$(date +%s) && \
 	{ $(COV_VERILATOR) -MAKEFLAGS "$(COV_UNIT_OPT)" --build-jobs $(COV_BUILD_JOBS) --top-module tb -F $(CURDIR)/dv/$1/tb.f \
-	    -F $(CURDIR)/dv/cover/cover.f \
+	    $(call cov_unit_points,$1) \
 	    $(addprefix -G,$(subst $(comma), ,$(filter-out default,$2))) -Mdir obj -o ../tb > build.log 2>&1 || \
 	  { tail -n 20 build.log; echo "FAIL coverage build $1 $2, log $$(@D)/build.log"; false; }; } && \
 	echo "coverage: built $1 $2 in $$$$(( $$$$(date +%s) - start )) s"

@@ -7,9 +7,10 @@ import re
 import subprocess
 import sys
 
-# Point kinds of Verilator's line coverage that count as branch arms
-BRANCH_COMMENTS = {"if", "else", "cond_then", "cond_else"}
-LINE_COMMENTS = {"block", "case"}
+# Verilator's line coverage marks each arm of an if, a case and a conditional operator; those
+# points count as branches, and every point counts for the lines it spans
+BRANCH_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+LINE_COMMENTS = {"block"}
 
 
 def fail(message):
@@ -178,17 +179,14 @@ def main():
                 comment = fields.get("h", "")
                 kind = "user"
             if kind == "user" or fields.get("page", "").startswith("v_user"):
-                label = f"{fields.get('h', '')}: {comment} ({name}:{fields.get('l')})"
+                label = f"{comment} ({name}:{fields.get('l')})"
                 key = (name, fields.get("l"), comment)
                 covers.setdefault(key, [label, 0])
                 covers[key][1] += count
                 continue
             if name not in rtl_set:
                 continue
-            if kind == "branch" and comment in BRANCH_COMMENTS:
-                key = (name, int(fields["l"]), fields.get("n"), comment)
-                branches[key] = branches.get(key, 0) + count
-            elif kind == "line" and comment == "case":
+            if kind in ("line", "branch") and comment in BRANCH_COMMENTS:
                 key = (name, int(fields["l"]), fields.get("n"), comment)
                 branches[key] = branches.get(key, 0) + count
             elif kind != "line" or comment not in LINE_COMMENTS:
@@ -222,7 +220,8 @@ def main():
         file_lines = [count for key, count in lines.items() if key[0] == name]
         file_branches = [count for key, count in branches.items() if key[0] == name]
         if not file_lines and not file_branches:
-            if re.search(r"^\s*module\b", open(name).read(), re.M):
+            # Only a file of wiring and instances has no points of its own
+            if re.search(r"^\s*(always|always_ff|always_comb|function|initial)\b", open(name).read(), re.M):
                 status = fail(f"{name} has no coverage points: no test builds it")
             continue
         line_hit = sum(1 for count in file_lines if count)
@@ -258,7 +257,7 @@ def main():
     report.append("not covered")
     report += missed
     open(args.report, "w").write("\n".join(report) + "\n")
-    print("\n".join(report[: len(rtl_files) + 3]))
+    print("\n".join(report[: report.index("not covered")]))
 
     for entry in excluded_lines:
         if entry not in used:

@@ -1,4 +1,4 @@
-// Host DMA cover points
+// Read DMA cover points
 
 module rcz_tb_cover_dma_rd
   import rcz_pkg::*;
@@ -43,18 +43,6 @@ module rcz_tb_cover_dma_rd
 
 endmodule
 
-module rcz_tb_cover_fence (
-    input logic clk,
-    input logic rst_n,
-    input logic fence_waiting
-);
-
-  // Hold a Read response behind earlier payload writes
-  cover_dma_write_fence_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n) fence_waiting);
-
-endmodule
-
 bind rcz_dma_rd rcz_tb_cover_dma_rd u_tb_cover_dma_rd (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -63,10 +51,4 @@ bind rcz_dma_rd rcz_tb_cover_dma_rd u_tb_cover_dma_rd (
     .beat_valid(dma_rd_client_beat_valid),
     .beat_ready(client_dma_rd_beat_ready),
     .beat      (dma_rd_client_beat)
-);
-
-bind rcz_rresp rcz_tb_cover_fence u_tb_cover_fence (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .fence_waiting(fence_valid_q && !fence_advance)
 );

@@ -220,8 +220,10 @@ def main():
         file_lines = [count for key, count in lines.items() if key[0] == name]
         file_branches = [count for key, count in branches.items() if key[0] == name]
         if not file_lines and not file_branches:
-            # Only a file of wiring and instances has no points of its own
-            if re.search(r"^\s*(always|always_ff|always_comb|function|initial)\b", open(name).read(), re.M):
+            # Only a package, or a module of wiring and instances, has no points of its own
+            text = open(name).read()
+            if not re.search(r"^\s*package\b", text, re.M) and \
+                    re.search(r"^\s*(always|always_ff|always_comb|function|initial)\b", text, re.M):
                 status = fail(f"{name} has no coverage points: no test builds it")
             continue
         line_hit = sum(1 for count in file_lines if count)

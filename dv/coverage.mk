@@ -50,7 +50,7 @@ $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb: $(wildcard dv/$1/*.sv) $(w
 	@mkdir -p $$(@D)
 	@cd $$(@D) && start=$$$$(date +%s) && \
 	{ $(COV_VERILATOR) -MAKEFLAGS "$(COV_UNIT_OPT)" --build-jobs $(COV_BUILD_JOBS) --top-module tb -F $(CURDIR)/dv/$1/tb.f \
-	    $(call cov_unit_points,$1) \
+	    $$(call cov_unit_points,$1) \
 	    $(addprefix -G,$(subst $(comma), ,$(filter-out default,$2))) -Mdir obj -o ../tb > build.log 2>&1 || \
 	  { tail -n 20 build.log; echo "FAIL coverage build $1 $2, log $$(@D)/build.log"; false; }; } && \
 	echo "coverage: built $1 $2 in $$$$(( $$$$(date +%s) - start )) s"

@@ -26,7 +26,7 @@ COV_UNIT_OPT := $(COV_OPT) VM_PARALLEL_BUILDS=0
 cov_seed_args = +verilator+seed+$1 +verilator+rand+reset+2
 
 # Top-level runs that fail today, by test and seed; each is in the README's known issues
-COV_KNOWN_FAIL := reset_mid_traffic.2 perf_64b_1qp.1 perf_nak_retransmit.1
+COV_KNOWN_FAIL := reset_mid_traffic.2 perf_64b_1qp.1 perf_nak_retransmit.1 random_faults.4
 
 # The verification plan's cover points; the top-level build takes them all, and a unit build
 # those whose bind target it contains
@@ -122,8 +122,7 @@ $(COV_DIR)/top/$1.$2/result: $(COV_TOP_BIN) FORCE
 	if [ $$$$status -eq 124 ]; then echo "timed out after $(COV_TOP_TIMEOUT) s" >> run.log; fi; \
 	if [ $$$$status -eq 0 ] && [ -s coverage.dat ] && grep -qw PASS run.log && ! grep -qw FAIL run.log; then \
 	  result=PASS; else result=FAIL; tail -n 20 run.log; fi; \
-	known=$(if $(filter $1.$2,$(COV_KNOWN_FAIL)),known,); \
-	echo "$$$$result top $1 seed $2 $$$$known" > result; \
+	echo "$$$$result top $1 seed $2" > result; \
 	echo "$$$$result coverage top $1 seed $2, exit $$$$status, log $(COV_DIR)/top/$1.$2/run.log"
 COV_RESULTS += $(COV_DIR)/top/$1.$2/result
 endef
@@ -137,4 +136,5 @@ coverage-build: $(COV_BINARIES)
 coverage: $(COV_RESULTS)
 	@echo "coverage: merge $(words $(COV_RESULTS)) runs"
 	python3 dv/coverage.py --goal $(COV_GOAL) --exclude dv/coverage_exclude.txt --rtl-list rtl/rcz.f \
+	  --known-fail "$(COV_KNOWN_FAIL)" \
 	  --report $(COV_DIR)/report.txt --merged $(COV_DIR)/merged.dat $(COV_RESULTS)

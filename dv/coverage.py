@@ -18,7 +18,7 @@ def fail(message):
     return 1
 
 
-def read_results(paths):
+def read_results(paths, known_fail):
     """Read the run results; return the runs that failed unexpectedly and the known ones."""
     failed = []
     known = []
@@ -31,12 +31,13 @@ def read_results(paths):
         if not words:
             failed.append(f"{path} (empty result)")
             continue
-        name = " ".join(word for word in words[1:] if word != "known")
+        name = " ".join(words[1:])
+        is_known = words[1] == "top" and len(words) == 5 and f"{words[2]}.{words[4]}" in known_fail
         if words[0] == "PASS":
             passed += 1
-            if words[-1] == "known":
+            if is_known:
                 print(f"coverage: known issue now passes: {name}")
-        elif words[-1] == "known":
+        elif is_known:
             known.append(name)
         else:
             failed.append(name)
@@ -134,22 +135,25 @@ def main():
     parser.add_argument("--rtl-list", required=True)
     parser.add_argument("--report", required=True)
     parser.add_argument("--merged", required=True)
+    parser.add_argument("--known-fail", default="", help="top-level runs that fail today, as TEST.SEED")
     parser.add_argument("results", nargs="+")
     args = parser.parse_args()
     root = os.getcwd()
     status = 0
 
     # Check the runs
-    passed, failed, known = read_results(args.results)
+    passed, failed, known = read_results(args.results, set(args.known_fail.split()))
     print(f"coverage: {passed} runs passed, {len(failed)} failed, {len(known)} known issues")
     for name in known:
         print(f"coverage: known issue, still failing: {name}")
     for name in failed:
         status = fail(f"run {name}")
 
-    # Merge every run that wrote counts
+    # Merge every run that wrote counts; a failed run stops before writing them
     data_files = []
     for path in args.results:
+        if not os.path.exists(path) or not open(path).read().startswith("PASS"):
+            continue
         folder = os.path.dirname(path)
         stem = os.path.basename(path)
         if stem == "result":

@@ -19,8 +19,10 @@ export CCACHE_DIR := $(abspath $(COV_DIR))/ccache
 COV_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage-user \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
 
-# A unit testbench compiles fastest as one file without a precompiled header
-COV_UNIT_OPT := $(COV_OPT) VM_PARALLEL_BUILDS=0
+# The command engine testbench's nested tasks are inlined at every call into over 50 MB of C++,
+# so its builds compile in several jobs
+COV_UNIT_OPT := $(COV_OPT)
+cov_build_jobs = $(if $(filter unit/qpc,$1),4,$(COV_BUILD_JOBS))
 
 # Flops start from random values drawn from the run's seed, like the random start state of make test
 cov_seed_args = +verilator+seed+$1 +verilator+rand+reset+2
@@ -49,7 +51,7 @@ $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb: $(wildcard dv/$1/*.sv) $(w
 	@rm -rf $$(@D)/obj
 	@mkdir -p $$(@D)
 	@cd $$(@D) && start=$$$$(date +%s) && \
-	{ $(COV_VERILATOR) -MAKEFLAGS "$(COV_UNIT_OPT)" --build-jobs $(COV_BUILD_JOBS) --top-module tb -F $(CURDIR)/dv/$1/tb.f \
+	{ $(COV_VERILATOR) -MAKEFLAGS "$(COV_UNIT_OPT)" --build-jobs $(call cov_build_jobs,$1) --top-module tb -F $(CURDIR)/dv/$1/tb.f \
 	    $$(call cov_unit_points,$1) \
 	    $(addprefix -G,$(subst $(comma), ,$(filter-out default,$2))) -Mdir obj -o ../tb > build.log 2>&1 || \
 	  { tail -n 20 build.log; echo "FAIL coverage build $1 $2, log $$(@D)/build.log"; false; }; } && \

@@ -183,8 +183,9 @@ def main():
                 comment = fields.get("h", "")
                 kind = "user"
             if kind == "user" or fields.get("page", "").startswith("v_user"):
-                label = f"{comment} ({name}:{fields.get('l')})"
-                key = (name, fields.get("l"), comment)
+                # A named cover point counts over every file and build that holds it
+                label = comment if comment != "cover" else f"cover at {name}:{fields.get('l')}"
+                key = (label, label, label)
                 covers.setdefault(key, [label, 0])
                 covers[key][1] += count
                 continue

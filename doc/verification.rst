@@ -521,11 +521,27 @@ ghost responses).
 Coverage
 --------
 
-make coverage will run the unit and top-level tests under Verilator. The goal is 90% of the RTL's
-lines and branches, and every exclusion carries a written reason. The test plan's cover points
-are SystemVerilog cover properties and covergroups in the checker modules. Some checkers carry
-cover properties already (rcz_icrc_chk, rcz_rx_chk, rcz_retx_chk, rcz_tx_build_chk). The target
-is not written, and no coverage has been measured.
+make coverage builds every unit testbench, once per parameter set, and the two-engine testbench
+under Verilator with line coverage and the cover points on. It runs each unit test at the seeds
+and parameter sets of make test, and each top-level test at the seeds of dv/top/top.mk, from one
+shared binary that takes the test and seed as plusargs. Flops start from random values drawn from
+the run's seed, as under make test. Verilator draws its own random numbers, so a seed does not
+give the same stimulus as on the simulator.
+
+dv/coverage.py merges the counts with verilator_coverage and reports, for every RTL file of
+rtl/rcz.f and in total, the lines and branches that ran. The bound checkers and the testbench are
+not counted. A line counts when any coverage point that spans it ran. A branch is one arm of an
+if, a case or a conditional operator, the implied else of an if included, as Verilator's line
+coverage marks them. A point counts when it ran in any instance of its module. make coverage
+fails below 90% of lines or of branches, on any run that fails (other than a known issue listed
+by test and seed in dv/coverage.mk), on a cover point that never ran and is not a listed known
+issue, and on an exclusion that no longer matches anything. dv/coverage_exclude.txt holds every
+exclusion with its reason. The report is written to build/coverage/report.txt, with every line
+and branch that did not run.
+
+The cover points are cover properties in dv/cover, one file per unit, each bound into its unit.
+A unit build takes the files of the units it contains, and the top-level build takes them all.
+The cover properties of the checker modules count as well.
 
 .. list-table::
    :header-rows: 1

@@ -48,7 +48,7 @@ The table says what has been run and what has not.
      - The components exist. The reference model and the tests are written and being brought up
        against the engine. make test does not run them yet.
    * - coverage
-     - Not measured yet.
+     - make coverage exists and make ci runs it. The README gives the measured figures.
    * - synthesis and layout
      - make synth and make pnr are not written. Neither has been run.
 
@@ -554,33 +554,35 @@ The cover properties of the checker modules count as well.
      - Status
    * - context slice
      - forwarding from each stage and from the buffer, full buffer stall, same-bank conflict
-     - planned
+     - exists
    * - PSN
      - wrap inside a message in the segmenter, responder and tracker
-     - planned
+     - exists
    * - pool
      - each slot state transition, FETCHING to CANCELLED to FREE, RNR release of started WQEs
-     - planned
+     - exists
    * - builder
      - each queue served, retransmit priority taken and deferred, underrun abort, threshold
        raised and stepped back, stale descriptor dropped
-     - planned
+     - exists
    * - receive
      - each classification, each disposition kind, exception FIFO full
-     - planned
+     - exists
    * - responder
      - each PSN class, each NAK code, duplicate Read replay, RQ fetch return meeting a Send
-     - planned
+     - exists
    * - tracker
      - each rewind reason, rewind-pending suppression, RNR wait entered and left, retry and RNR
        counters at zero, ghost ACK
-     - planned
+     - exists
    * - host DMA
-     - all 16 IDs in flight, ROB full, error response on each client, write fence waiting
-     - planned
+     - all 16 read IDs in flight, the whole ROB allocated, an error delivered to each read
+       client, a Read response waiting at the write fence
+     - exists
    * - commands
-     - each legal and refused transition, command during the init sweep, Destroy and QPN reuse
-     - planned
+     - Create, Query and Destroy completed, Modify into each state, a refused Modify, a bad QPN,
+       bad attributes, no free QPN, a command during the init sweep, Destroy and QPN reuse
+     - exists
 
 Mutants
 -------
@@ -662,9 +664,10 @@ Make targets
      - outside CI
      - exists
    * - coverage
-     - the tests under Verilator against the coverage goal
-     - CI, once every unit runs at the top level
-     - planned
+     - the unit and top-level tests under Verilator against the coverage goal, and the cover
+       points
+     - make ci
+     - exists
    * - synth
      - synthesis and timing of the full-size design
      - release

@@ -28,7 +28,7 @@ module rcz_tb_cover_responder
   cover property (@(posedge clk) disable iff (!rst_n)
     request_valid && serving && !expected && !duplicate);
 
-  // Send each NAK code
+  // Send each NAK code the responder uses; it never sends a remote operational error
   cover_resp_nak_psn_seq :
   cover property (@(posedge clk) disable iff (!rst_n)
     ack_fire && ack.syndrome == {AETH_NAK, NAK_PSN_SEQ_ERR});
@@ -40,10 +40,6 @@ module rcz_tb_cover_responder
   cover_resp_nak_remote_access :
   cover property (@(posedge clk) disable iff (!rst_n)
     ack_fire && ack.syndrome == {AETH_NAK, NAK_REMOTE_ACCESS});
-
-  cover_resp_nak_remote_op :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    ack_fire && ack.syndrome == {AETH_NAK, NAK_REMOTE_OP_ERR});
 
   cover_resp_nak_rnr :
   cover property (@(posedge clk) disable iff (!rst_n) ack_fire && ack.syndrome[7:5] == AETH_RNR_NAK);

@@ -28,7 +28,7 @@ cov_build_jobs = $(if $(filter unit/qpc,$1),4,$(COV_BUILD_JOBS))
 cov_seed_args = +verilator+seed+$1 +verilator+rand+reset+2
 
 # Top-level runs that fail today, by test and seed; each is in the README's known issues
-COV_KNOWN_FAIL := reset_mid_traffic.2 perf_64b_1qp.1 perf_nak_retransmit.1 random_faults.4
+COV_KNOWN_FAIL := reset_mid_traffic.2 perf_64b_1qp.1 perf_nak_retransmit.1
 
 # The verification plan's cover points; the top-level build takes them all, and a unit build
 # those whose bind target it contains

@@ -24,6 +24,7 @@ ci:
 	$(MAKE) elab
 	$(MAKE) mutants
 	$(MAKE) -j$(JOBS) formal
+	$(MAKE) -j$(JOBS) coverage
 
 # A build is FILE_LIST:TOP or FILE_LIST:TOP:NAME=VALUE,NAME=VALUE; each unit adds its own.
 # Lint reads the bound checkers too; elaboration reads the synthesized RTL alone.
@@ -197,6 +198,9 @@ include dv/top/top.mk
 # They still run, and their failures are reported but do not fail the target.
 TOP_KNOWN_FAIL := perf_64b_1qp
 
+# Line and branch coverage under Verilator
+include dv/coverage.mk
+
 # Count the runs
 test: $(TEST_RESULTS) $(TOP_RESULTS)
 ifeq ($(TESTS),)
@@ -245,7 +249,7 @@ model-%: model/%.m FORCE
 	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,test formal model synth)
+	rm -rf $(addprefix $(BUILD_DIR)/,test formal model synth coverage)
 
 FORCE:
 

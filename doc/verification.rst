@@ -49,7 +49,7 @@ The table says what has been run and what has not.
      - The components exist. The reference model and the tests are written and being brought up
        against the engine. make test does not run them yet.
    * - coverage
-     - Not measured yet.
+     - make coverage exists and make ci runs it. The README gives the measured figures.
    * - synthesis and layout
      - make synth synthesizes the whole default build at the slow corner with the RAM macros and
        times it against syn/rcz_top.sdc. make pnr is not written and has not been run.
@@ -538,11 +538,27 @@ ghost responses).
 Coverage
 --------
 
-make coverage will run the unit and top-level tests under Verilator. The goal is 90% of the RTL's
-lines and branches, and every exclusion carries a written reason. The test plan's cover points
-are SystemVerilog cover properties and covergroups in the checker modules. Some checkers carry
-cover properties already (rcz_icrc_chk, rcz_rx_chk, rcz_retx_chk, rcz_tx_build_chk). The target
-is not written, and no coverage has been measured.
+make coverage builds every unit testbench, once per parameter set, and the two-engine testbench
+under Verilator with line coverage and the cover points on. It runs each unit test at the seeds
+and parameter sets of make test, and each top-level test at the seeds of dv/top/top.mk, from one
+shared binary that takes the test and seed as plusargs. Flops start from random values drawn from
+the run's seed, as under make test. Verilator draws its own random numbers, so a seed does not
+give the same stimulus as on the simulator.
+
+dv/coverage.py merges the counts with verilator_coverage and reports, for every RTL file of
+rtl/rcz.f and in total, the lines and branches that ran. The bound checkers and the testbench are
+not counted. A line counts when any coverage point that spans it ran. A branch is one arm of an
+if, a case or a conditional operator, the implied else of an if included, as Verilator's line
+coverage marks them. A point counts when it ran in any instance of its module. make coverage
+fails below 90% of lines or of branches, on any run that fails (other than a known issue listed
+by test and seed in dv/coverage.mk), on a cover point that never ran and is not a listed known
+issue, and on an exclusion that no longer matches anything. dv/coverage_exclude.txt holds every
+exclusion with its reason. The report is written to build/coverage/report.txt, with every line
+and branch that did not run.
+
+The cover points are cover properties in dv/cover, one file per unit, each bound into its unit.
+A unit build takes the files of the units it contains, and the top-level build takes them all.
+The cover properties of the checker modules count as well.
 
 .. list-table::
    :header-rows: 1
@@ -553,33 +569,35 @@ is not written, and no coverage has been measured.
      - Status
    * - context slice
      - forwarding from each stage and from the buffer, full buffer stall, same-bank conflict
-     - planned
+     - exists
    * - PSN
      - wrap inside a message in the segmenter, responder and tracker
-     - planned
+     - exists
    * - pool
      - each slot state transition, FETCHING to CANCELLED to FREE, RNR release of started WQEs
-     - planned
+     - exists
    * - builder
      - each queue served, retransmit priority taken and deferred, underrun abort, threshold
        raised and stepped back, stale descriptor dropped
-     - planned
+     - exists
    * - receive
      - each classification, each disposition kind, exception FIFO full
-     - planned
+     - exists
    * - responder
      - each PSN class, each NAK code, duplicate Read replay, RQ fetch return meeting a Send
-     - planned
+     - exists
    * - tracker
      - each rewind reason, rewind-pending suppression, RNR wait entered and left, retry and RNR
        counters at zero, ghost ACK
-     - planned
+     - exists
    * - host DMA
-     - all 16 IDs in flight, ROB full, error response on each client, write fence waiting
-     - planned
+     - all 16 read IDs in flight, the whole ROB allocated, an error delivered to each read
+       client, a Read response waiting at the write fence
+     - exists
    * - commands
-     - each legal and refused transition, command during the init sweep, Destroy and QPN reuse
-     - planned
+     - Create, Query and Destroy completed, Modify into each state, a refused Modify, a bad QPN,
+       bad attributes, no free QPN, a command during the init sweep, Destroy and QPN reuse
+     - exists
 
 Mutants
 -------
@@ -668,9 +686,10 @@ Make targets
      - outside CI
      - exists
    * - coverage
-     - the tests under Verilator against the coverage goal
-     - CI, once every unit runs at the top level
-     - planned
+     - the unit and top-level tests under Verilator against the coverage goal, and the cover
+       points
+     - make ci
+     - exists
    * - synth
      - synthesis and timing of the full-size design
      - release

@@ -1,0 +1,2 @@
+../../../rtl/rcz_pkg.sv
+tb.sv

@@ -1,0 +1,2 @@
+# PSN function test settings
+SEEDS := 1 2

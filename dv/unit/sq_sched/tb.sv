@@ -223,6 +223,9 @@ module tb
   int credit_period;
   int sqd_since[NUM_QP];
   bit sink_hold;
+  bit ack_hold;
+  int acks_allowed;
+  bit rewind_hold;
 
   // A QP moved to ERR or RST sends nothing current from quiet_from on
   bit quiet[NUM_QP];
@@ -1331,7 +1334,9 @@ module tb
       while (link_queue.size() != 0 && link_queue[0].due <= cycle) begin
         peer_packet(link_queue.pop_front());
       end
-      while (ack_queue.size() != 0 && ack_queue[0].due <= cycle) begin
+      while (ack_queue.size() != 0 && ack_queue[0].due <= cycle && (!ack_hold || acks_allowed > 0))
+      begin
+        if (ack_hold) acks_allowed--;
         tracker_ack(ack_queue.pop_front());
       end
       tracker_timers();
@@ -1362,7 +1367,8 @@ module tb
         retx_sched_progress <= p;
         retx_sched_progress_valid <= 1'b1;
       end
-      if (!(retx_sched_rewind_valid && !sched_retx_rewind_ready) && rewind_queue.size() != 0) begin
+      if (!(retx_sched_rewind_valid && !sched_retx_rewind_ready) && rewind_queue.size() != 0 &&
+          !rewind_hold) begin
         retx_sched_rewind <= rewind_queue.pop_front();
         retx_sched_rewind_valid <= 1'b1;
       end
@@ -1543,6 +1549,9 @@ module tb
     window_end = 0;
     window_packets = 0;
     sink_hold = 1'b0;
+    ack_hold = 1'b0;
+    acks_allowed = 0;
+    rewind_hold = 1'b0;
   endtask
 
   function automatic bit all_done();
@@ -2232,6 +2241,63 @@ module tb
     finish_phase(name);
   endtask
 
+  // A releasing timeout rewind that reaches the scheduler after progress has passed its PSN must
+  // still give back the slots, so the entries it unbound are bound again without another timeout.
+  // The ACKs let past it end inside the rewind's WQE or past it.
+  task automatic phase_late_release(input string name, input int acks_past);
+    int qpns[$];
+    int qpn;
+    int rewind_psn;
+    int unbound;
+    longint start;
+    phase_name = name;
+    default_knobs();
+    ack_hold = 1'b1;
+    reset_all();
+    pick_qpns(1, qpns);
+    qpn = qpns[0];
+    open_qp(qpn, 3, 4, 8);
+    for (int k = 0; k < 6; k++) post_wqe(qpn, int'(WQE_OP_WRITE), 4 * 1024, 1'b0, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+
+    // Wait for started WQEs and acknowledgements held back at the tracker
+    start = cycle;
+    while ((ring[qpn].size() < 3 || ack_queue.size() <= acks_past) && cycle - start < 20000) begin
+      @(posedge clk);
+    end
+    if (ring[qpn].size() < 3 || ack_queue.size() <= acks_past) begin
+      fail("no WQE in flight before the rewind");
+    end
+
+    // Time out at the oldest PSN, and hold the rewind while ACKs move past it
+    rewind_hold = 1'b1;
+    rewind_psn  = una[qpn];
+    rewind_to(qpn, rewind_psn, REWIND_TIMEOUT);
+    acks_allowed = acks_past;
+    start = cycle;
+    while ((una_sent[qpn] == rewind_psn || progress_queue.size() != 0) && cycle - start < 5000) begin
+      @(posedge clk);
+    end
+    if (una_sent[qpn] == rewind_psn) fail("no progress past the rewind PSN reached the scheduler");
+    repeat (20) @(posedge clk);
+    rewind_hold = 1'b0;
+
+    // Every entry left in the ring must be bound again
+    repeat (3000) @(posedge clk);
+    unbound = 0;
+    foreach (ring[qpn][index]) if (!ring[qpn][index].bound) unbound++;
+    $display("[%0d] %s: rewind to %0h after progress to %0h, %0d of %0d entries unbound", cycle,
+             name, rewind_psn, una_sent[qpn], unbound, ring[qpn].size());
+    if (ring[qpn].size() == 0) fail("the ring emptied before the check");
+    if (unbound != 0)
+      fail($sformatf("QP %0d keeps %0d entries unbound after the rewind", qpn, unbound));
+
+    // Let the rest complete
+    ack_hold = 1'b0;
+    drain(400000);
+    finish_phase(name);
+  endtask
+
   // Modify to RST in mid-traffic, then the QP starts afresh
   task automatic phase_row_reset(input string name);
     int qpns[$];
@@ -2669,6 +2735,10 @@ module tb
     if (only == "all" || only == "visit_merge") phase_visit_merge("visit_merge");
     if (only == "all" || only == "row_reset") phase_row_reset("row_reset");
     if (only == "all" || only == "stale_rewind") phase_stale_rewind("stale_rewind");
+    if (only == "all" || only == "late_release") begin
+      phase_late_release("late_release_in_wqe", 1);
+      phase_late_release("late_release_past_wqe", 6);
+    end
     if (only == "all" || only == "reset") phase_reset("unit_reset");
     if (only == "all" || only == "latency") phase_latency("latency_one_qp");
     if (only == "all" || only == "perf") begin

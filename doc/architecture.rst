@@ -461,6 +461,11 @@ the rebinds of the new epoch arrive. The check does not depend on which WQE a re
 a WQE completed by a late ACK after the rewind, or a second timeout while a rebind is on its
 way, leaves no entry waiting.
 
+A rewind whose PSN tracker progress has already passed changes only the scheduler's bind epoch,
+unless it asks for a release of the current bind epoch. Such a rewind is applied in full, because
+the tracker has already unbound its entries. The chain is released and fetched again, and the
+segmenter skips the acknowledged packets and rebinds every WQE it reaches.
+
 Segmenter
 ~~~~~~~~~
 

@@ -256,8 +256,8 @@ Review of the scheduler and tracker as built
 --------------------------------------------
 
 A later review worked cases through the send scheduler and the retransmission tracker as
-"Rochlitz-RDMA architecture" described them. Each case got a directed unit test or check. Three
-of the seven were faults and were fixed. The others were already handled, and their tests stay.
+"Rochlitz-RDMA architecture" described them. Each case got a directed unit test or check. Four
+of the eight were faults and were fixed. The others were already handled, and their tests stay.
 
 .. list-table::
    :header-rows: 1
@@ -326,3 +326,13 @@ of the seven were faults and were fixed. The others were already handled, and th
      - The test step was added.
      - dv/unit/sq_sched phase doorbells (a doorbell refused in RTR, then RTS, and no WQE read
        or descriptor follows)
+   * - 8
+     - A timeout rewind asks for a release, but progress from a later ACK reaches the scheduler
+       first and passes its PSN. The scheduler dropped the rewind with its release, so the
+       entries the tracker had unbound got no rebind, and their Read responses were dropped
+       until the next ACK timeout.
+     - medium
+     - A rewind that asks for a release of the current bind epoch is applied also behind
+       progress. The segmenter skips the acknowledged packets and rebinds the WQEs it reaches.
+     - dv/unit/sq_sched phase late_release (the rewind is held while one ACK passes its PSN,
+       and every entry left in the tracker model's ring is bound again without a timeout)

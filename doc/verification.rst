@@ -160,7 +160,8 @@ output.
      - doorbells on 1 to 256 QPs, every limit, credits, drops with RNR waits and timeouts, SQD,
        ERR flush and slot release in ERR, bad WQEs and host read errors, refused doorbells and
        RTS after them, a doorbell in mid-visit, stale rewinds, starts and rebinds of an old bind
-       epoch, row reset, reset in mid-traffic, latency and rate phases
+       epoch, a releasing rewind that progress overtook, row reset, reset in mid-traffic,
+       latency and rate phases
      - independent segmentation of each WQE, a tracker and peer model in the testbench, rate and
        latency targets
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds

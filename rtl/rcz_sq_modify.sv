@@ -71,6 +71,7 @@ module rcz_sq_modify
   wake_e wake_reason;
   logic load_rewind;
   gen_t flushed_gen;
+  logic rewind_applies;
 
   sq_row_t row;
   row_walk_t rw;
@@ -96,6 +97,14 @@ module rcz_sq_modify
   assign wake_reason = wake_e'(mod_op.data[0]);
   assign load_rewind = mod_op.data[0];
   assign flushed_gen = gen_t'(mod_op.data[GEN_W-1:0]);
+
+  // Take a rewind that progress overtook only for its release, because the tracker has unbound
+  // its entries. The segmenter then skips what is acknowledged.
+  assign rewind_applies = !psn_lt(
+      psn_t'(rewind.psn), mod_row.una
+  ) || (rewind.release_slots && epoch_current(
+      rewind.bind_epoch, mod_row.bind_epoch
+  ));
 
   // The slot passed last, whose link leads to the send slot
   assign modify_pool_link_lookup = wb.prev_slot;
@@ -306,9 +315,8 @@ module rcz_sq_modify
               row.bind_epoch = rewind.bind_epoch;
             end
           end
-          if (rewind.gen == row.gen && (row.state == QPS_RTS || row.state == QPS_SQD) && !psn_lt(
-                  psn_t'(rewind.psn), row.una
-              )) begin
+          if (rewind.gen == row.gen && (row.state == QPS_RTS || row.state == QPS_SQD) &&
+              rewind_applies) begin
             row.epoch = row.epoch + 1'b1;
             modify_epoch_valid = 1'b1;
             modify_emit_abort_valid = 1'b1;

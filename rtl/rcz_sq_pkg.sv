@@ -405,17 +405,21 @@ package rcz_sq_pkg;
     wqe_idx_t  chain;
     wqe_idx_t  target;
     wqe_idx_t  to_send;
+    wqe_idx_t  target_end;
     result.row = r;
     result.job = '0;
     chain = wqe_idx_t'(r.fetch_idx - r.head_wqe);
     target = idx_before(r.oldest_incomplete, r.head_wqe) ? '0 :
         wqe_idx_t'(r.oldest_incomplete - r.head_wqe);
+    target_end = idx_before(r.oldest_incomplete, r.head_wqe) ? r.head_wqe : r.oldest_incomplete;
     to_send = idx_before(r.send_wqe, r.head_wqe) ? '0 : wqe_idx_t'(r.send_wqe - r.head_wqe);
     if (to_send < target) begin
       target = to_send;
+      target_end = r.send_wqe;
     end
     if (chain < target) begin
       target = chain;
+      target_end = r.fetch_idx;
     end
     if (!r.walk_busy && !r.release_pending && target != '0) begin
       result.job = '{
@@ -426,7 +430,8 @@ package rcz_sq_pkg;
           count: slot_count_t'(target)
       };
       result.row.walk_busy = 1'b1;
-      result.row.head_wqe = r.head_wqe + target;
+      // Take the new head from the limit that set the target, to keep the add off the loop
+      result.row.head_wqe = target_end;
       result.row.head_known = target == chain;
     end
     return result;

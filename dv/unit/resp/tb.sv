@@ -230,10 +230,15 @@ module tb
   int                 foreign_percent;
   int                 drain_burst;
   bit                 done_hold;
+  bit                 ack_hold;
   bit                 dma_hold;
   longint             dma_release_at;
   int                 post_period;
   int                 active_slots;
+
+  // Responses a QP may still send after its last change was taken: 0 any, 1 error NAKs, 2 none
+  int                 stop_level        [       Slots];
+  int                 late_responses;
 
   // Receive side model, one entry per slot
   int                 slot_qpn          [       Slots];
@@ -813,6 +818,37 @@ module tb
     m_jobs_done[slot]++;
   endfunction
 
+  // Record what a QP may still send once a change into ERR or RST is taken. A change from a
+  // serving state may be the engine's reaction to an error NAK that has yet to leave, and
+  // every other change into ERR or RST silences the QP at once.
+  function automatic void note_stop(input qp_cfg_t cfg);
+    int slot;
+    slot = slot_of(cfg.qpn);
+    if (slot < 0) return;
+    if (cfg.kind == CFG_ROW_RESET || cfg.state == QPS_RST ||
+        (cfg.state == QPS_ERR && m_state[slot] inside {QPS_ERR, QPS_RST})) begin
+      stop_level[slot] = 2;
+    end else if (cfg.state == QPS_ERR) begin
+      stop_level[slot] = stop_level[slot] > 1 ? stop_level[slot] : 1;
+    end else begin
+      stop_level[slot] = 0;
+    end
+  endfunction
+
+  // Check that a response handed to the builder is still allowed
+  function automatic void check_stopped(input tx_ack_desc_t desc);
+    int slot;
+    bit error_nak;
+    slot = slot_of(desc.qpn);
+    if (slot < 0) return;
+    error_nak = desc.syndrome == SyndromeInvalidRequest || desc.syndrome == SyndromeRemoteAccess;
+    if (stop_level[slot] == 2 || (stop_level[slot] == 1 && !error_nak)) begin
+      late_responses++;
+      fail($sformatf("QP %0d response (syndrome %02h, PSN %0d) handed over after its change into ERR or RST was taken",
+                     desc.qpn, desc.syndrome, desc.psn));
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // ACK and NAK checker: find a point after the last response at which the
   // specification's ACK state gives exactly this descriptor
@@ -1253,6 +1289,7 @@ module tb
 
     // Configuration and MR commands
     if (qpc_resp_cfg_valid && resp_qpc_cfg_ready) begin
+      note_stop(cfg_q[0]);
       model_cfg(cfg_q.pop_front());
     end
     if (qpc_resp_mr_valid && resp_qpc_mr_ready) begin
@@ -1300,6 +1337,7 @@ module tb
 
     // Responses
     if (resp_build_ack_valid && build_resp_ack_ready) begin
+      check_stopped(resp_build_ack);
       case (resp_build_ack.syndrome[7:5])
         AETH_ACK: seen_acks++;
         AETH_RNR_NAK: seen_rnr_naks++;
@@ -1662,7 +1700,7 @@ module tb
     end
 
     rx_resp_disp_ready <= $urandom_range(99, 0) < ready_percent;
-    build_resp_ack_ready <= $urandom_range(99, 0) < ready_percent;
+    build_resp_ack_ready <= !ack_hold && $urandom_range(99, 0) < ready_percent;
     rresp_resp_job_ready <= $urandom_range(99, 0) < ready_percent;
     cq_resp_cmp_ready <= $urandom_range(99, 0) < ready_percent;
     qpc_resp_err_ready <= $urandom_range(99, 0) < ready_percent;
@@ -2611,6 +2649,75 @@ module tb
     settle("stale events");
   endtask
 
+  // A duplicate or zero-length Write is classified just before a change into ERR or RST. The
+  // response either leaves before the change is taken or never.
+  task automatic phase_ack_stop();
+    int slot;
+    int late_before;
+    phase = "response and stop";
+    finish_messages();
+    settle("response and stop start");
+    late_before = late_responses;
+    $display("[%0d] phase response and stop: ACKs of duplicate and zero-length Writes meet a change into ERR or RST",
+             cycle);
+    slot = 0;
+    for (int trial = 0; trial < 24; trial++) begin
+      pkt_t pkt;
+      bit hold;
+      bit reset;
+      int delay;
+      hold = trial % 3 == 0;
+      reset = trial % 4 == 3;
+      delay = trial % 8;
+      pkt = '{
+          psn: trial % 2 == 0 ? psn_wrap(m_epsn[slot] - 1) : m_epsn[slot],
+          opcode: OP_WRITE_ONLY,
+          payload: trial % 2 == 0 ? 4 : 0,
+          va: va_base[slot],
+          rkey: slot_rkey[slot],
+          reth_length: trial % 2 == 0 ? 4 : 0
+      };
+      ack_hold = hold;
+      queue_request(slot, pkt, m_gen[slot]);
+      while (req_q.size() > 0) @(negedge clk);
+      if (hold) begin
+        int waited;
+        waited = 0;
+        while (!(resp_build_ack_valid && int'(resp_build_ack.qpn) == slot_qpn[slot]) &&
+               waited < 400) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (waited >= 400) fail($sformatf("trial %0d: no response offered for the Write", trial));
+        fork
+          begin
+            wait_cycles(30);
+            ack_hold = 0;
+          end
+        join_none
+      end else begin
+        wait_cycles(delay);
+      end
+      if (reset) begin
+        open_qp(slot, slot_qpn[slot], m_pmtu[slot], $urandom_range(1000, 0), m_rq_log[slot],
+                m_max_rd[slot]);
+      end else begin
+        error_qp(slot);
+        settle("response and stop flush");
+        open_qp(slot, slot_qpn[slot], m_pmtu[slot], $urandom_range(1000, 0), m_rq_log[slot],
+                m_max_rd[slot]);
+      end
+      wait fork;
+      ack_hold = 0;
+      settle("response and stop reopened");
+    end
+    post_wqes(slot, 2, wqe_length[slot], -1);
+    while (db_q.size() > 0) @(negedge clk);
+    settle("response and stop end");
+    $display("[%0d] phase response and stop: %0d responses handed over after their QP stopped",
+             cycle, late_responses - late_before);
+  endtask
+
   // Request and ACK rates with always-ready neighbours
   task automatic phase_rate();
     longint start;
@@ -2817,16 +2924,19 @@ module tb
       m_err_expected[slot] = 0;
       db_block[slot] = 0;
       traffic_block[slot] = 0;
+      stop_level[slot] = 0;
       err_returned[slot].delete();
       reset_history(slot);
     end
     for (int index = 0; index < NUM_MR; index++) m_mr[index] = '0;
     tag_next   = '0;
     drain_next = '0;
+    ack_hold   = 0;
   endfunction
 
   initial begin
     errors = 0;
+    late_responses = 0;
     cycle = 0;
     accepted_requests = 0;
     first_accept = -1;
@@ -2869,6 +2979,7 @@ module tb
     phase_collision();
     phase_fetch_error();
     phase_stale();
+    phase_ack_stop();
     phase_rate();
     phase_random("random again", 10000, 30, 20, 20, 10);
 

@@ -308,6 +308,9 @@ class Generator:
     def wait_start(self):
         self.events.append(("V",))
 
+    def wait_acks_taken(self):
+        self.events.append(("Y",))
+
     def delay(self, cycles):
         self.events.append(("N", cycles))
 
@@ -633,6 +636,23 @@ class Generator:
         self.phases[-1]["checks"] = {"qpn": qpn, "live": live_qpn, "first": first["id"]}
         self.wait_idle()
 
+    def fence_ack_phase(self):
+        """ACKs of a QP wait in the builder's queue behind a long frame of another QP while the
+        MAC stalls, and a change into ERR for the QP arrives. The builder takes it only once
+        every ACK it took before has left."""
+        self.phase("fence_ack", "fence_ack", tready=25)
+        qpn = self.fresh_qpn()
+        other = self.fresh_qpn()
+        long = self.request(PORT_REQ, other, WRITE_MIDDLE, MAX_PAYLOAD, offset=0, arrive=-1)
+        long["expect"] = "complete"
+        self.wait_start()
+        acks = [self.ack(qpn) for _ in range(4)]
+        self.wait_acks_taken()
+        self.delay(2)
+        self.broadcast(qpn, CFG_STATE, QPS_ERR)
+        self.phases[-1]["checks"] = {"qpn": qpn, "acks": [desc["id"] for desc in acks]}
+        self.wait_idle()
+
     def build(self):
         self.latency_phase()
         self.rate_small_phase()
@@ -651,6 +671,7 @@ class Generator:
         self.read_error_phase()
         self.followers_phase()
         self.fence_phase()
+        self.fence_ack_phase()
         self.events.append(("W",))
         self.events.append(("X",))
 
@@ -883,6 +904,8 @@ class Checker:
                 self.check_followers(phase, matched)
             elif kind == "fence":
                 self.check_fence(phase, descs, matched)
+            elif kind == "fence_ack":
+                self.check_fence_ack(phase, descs, matched)
             elif kind == "underrun":
                 aborted = sum(1 for desc in descs if desc["id"] in matched
                               and matched[desc["id"]]["aborted"])
@@ -999,10 +1022,40 @@ class Checker:
         self.results.append(f"followers: the other QP's packet left {lead} cycles before the "
                             f"re-sent packets, each frame with its own payload")
 
+    def phase_broadcasts(self, phase):
+        """Offers and takes of the broadcasts made in one phase."""
+        windows, _ = self.phase_windows()
+        start, end = windows.get(self.phases.index(phase), (None, None))
+        inside = [(tag, qpn, cycle) for tag, qpn, cycle in self.broadcasts
+                  if start is not None and cycle >= start and (end is None or cycle < end)]
+        offers = [(qpn, cycle) for tag, qpn, cycle in inside if tag == "O"]
+        takes = [(qpn, cycle) for tag, qpn, cycle in inside if tag == "C"]
+        return offers, takes
+
+    def check_fence_ack(self, phase, descs, matched):
+        checks = phase["checks"]
+        offers, takes = self.phase_broadcasts(phase)
+        if len(offers) != 1 or len(takes) != 1:
+            self.error(f"fence_ack phase: {len(offers)} broadcasts offered, {len(takes)} taken")
+            return
+        (_, offer), (_, take) = offers[0], takes[0]
+        taken_before = [ident for ident in checks["acks"]
+                        if ident in self.accepts and self.accepts[ident] < offer]
+        if len(taken_before) != len(checks["acks"]):
+            self.error(f"fence_ack phase: {len(taken_before)} of {len(checks['acks'])} ACKs "
+                       f"taken before the change was offered")
+        for ident in checks["acks"]:
+            if ident not in matched:
+                self.error(f"fence_ack phase lost ACK {ident}")
+            elif matched[ident]["end"] >= take:
+                self.error(f"ACK {ident} of the stopped QP ended at cycle {matched[ident]['end']}, "
+                           f"after the change into ERR was taken at {take}")
+        self.results.append(f"fence_ack: {len(taken_before)} ACKs queued before the change, "
+                            f"which waited {take - offer} cycles")
+
     def check_fence(self, phase, descs, matched):
         checks = phase["checks"]
-        offers = [(qpn, cycle) for tag, qpn, cycle in self.broadcasts if tag == "O"]
-        takes = [(qpn, cycle) for tag, qpn, cycle in self.broadcasts if tag == "C"]
+        offers, takes = self.phase_broadcasts(phase)
         if len(offers) != 3 or len(takes) != 3:
             self.error(f"fence phase: {len(offers)} broadcasts offered, {len(takes)} taken")
             return

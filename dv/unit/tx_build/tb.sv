@@ -663,6 +663,9 @@ module tb
         "V": begin
           do @(posedge clk); while (!tvalid);
         end
+        "Y": begin
+          do @(posedge clk); while (port_queue[0].size() > 0 || ack_valid);
+        end
         "N": begin
           int cycles;
           void'($sscanf(line, "N %d", cycles));

@@ -27,6 +27,7 @@ module rcz_resp
     input  logic                              qpc_resp_cfg_valid,
     output logic                              resp_qpc_cfg_ready,
     input  qp_cfg_t                           qpc_resp_cfg,
+    output logic                              resp_build_cfg_busy,
     input  logic                              qpc_resp_mr_valid,
     output logic                              resp_qpc_mr_ready,
     input  logic           [    MR_IDX_W-1:0] qpc_resp_mr_index,
@@ -98,8 +99,13 @@ module rcz_resp
   // Context broadcast held until its op has run
   logic                                     cfg_busy_q;
   logic                                     cfg_waiting_q;
+  logic                                     cfg_applied_q;
+  logic           [         CountWidth-1:0] cfg_ahead_q;
   qp_cfg_t                                  cfg_q;
-  logic                                     cfg_accept;
+  logic                                     cfg_take;
+  logic                                     cfg_applied;
+  logic                                     cfg_release;
+  logic                                     ack_pop;
 
   // Queues of QPNs
   logic                                     ack_queue_valid;
@@ -315,16 +321,24 @@ module rcz_resp
 
   assign resp_rresp_done_ready = done_push_ready && init_done;
 
-  // Hold one broadcast until its op leaves the modify stage
+  // Hold one broadcast until its op has passed the modify stage and every response made
+  // before it has gone to the builder
+  // The builder is offered a broadcast only once this hold has ended, and counts the responses
+  // it already holds among the frames it waits for. Responses made after the op see the new
+  // state, so none of a stopped QP can reach the builder after it has taken the change.
   assign resp_qpc_cfg_ready = init_done && !cfg_busy_q;
-  assign cfg_accept = qpc_resp_cfg_valid && resp_qpc_cfg_ready;
+  assign cfg_take = qpc_resp_cfg_valid && resp_qpc_cfg_ready;
+  assign cfg_applied = valid_s2_q && op_s2_q.kind == KIND_CONFIG;
+  assign ack_pop = resp_build_ack_valid && build_resp_ack_ready;
+  assign cfg_release = cfg_applied_q && cfg_ahead_q == '0;
+  assign resp_build_cfg_busy = cfg_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_busy_q <= 1'b0;
-    end else if (cfg_accept) begin
+    end else if (cfg_take) begin
       cfg_busy_q <= 1'b1;
-    end else if (valid_s2_q && op_s2_q.kind == KIND_CONFIG) begin
+    end else if (cfg_release) begin
       cfg_busy_q <= 1'b0;
     end
   end
@@ -332,7 +346,7 @@ module rcz_resp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_waiting_q <= 1'b0;
-    end else if (cfg_accept) begin
+    end else if (cfg_take) begin
       cfg_waiting_q <= 1'b1;
     end else if (take_cfg) begin
       cfg_waiting_q <= 1'b0;
@@ -340,8 +354,24 @@ module rcz_resp
   end
 
   always_ff @(posedge clk) begin
-    if (cfg_accept) begin
+    if (cfg_take) begin
       cfg_q <= qpc_resp_cfg;
+    end
+  end
+
+  // Count down the responses queued ahead of the op
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_applied_q <= 1'b0;
+      cfg_ahead_q   <= '0;
+    end else if (cfg_release) begin
+      cfg_applied_q <= 1'b0;
+      cfg_ahead_q   <= '0;
+    end else if (cfg_applied) begin
+      cfg_applied_q <= 1'b1;
+      cfg_ahead_q   <= ack_count - CountWidth'(ack_pop);
+    end else if (ack_pop && cfg_ahead_q != '0) begin
+      cfg_ahead_q <= cfg_ahead_q - 1'b1;
     end
   end
 

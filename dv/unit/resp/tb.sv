@@ -133,6 +133,7 @@ module tb
   doorbell_t                         csr_resp_rq_db;
   logic                              qpc_resp_cfg_valid;
   logic                              resp_qpc_cfg_ready;
+  logic                              resp_build_cfg_busy;
   qp_cfg_t                           qpc_resp_cfg;
   logic                              qpc_resp_mr_valid;
   logic                              resp_qpc_mr_ready;
@@ -182,6 +183,7 @@ module tb
       .qpc_resp_cfg_valid    (qpc_resp_cfg_valid),
       .resp_qpc_cfg_ready    (resp_qpc_cfg_ready),
       .qpc_resp_cfg          (qpc_resp_cfg),
+      .resp_build_cfg_busy   (resp_build_cfg_busy),
       .qpc_resp_mr_valid     (qpc_resp_mr_valid),
       .resp_qpc_mr_ready     (resp_qpc_mr_ready),
       .qpc_resp_mr_index     (qpc_resp_mr_index),
@@ -239,6 +241,10 @@ module tb
   // Responses a QP may still send after its last change was taken: 0 any, 1 error NAKs, 2 none
   int                 stop_level        [       Slots];
   int                 late_responses;
+  int                 held_responses;
+  bit                 stop_armed;
+  qp_cfg_t            stop_cfg;
+  qp_state_e          stop_prev;
 
   // Receive side model, one entry per slot
   int                 slot_qpn          [       Slots];
@@ -818,15 +824,16 @@ module tb
     m_jobs_done[slot]++;
   endfunction
 
-  // Record what a QP may still send once a change into ERR or RST is taken. A change from a
+  // Record what a QP may still send once the builder may take a change into ERR or RST, which
+  // is when the responder's hold after the handshake has ended. A change from a
   // serving state may be the engine's reaction to an error NAK that has yet to leave, and
   // every other change into ERR or RST silences the QP at once.
-  function automatic void note_stop(input qp_cfg_t cfg);
+  function automatic void note_stop(input qp_cfg_t cfg, input qp_state_e prev);
     int slot;
     slot = slot_of(cfg.qpn);
     if (slot < 0) return;
     if (cfg.kind == CFG_ROW_RESET || cfg.state == QPS_RST ||
-        (cfg.state == QPS_ERR && m_state[slot] inside {QPS_ERR, QPS_RST})) begin
+        (cfg.state == QPS_ERR && prev inside {QPS_ERR, QPS_RST})) begin
       stop_level[slot] = 2;
     end else if (cfg.state == QPS_ERR) begin
       stop_level[slot] = stop_level[slot] > 1 ? stop_level[slot] : 1;
@@ -1286,10 +1293,20 @@ module tb
   task automatic bench_step();
     int slot;
     longint wqe;
+    bit just_armed;
+    just_armed = 0;
 
     // Configuration and MR commands
     if (qpc_resp_cfg_valid && resp_qpc_cfg_ready) begin
-      note_stop(cfg_q[0]);
+      // A handshake comes only once the hold of the one before has ended
+      if (stop_armed) note_stop(stop_cfg, stop_prev);
+      stop_armed = 0;
+      just_armed = 1;
+      if (slot_of(cfg_q[0].qpn) >= 0) begin
+        stop_armed = 1;
+        stop_cfg   = cfg_q[0];
+        stop_prev  = m_state[slot_of(cfg_q[0].qpn)];
+      end
       model_cfg(cfg_q.pop_front());
     end
     if (qpc_resp_mr_valid && resp_qpc_mr_ready) begin
@@ -1351,7 +1368,13 @@ module tb
           end
         end
       endcase
-      check_ack(resp_build_ack);
+      // A response made before a row reset can leave while the responder holds the reset, after
+      // the model has started the new history, so only the stop rule applies to it
+      if (stop_armed && stop_cfg.kind == CFG_ROW_RESET && resp_build_ack.qpn == stop_cfg.qpn) begin
+        held_responses++;
+      end else begin
+        check_ack(resp_build_ack);
+      end
 
       // Latency from the drain passing the marking frame to the descriptor
       if (measure_ack && resp_build_ack.syndrome[7:5] == AETH_ACK) begin
@@ -1365,6 +1388,12 @@ module tb
           if (latency < ack_latency_min) ack_latency_min = latency;
         end
       end
+    end
+
+    // The builder may take the change once the responder's hold has ended
+    if (stop_armed && !just_armed && !resp_build_cfg_busy) begin
+      note_stop(stop_cfg, stop_prev);
+      stop_armed = 0;
     end
 
     // Read jobs
@@ -2714,8 +2743,8 @@ module tb
     post_wqes(slot, 2, wqe_length[slot], -1);
     while (db_q.size() > 0) @(negedge clk);
     settle("response and stop end");
-    $display("[%0d] phase response and stop: %0d responses handed over after their QP stopped",
-             cycle, late_responses - late_before);
+    $display("[%0d] phase response and stop: %0d responses handed over after their QP stopped, %0d during a row reset's hold",
+             cycle, late_responses - late_before, held_responses);
   endtask
 
   // Request and ACK rates with always-ready neighbours
@@ -2932,11 +2961,13 @@ module tb
     tag_next   = '0;
     drain_next = '0;
     ack_hold   = 0;
+    stop_armed = 0;
   endfunction
 
   initial begin
     errors = 0;
     late_responses = 0;
+    held_responses = 0;
     cycle = 0;
     accepted_requests = 0;
     first_accept = -1;

@@ -132,6 +132,8 @@ module rcz_tx_build
       .build_qpc_cfg_ready(build_qpc_cfg_ready),
       .qpc_build_cfg      (qpc_build_cfg),
       .arb_fence_start    (arb_seq_valid && !arb_seq_job.check_epoch),
+      .ack_fence_take     (resp_build_ack_valid && build_resp_ack_ready),
+      .ack_fence_start    (arb_seq_valid && arb_seq_job.port == PORT_ACK),
       .epoch_fence_start  (epoch_fresh),
       .out_fence_end      (mac_tx_tvalid && mac_tx_tready && mac_tx_tlast),
       .fence_stop         (fence_stop)

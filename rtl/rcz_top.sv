@@ -253,6 +253,7 @@ module rcz_top
   logic                                                    build_csr_tx_stale_drop;
   logic                                                    build_init_busy;
   logic                                                    build_cfg_valid;
+  logic                                                    resp_build_cfg_busy;
 
   // Receive path
   logic                                                    rx_resp_req_valid;
@@ -512,8 +513,10 @@ module rcz_top
   assign client_dma_rd_beat_ready[RD_CLIENT_RETX_PAY] = build_dma_beat_ready[1];
   assign client_dma_rd_beat_ready[RD_CLIENT_RSP_PAY] = build_dma_beat_ready[2];
 
-  // Offer the builder a broadcast once the scheduler has taken it and moved the send epoch on
-  assign build_cfg_valid = qpc_owner_cfg_valid[CfgBuild] && !qpc_owner_cfg_valid[CfgSched];
+  // Offer the builder a broadcast once the scheduler has taken it and moved the send epoch on,
+  // and once the responder has applied it and handed over the responses made before it
+  assign build_cfg_valid = qpc_owner_cfg_valid[CfgBuild] && !qpc_owner_cfg_valid[CfgSched] &&
+      !qpc_owner_cfg_valid[CfgResp] && !resp_build_cfg_busy;
 
   rcz_tx_build #(
       .NUM_QP(NUM_QP)
@@ -660,6 +663,7 @@ module rcz_top
       .qpc_resp_cfg_valid    (qpc_owner_cfg_valid[CfgResp]),
       .resp_qpc_cfg_ready    (owner_qpc_cfg_ready[CfgResp]),
       .qpc_resp_cfg          (qpc_owner_cfg),
+      .resp_build_cfg_busy   (resp_build_cfg_busy),
       .qpc_resp_mr_valid     (qpc_resp_mr_valid),
       .resp_qpc_mr_ready     (resp_qpc_mr_ready),
       .qpc_resp_mr_index     (qpc_resp_mr_index),

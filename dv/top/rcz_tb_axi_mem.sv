@@ -55,6 +55,7 @@ module rcz_tb_axi_mem #(
     longint unsigned length;
     bit [1:0] resp;
     int unsigned fired_cycle;
+    bit per_beat;
   } error_arm_t;
 
   typedef struct {
@@ -222,8 +223,17 @@ module rcz_tb_axi_mem #(
     arm.length = length;
     arm.resp = resp;
     arm.fired_cycle = 0;
+    arm.per_beat = 1'b0;
     error_arms.push_back(arm);
     return error_arms.size() - 1;
+  endfunction
+
+  // Only the read beats of the next burst that touch the range get resp
+  function automatic int arm_read_beats(longint unsigned address, longint unsigned length,
+                                        bit [1:0] resp);
+    int handle = arm_error(1'b0, address, length, resp);
+    error_arms[handle].per_beat = 1'b1;
+    return handle;
   endfunction
 
   function automatic bit error_fired(int handle);
@@ -300,7 +310,7 @@ module rcz_tb_axi_mem #(
     longint unsigned last = axi_last_byte(burst.address, burst.size, burst.len);
     foreach (error_arms[i]) begin
       if (error_arms[i].fired_cycle == 0 && error_arms[i].is_write == is_write &&
-          first < error_arms[i].address + error_arms[i].length &&
+          !error_arms[i].per_beat && first < error_arms[i].address + error_arms[i].length &&
           error_arms[i].address <= last) begin
         error_arms[i].fired_cycle = cycle;
         errors_returned++;
@@ -315,6 +325,32 @@ module rcz_tb_axi_mem #(
       end
     end
     return AXI_RESP_OKAY;
+  endfunction
+
+  // Mark the beats of a read that per-beat arms cover
+  function automatic void take_beat_errors(rcz_tb_axi_burst burst);
+    longint unsigned beat_address;
+    bit hit;
+    int fired[$];
+    for (int unsigned beat = 0; beat <= burst.len; beat++) begin
+      beat_address = axi_beat_address(burst.address, burst.size, beat) & ~64'd63;
+      burst.beat_resp.push_back(burst.resp);
+      foreach (error_arms[i]) begin
+        if (error_arms[i].fired_cycle == 0 && error_arms[i].per_beat &&
+            beat_address < error_arms[i].address + error_arms[i].length &&
+            error_arms[i].address < beat_address + 64) begin
+          burst.beat_resp[beat] = error_arms[i].resp;
+          fired.push_back(i);
+          hit = 1'b1;
+        end
+      end
+    end
+    foreach (fired[i]) error_arms[fired[i]].fired_cycle = cycle;
+    if (hit) begin
+      errors_returned++;
+      tb_note($sformatf("%s: injecting read beat errors at 0x%0h len %0d", NAME, burst.address,
+                        burst.len));
+    end else burst.beat_resp.delete();
   endfunction
 
   function automatic int unsigned draw_latency(int unsigned low, int unsigned high);
@@ -333,6 +369,7 @@ module rcz_tb_axi_mem #(
     burst.size = s_axi_arsize > 3'd6 ? 3'd6 : s_axi_arsize;
     burst.burst = s_axi_arburst;
     burst.resp = take_error(1'b0, burst);
+    take_beat_errors(burst);
     burst.ready_cycle = cycle +
         (fixed_mode ? fixed_read_latency : draw_latency(read_latency_min, read_latency_max));
     for (int unsigned beat = 0; beat <= burst.len; beat++) begin
@@ -615,7 +652,8 @@ module rcz_tb_axi_mem #(
           s_axi_rvalid <= 1'b1;
           s_axi_rdata <= read_presented.data[read_presented.beat];
           s_axi_rid <= read_presented.id;
-          s_axi_rresp <= read_presented.resp;
+          s_axi_rresp <= read_presented.beat_resp.size() > 0 ?
+              read_presented.beat_resp[read_presented.beat] : read_presented.resp;
           s_axi_rlast <= read_presented.beat == int'(read_presented.len);
         end else begin
           s_axi_rvalid <= 1'b0;

@@ -66,6 +66,9 @@ package rcz_tb_env_pkg;
     pure virtual function int mem_arm_error(int side, bit is_write, longint unsigned address,
                                             longint unsigned length, bit [1:0] resp);
     pure virtual function void mem_read_interleave(int side, bit enable);
+    pure virtual function int mem_arm_read_beats(int side, longint unsigned address,
+                                                 longint unsigned length, bit [1:0] resp);
+    pure virtual function bit mem_error_fired(int side, int handle);
 
     // Register port
     pure virtual function void axil_delay(int side, int unsigned cycles);

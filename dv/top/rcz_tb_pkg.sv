@@ -221,6 +221,7 @@ package rcz_tb_pkg;
     bit [2:0] size;
     bit [1:0] burst;
     bit [1:0] resp;
+    bit [1:0] beat_resp[$];
     int unsigned ready_cycle;
     int unsigned beat;
     bit [511:0] data[$];

@@ -640,6 +640,17 @@ module tb_top #(
       return g_side[1].u_mem.arm_error(is_write, address, length, resp);
     endfunction
 
+    virtual function int mem_arm_read_beats(int side, longint unsigned address,
+                                            longint unsigned length, bit [1:0] resp);
+      if (side == 0) return g_side[0].u_mem.arm_read_beats(address, length, resp);
+      return g_side[1].u_mem.arm_read_beats(address, length, resp);
+    endfunction
+
+    virtual function bit mem_error_fired(int side, int handle);
+      if (side == 0) return g_side[0].u_mem.error_fired(handle);
+      return g_side[1].u_mem.error_fired(handle);
+    endfunction
+
     virtual function void mem_read_interleave(int side, bit enable);
       if (side == 0) g_side[0].u_mem.set_read_interleave(enable);
       else g_side[1].u_mem.set_read_interleave(enable);

@@ -50,6 +50,7 @@ package rcz_tb_ref_pkg;
     bit matched;
     bit [7:0] predicted_status;
     int unsigned predicted_length;
+    bit optional;
   endclass
 
   // Send WQE with its predicted packets and outcome
@@ -158,6 +159,7 @@ package rcz_tb_ref_pkg;
     bit flushing;
     bit receive_flushing;
     bit errored;
+    bit error_event;
 
     // Wire view
     bit wire_started;
@@ -238,6 +240,7 @@ package rcz_tb_ref_pkg;
     int unsigned wire_responses;
     int unsigned wire_payload_bytes;
     int unsigned sq_db_refused;
+    string error_naks[$];
 
     // Receive side as the classification rules predict it
     int unsigned rx_outcomes[RX_OUTCOMES];
@@ -483,6 +486,90 @@ package rcz_tb_ref_pkg;
     function void allow_error(int side, int qpn, bit [7:0] status);
       rcz_ref_qp entry = qp(side, qpn);
       if (entry != null) entry.allowed_errors.push_back(status);
+    endfunction
+
+    // The datapath moved a QP to ERR; an error found in ERR or RST raises no further event
+    function void qp_error(int side, int qpn, event_e kind);
+      rcz_ref_qp entry = qp(side, qpn);
+      if (entry == null || entry.state inside {QPS_ERR, QPS_RST}) return;
+      entry.state = QPS_ERR;
+      entry.error_event = 1'b1;
+      expect_event(side, kind, qpn);
+      note($sformatf("%s to ERR with %s", entry.text(), kind.name()));
+    endfunction
+
+    // A WQE at or after this one ends in an error, so earlier ones may flush
+    function bit error_ahead(rcz_ref_qp entry, int unsigned index);
+      if (entry.allowed_errors.size() > 0 || entry.state == QPS_ERR || peer_fails(entry))
+        return 1'b1;
+      for (int unsigned i = index; i < entry.wqes.size(); i++)
+      if (entry.wqes[i].predicted_status != WC_SUCCESS) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The peer's requests will draw an error NAK, which moves this QP to ERR
+    function bit peer_fails(rcz_ref_qp entry);
+      if (entry.peer == null) return 1'b0;
+      foreach (entry.peer.wqes[i])
+      if (entry.peer.wqes[i].predicted_status inside {WC_REM_INV_REQ_ERR, WC_REM_ACCESS_ERR})
+        return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Expected status of a Modify by the command table; the first failing check decides
+    function cmd_status_e modify_status(int side, int qpn, bit [12:0] mask, bit [2:0] target,
+                                        bit [2:0] pmtu, bit [4:0] max_rd_atomic,
+                                        bit [4:0] max_dest_rd_atomic, int unsigned pmtu_max);
+      rcz_ref_qp entry = qp(side, qpn);
+      qp_state_e from;
+      qp_state_e to;
+      bit [12:0] required;
+      bit [12:0] optional;
+      bit legal;
+      if (qpn < 2 || qpn >= int'(num_qp) || entry == null) return CMD_BAD_QPN;
+      from = entry.state;
+      to = mask[0] ? qp_state_e'(target) : from;
+      if (target == 3'd7 && mask[0]) return CMD_BAD_STATE;
+      required = '0;
+      optional = '0;
+      legal = 1'b1;
+      if (to == QPS_RST || to == QPS_ERR) begin
+        legal = mask[0] || from == to;
+      end else begin
+        case ({
+          from, to
+        })
+          {QPS_RST, QPS_INIT} : required = MASK_ACCESS;
+          {QPS_INIT, QPS_INIT} : optional = MASK_ACCESS;
+          {QPS_INIT, QPS_RTR} : begin
+            required = MASK_PATH | MASK_PMTU | MASK_DEST_QPN | MASK_RQ_PSN |
+                MASK_MAX_DEST_RD_ATOMIC | MASK_MIN_RNR_TIMER;
+            optional = MASK_ACCESS;
+          end
+          {QPS_RTR, QPS_RTS} : begin
+            required = MASK_SQ_PSN | MASK_TIMEOUT | MASK_RETRY_CNT | MASK_RNR_RETRY |
+                MASK_MAX_RD_ATOMIC;
+            optional = MASK_ACCESS | MASK_MIN_RNR_TIMER;
+          end
+          {QPS_RTS, QPS_RTS} : optional = MASK_ACCESS | MASK_MIN_RNR_TIMER;
+          {QPS_RTS, QPS_SQD} : ;
+          {QPS_SQD, QPS_RTS} : optional = MASK_ACCESS | MASK_MIN_RNR_TIMER;
+          {QPS_SQD, QPS_SQD} :
+          optional = MASK_ACCESS | MASK_PATH | MASK_TIMEOUT | MASK_RETRY_CNT | MASK_RNR_RETRY |
+              MASK_MAX_RD_ATOMIC | MASK_MAX_DEST_RD_ATOMIC | MASK_MIN_RNR_TIMER;
+          default: legal = 1'b0;
+        endcase
+        if (to == QPS_SQE || (from == to && !(from inside {QPS_INIT, QPS_RTS, QPS_SQD})))
+          legal = 1'b0;
+      end
+      if (!legal) return CMD_BAD_STATE;
+      if ((mask & required) != required || (mask & ~(required | optional | MASK_STATE)) != 0)
+        return CMD_BAD_ATTR;
+      if ((mask & MASK_PMTU) != 0 && (pmtu < 3'd1 || pmtu > 3'd5 || pmtu > pmtu_code(pmtu_max)))
+        return CMD_BAD_ATTR;
+      if ((mask & MASK_MAX_RD_ATOMIC) != 0 && max_rd_atomic > 5'd16) return CMD_BAD_ATTR;
+      if ((mask & MASK_MAX_DEST_RD_ATOMIC) != 0 && max_dest_rd_atomic > 5'd16) return CMD_BAD_ATTR;
+      return CMD_OK;
     endfunction
 
     // Events
@@ -811,9 +898,19 @@ package rcz_tb_ref_pkg;
       end else begin
         mark_wqe_unknown(wqe);
         if (cqe.status == WC_WR_FLUSH_ERR) begin
-          if (!entry.flushing && !entry.flush_allowed)
+          if (!entry.flushing && !entry.flush_allowed && !error_ahead(entry, entry.send_cqes - 1))
             fail($sformatf("%s: unexpected WR_FLUSH_ERR for %s", where, wqe.text()));
-        end else if (entry.flushing) begin
+          else if (wqe.predicted_status != WC_SUCCESS && !entry.errored && !entry.flush_allowed &&
+                   !entry.error_event)
+            fail($sformatf(
+                 "%s: WR_FLUSH_ERR, expected %s for %s",
+                 where,
+                 status_name(
+                     wqe.predicted_status
+                 ),
+                 wqe.text()
+                 ));
+        end else if (entry.errored) begin
           fail($sformatf(
                "%s: %s after the QP's error, expected WR_FLUSH_ERR for %s",
                where,
@@ -835,10 +932,26 @@ package rcz_tb_ref_pkg;
                wqe.text()
                ));
         end
+        if (cqe.status != WC_WR_FLUSH_ERR && !entry.errored) send_error(entry, cqe.status);
         if (cqe.status != WC_WR_FLUSH_ERR) entry.errored = 1'b1;
         entry.flushing = 1'b1;
+
+        // The peer never finishes a Send that failed or flushed here, except a length error
+        if (wqe.receive != null && !wqe.receive.completed && cqe.status != WC_REM_INV_REQ_ERR)
+          wqe.receive.optional = 1'b1;
       end
       note($sformatf("%s %s: %s", where, status_name(cqe.status), wqe.text()));
+    endfunction
+
+    // An error completion moves the QP to ERR; a remote error NAK did the same to the peer
+    function void send_error(rcz_ref_qp entry, bit [7:0] status);
+      int side = entry.engine.side;
+      rcz_ref_qp peer = entry.peer;
+      if (qp(side, entry.qpn) == entry)
+        qp_error(side, entry.qpn, status == WC_HOST_ERR ? EV_QP_FATAL : EV_QP_ERR);
+      if (peer == null || qp(1 - side, peer.qpn) != peer) return;
+      if (status == WC_REM_INV_REQ_ERR) qp_error(1 - side, peer.qpn, EV_QP_REQ_ERR);
+      if (status == WC_REM_ACCESS_ERR) qp_error(1 - side, peer.qpn, EV_QP_ACCESS_ERR);
     endfunction
 
     function void observe_receive_cqe(rcz_ref_qp entry, cqe_t cqe, int unsigned cycle,
@@ -875,7 +988,8 @@ package rcz_tb_ref_pkg;
       end else begin
         mark_receive_unknown(receive);
         if (cqe.status == WC_WR_FLUSH_ERR) begin
-          if (!entry.receive_flushing && !entry.flush_allowed && !entry.errored)
+          if (!entry.receive_flushing && !entry.flush_allowed && !entry.errored &&
+              entry.state != QPS_ERR && !peer_fails(entry))
             fail($sformatf("%s: unexpected WR_FLUSH_ERR", where));
         end else if (cqe.status != receive.predicted_status && !entry.error_allowed(
                 cqe.status
@@ -904,7 +1018,9 @@ package rcz_tb_ref_pkg;
         entry = engines[side].qps[qpn];
         count += entry.wqes.size() - entry.send_cqes;
         foreach (entry.receives[i]) begin
-          if (!entry.receives[i].completed && (entry.receives[i].matched || entry.state == QPS_ERR))
+          if (!entry.receives[i].completed && ((entry.receives[i].matched &&
+                                                !entry.receives[i].optional) ||
+                                               entry.state == QPS_ERR))
             count++;
         end
       end
@@ -1185,12 +1301,40 @@ package rcz_tb_ref_pkg;
         AETH_TYPE_RNR: engine.wire_rnr_naks++;
         AETH_TYPE_NAK: begin
           if (info.aeth_syndrome[4:0] == NAK_PSN_SEQUENCE) engine.wire_seq_naks++;
-          else if (info.aeth_syndrome[4:0] inside {NAK_INVALID_REQUEST, NAK_REMOTE_ACCESS})
+          else if (info.aeth_syndrome[4:0] inside {NAK_INVALID_REQUEST, NAK_REMOTE_ACCESS}) begin
             engine.wire_error_naks++;
+            check_error_nak(engine, entry, frame, where);
+          end
           else fail($sformatf("%s: NAK code %0d is never sent", where, info.aeth_syndrome[4:0]));
         end
         default: fail($sformatf("%s: reserved syndrome type", where));
       endcase
+    endfunction
+
+    // An error NAK must name a PSN of the requester's WQE that the model predicts fails with it
+    function void check_error_nak(rcz_ref_engine engine, rcz_ref_qp entry, rcz_tb_frame frame,
+                                  string where);
+      frame_info_t info = frame.info;
+      rcz_ref_wqe wqe = entry.peer == null ? null : entry.peer.wqe_of_psn(info.psn);
+      bit [7:0] expected;
+      engine.error_naks.push_back($sformatf(
+                                  "%0d %0d %0d", info.dqpn, info.psn, info.aeth_syndrome[4:0]));
+      if (wqe == null) begin
+        fail($sformatf("%s: error NAK for PSN 0x%06x, which holds no WQE", where, info.psn));
+        return;
+      end
+      expected = info.aeth_syndrome[4:0] == NAK_INVALID_REQUEST ? WC_REM_INV_REQ_ERR :
+          WC_REM_ACCESS_ERR;
+      if (wqe.predicted_status != expected && !entry.peer.error_allowed(expected))
+        fail($sformatf(
+             "%s: NAK code %0d for %s, predicted %s",
+             where,
+             info.aeth_syndrome[4:0],
+             wqe.text(),
+             status_name(
+                 wqe.predicted_status
+             )
+             ));
     endfunction
 
     // True when a response the QP received covered the PSN
@@ -1226,7 +1370,17 @@ package rcz_tb_ref_pkg;
           ))
         return;
       entry = engine.by_dest[int'(info.dqpn)];
-      wqe   = entry.wqe_of_psn(info.psn);
+      if (entry.quiet && frame.last_cycle > entry.quiet_since)
+        fail($sformatf(
+             "%s aborted request PSN 0x%06x of %s ends at cycle %0d, after its Modify into %s completed at cycle %0d",
+             engine.name,
+             info.psn,
+             entry.text(),
+             frame.last_cycle,
+             entry.state.name(),
+             entry.quiet_since
+             ));
+      wqe = entry.wqe_of_psn(info.psn);
       if (wqe == null) return;
       if (entry.wire_started && info.psn != entry.wire_next && (psn_before(
               info.psn, entry.wire_next
@@ -1274,10 +1428,11 @@ package rcz_tb_ref_pkg;
       entry = engine.by_dest[int'(info.dqpn)];
       where = {where, " from ", entry.text()};
       if (info.opcode == OPC_ACKNOWLEDGE) check_acknowledge(engine, entry, frame, where);
-      if (entry.quiet && frame.first_cycle > entry.quiet_since) begin
+      if (entry.quiet && frame.last_cycle > entry.quiet_since) begin
         fail($sformatf(
-             "%s: frame after the QP's Modify into %s completed at cycle %0d",
+             "%s: frame ending at cycle %0d, after the QP's Modify into %s completed at cycle %0d",
              where,
+             frame.last_cycle,
              entry.state.name(),
              entry.quiet_since
              ));
@@ -1486,7 +1641,9 @@ package rcz_tb_ref_pkg;
               "%s: %0d of %0d send WQEs completed", entry.text(), entry.send_cqes, entry.wqes.size()
               ));
         foreach (entry.receives[i]) begin
-          if (!entry.receives[i].completed && (entry.receives[i].matched || entry.state == QPS_ERR))
+          if (!entry.receives[i].completed && ((entry.receives[i].matched &&
+                                                !entry.receives[i].optional) ||
+                                               entry.state == QPS_ERR))
             fail($sformatf(
                  "%s: receive WQE %0d never completed", entry.text(), entry.receives[i].count));
         end

@@ -478,7 +478,8 @@ package rcz_tb_sw_pkg;
                           attr.dest_qpn, attr.rq_psn, attr.sq_psn, attr.timeout,
                           32'(attr.retry_cnt), 32'(attr.rnr_retry), attr.min_rnr_timer,
                           32'(attr.max_rd_atomic), 32'(attr.max_dest_rd_atomic));
-      if ((mask & MASK_STATE) != 0) begin
+      // RST to RST and ERR to ERR without the STATE bit are Modifies into RST and ERR too
+      if ((mask & MASK_STATE) != 0 || next_state inside {QPS_RST, QPS_ERR}) begin
         if (next_state == QPS_RST) begin
           // CQEs written before the change stay valid; collect them, then restart the rings
           poll_qp(entry, 1'b1);

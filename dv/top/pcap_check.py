@@ -119,6 +119,56 @@ def check_tshark(path, exempt, frame_count):
     return faults
 
 
+def read_naks(path):
+    naks = []
+    if not os.path.isfile(path):
+        return naks
+    with open(path, encoding="ascii") as listing:
+        for number, line in enumerate(listing, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split()
+            if len(fields) != 3 or not all(field.isdigit() for field in fields):
+                fail(f"{path}:{number}: cannot parse '{text}'")
+            naks.append(tuple(int(field) for field in fields))
+    return naks
+
+
+# Error NAKs as tshark decodes them must be exactly those the testbench listed
+def check_naks(path, exempt, expected):
+    tshark = shutil.which("tshark")
+    command = [tshark, "-r", path, "-n", "-Y",
+               "infiniband.bth.opcode == 17 && infiniband.aeth.syndrome.opcode == 3 && "
+               "infiniband.aeth.syndrome.error_code != 0",
+               "-T", "fields", "-E", "separator=/t"]
+    for field in ("frame.number", "infiniband.bth.destqp", "infiniband.bth.psn",
+                  "infiniband.aeth.syndrome.error_code"):
+        command += ["-e", field]
+    result = subprocess.run(command, capture_output=True, text=True, check=False)
+    if result.returncode != 0:
+        fail(f"tshark exited {result.returncode}: {result.stderr.strip()}")
+    seen = []
+    for line in result.stdout.splitlines():
+        fields = line.split("\t")
+        if len(fields) != 4 or not all(field.strip() for field in fields):
+            fail(f"cannot parse tshark NAK line '{line}'")
+        number, qpn, psn, code = (int(field, 0) for field in fields)
+        if number not in exempt:
+            seen.append((qpn, psn, code))
+    faults = []
+    missing = list(seen)
+    for nak in expected:
+        if nak in missing:
+            missing.remove(nak)
+        else:
+            faults.append(f"listed error NAK (QP {nak[0]}, PSN {nak[1]}, code {nak[2]}) not in the capture")
+    for nak in missing:
+        faults.append(f"error NAK (QP {nak[0]}, PSN {nak[1]}, code {nak[2]}) not listed")
+    print(f"pcap_check: {len(seen)} error NAKs decoded by tshark, {len(expected)} listed")
+    return faults
+
+
 def main():
     parser = argparse.ArgumentParser(description="Check the RoCEv2 frames of a capture.")
     parser.add_argument("capture")
@@ -142,6 +192,7 @@ def main():
         fail("exemption list names a frame past the end of the capture")
     print(f"pcap_check: {frame_count} frames, {len(exempt)} exempt; decoding with tshark")
     faults += check_tshark(arguments.capture, exempt, frame_count)
+    faults += check_naks(arguments.capture, exempt, read_naks(arguments.capture + ".naks"))
 
     for fault in faults:
         print(f"pcap_check: {fault}")

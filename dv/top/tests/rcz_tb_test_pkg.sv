@@ -38,6 +38,7 @@ package rcz_tb_test_pkg;
     int unsigned quiet_cycles = 2000;
     int unsigned quiet_limit = 200000;
     int unsigned receive_length = 4096;
+    bit host_errors_injected[2];
 
     function new(string test_name);
       name = test_name;
@@ -249,6 +250,48 @@ package rcz_tb_test_pkg;
       ring(side, pair);
     endtask
 
+    // A frame for firmware: a Send Only to QP1 of one engine from its peer
+    function byte_q_t qp1_frame(int side, int unsigned length);
+      roce_header_t header = default_header();
+      byte_q_t data;
+      header.dst_mac = env.sw[side].mac;
+      header.src_mac = env.sw[1-side].mac;
+      header.dst_ip = env.sw[side].ip;
+      header.src_ip = env.sw[1-side].ip;
+      header.dqpn = 24'd1;
+      header.opcode = OPC_SEND_ONLY;
+      header.migreq = 1'b1;
+      for (int unsigned i = 0; i < length; i++) data.push_back(8'(i * 7 + side));
+      return build_roce_frame(header, data);
+    endfunction
+
+    // Random ready gaps on mac_tx (up to tx_gap_max) and the exception stream, AXI4-Lite wait
+    // states, and QP1 frames for the exception stream during the traffic. The knobs have a
+    // generator of their own, so the traffic of a seed stays the same.
+    task backpressure(int unsigned tx_gap_max, int unsigned frames);
+      rcz_tb_rand knobs = new(instance_seed({"test.", name, ".backpressure"}));
+      int unsigned gaps[2];
+      for (int side = 0; side < 2; side++) begin
+        if (tx_gap_max > 0) env.tx_ready_gap(side, knobs.below(tx_gap_max));
+        gaps[side] = knobs.range(100, 800);
+        env.exc_ready_gap(side, gaps[side]);
+        env.axil_delay(side, knobs.range(1, 12));
+      end
+      tb_note($sformatf(
+              "%s: exception ready gaps %0d and %0d per mille, AXI4-Lite wait states, %0d QP1 frames",
+              name,
+              gaps[0],
+              gaps[1],
+              frames
+              ));
+      fork
+        for (int i = 0; i < int'(frames); i++) begin
+          env.wait_cycles(knobs.range(200, 4000));
+          env.inject(i % 2, qp1_frame(i % 2, knobs.range(0, 2000)), 1'b0);
+        end
+      join_none
+    endtask
+
     // Wait until every posted WQE has its completion
     task wait_complete(string what, int unsigned limit = 0);
       int unsigned start = env.cycle();
@@ -359,7 +402,8 @@ package rcz_tb_test_pkg;
         tb_fail($sformatf("%s: STATUS 0x%08x at the end", env.sw[side].name, status));
       if (env.irq(side)) tb_fail($sformatf("%s: irq high at the end", env.sw[side].name));
       env.model.check_counters(side, env.sw[side].counters);
-      if (env.sw[side].counters[CNT_HOST_RD_ERRS] != 0 || env.sw[side].counters[CNT_HOST_WR_ERRS] != 0)
+      if (!host_errors_injected[side] && (env.sw[side].counters[CNT_HOST_RD_ERRS] != 0 ||
+                                          env.sw[side].counters[CNT_HOST_WR_ERRS] != 0))
         tb_fail($sformatf("%s: host errors counted without an injected error", env.sw[side].name));
     endtask
   endclass

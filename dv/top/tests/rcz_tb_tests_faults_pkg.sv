@@ -185,6 +185,7 @@ package rcz_tb_tests_faults_pkg;
                 pair.pmtu
                 ));
       end
+      backpressure(300, 8);
       for (int round = 0; round < 2; round++) begin
         foreach (pairs[i]) begin
           random_ops(0, pairs[i], 8, 3 * pairs[i].pmtu);

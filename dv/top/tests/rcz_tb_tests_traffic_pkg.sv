@@ -148,6 +148,7 @@ package rcz_tb_tests_traffic_pkg;
         env.rx_valid_gap(side, rng.below(200));
       end
       setup_pairs(count, 6, 7);
+      backpressure(0, 8);
       for (int round = 0; round < 3; round++) begin
         foreach (pairs[i]) begin
           random_ops(0, pairs[i], rng.range(2, 12), 3 * pairs[i].pmtu + 100);

@@ -28,7 +28,19 @@ TOP_TESTS := \
   nak_third_of_five \
   lost_read_response \
   lost_final_ack_timeout \
-  random_faults
+  random_faults \
+  host_err_wqe_fetch \
+  host_err_payload \
+  host_err_responder \
+  host_err_write \
+  remote_errors \
+  retry_exhaustion \
+  sqd_drain \
+  rst_write_fence \
+  modify_mid_frame \
+  qp_commands \
+  qp_reuse \
+  inflight_fill
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \
@@ -61,6 +73,28 @@ TOP_RESULTS += $(BUILD_DIR)/test/top/$1.$2/result
 endef
 
 $(foreach test,$(TOP_TESTS) $(TOP_PERF_TESTS),$(foreach seed,$(top_seeds.$(test)),$(eval $(call top_run_rule,$(test),$(seed)))))
+
+# The parameter ends, each with every other parameter at its default, passed to both engines
+TOP_PARAM_ENDS := NUM_QP=64 NUM_QP=4096 PMTU_MAX=256 PMTU_MAX=4096 WQE_INFLIGHT=4 WQE_INFLIGHT=64
+TOP_PARAM_TESTS := random_faults inflight_fill
+
+# Run one top-level test with one parameter override at one seed
+define top_param_rule
+$(BUILD_DIR)/test/top/$1.$(subst =,-,$2).$3/result: FORCE
+	@echo "test: top $1 $2 seed $3"
+	@mkdir -p $(BUILD_DIR)/test/top/$1.$(subst =,-,$2).$3
+	@cd $(BUILD_DIR)/test/top/$1.$(subst =,-,$2).$3 && \
+	timeout $(TOP_TIMEOUT) $(call SIM_CMD,$(CURDIR)/$(TOP_LIST),$(TOP_MODULE),$3,$2,+test=$1 +tb_seed=$3 $(TOP_ARGS),$(TOP_DUT)) \
+	  > run.log 2>&1; \
+	status=$$$$?; \
+	if [ $$$$status -eq 124 ]; then echo "timed out after $(TOP_TIMEOUT) s" >> run.log; fi; \
+	if [ $$$$status -eq 0 ] && grep -qw PASS run.log && ! grep -qw FAIL run.log; then result=PASS; else result=FAIL; tail -n 20 run.log; fi; \
+	echo $$$$result > result; \
+	echo "$$$$result top $1 $2 seed $3, exit $$$$status, log $(BUILD_DIR)/test/top/$1.$(subst =,-,$2).$3/run.log"
+TOP_RESULTS += $(BUILD_DIR)/test/top/$1.$(subst =,-,$2).$3/result
+endef
+
+$(foreach test,$(TOP_PARAM_TESTS),$(foreach set,$(TOP_PARAM_ENDS),$(foreach seed,$(TOP_SEEDS),$(eval $(call top_param_rule,$(test),$(set),$(seed))))))
 
 # Every top-level run; make test depends on this list
 .PHONY: test-top

@@ -7,6 +7,8 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_reset_pkg::*;
   import rcz_tb_tests_faults_pkg::*;
   import rcz_tb_tests_perf_pkg::*;
+  import rcz_tb_tests_errors_pkg::*;
+  import rcz_tb_tests_modes_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -85,6 +87,54 @@ package rcz_tb_tests_pkg;
       end
       "perf_nak_retransmit", "perf_nak_latency": begin
         test_perf_nak_retransmit test = new();
+        return test;
+      end
+      "host_err_wqe_fetch": begin
+        test_host_err_wqe_fetch test = new();
+        return test;
+      end
+      "host_err_payload": begin
+        test_host_err_payload test = new();
+        return test;
+      end
+      "host_err_responder": begin
+        test_host_err_responder test = new();
+        return test;
+      end
+      "host_err_write": begin
+        test_host_err_write test = new();
+        return test;
+      end
+      "remote_errors": begin
+        test_remote_errors test = new();
+        return test;
+      end
+      "retry_exhaustion": begin
+        test_retry_exhaustion test = new();
+        return test;
+      end
+      "sqd_drain": begin
+        test_sqd_drain test = new();
+        return test;
+      end
+      "rst_write_fence": begin
+        test_rst_write_fence test = new();
+        return test;
+      end
+      "modify_mid_frame": begin
+        test_modify_mid_frame test = new();
+        return test;
+      end
+      "qp_commands": begin
+        test_qp_commands test = new();
+        return test;
+      end
+      "qp_reuse": begin
+        test_qp_reuse test = new();
+        return test;
+      end
+      "inflight_fill": begin
+        test_inflight_fill test = new();
         return test;
       end
       default: return null;

@@ -188,6 +188,7 @@ $(foreach test,$(TESTS),$(foreach set,$($(test).params),$(foreach seed,$($(test)
 include dv/top/top.mk
 
 # Top-level tests that fail today; each is in the README's known issues with its reason.
+# An entry is a test or one run of it (TEST.SEED, or TEST.NAME-VALUE.SEED at a parameter end).
 # They still run, and their failures are reported but do not fail the target.
 TOP_KNOWN_FAIL := reset_mid_traffic perf_64b_1qp perf_nak_retransmit
 
@@ -199,8 +200,8 @@ ifeq ($(TESTS),)
 	@false
 else
 	@for result in $(TEST_RESULTS) $(TOP_RESULTS); do \
-	  name=$$(basename $$(dirname $$result)); name=$${name%.*}; \
-	  known=no; for test in $(TOP_KNOWN_FAIL); do [ "$$name" = "$$test" ] && known=yes; done; \
+	  run=$$(basename $$(dirname $$result)); name=$${run%.*}; \
+	  known=no; for test in $(TOP_KNOWN_FAIL); do [ "$$name" = "$$test" -o "$$run" = "$$test" ] && known=yes; done; \
 	  echo "$$(cat $$result) $$known $$result"; \
 	done | awk '$$1 == "PASS" { passed++; if ($$2 == "yes") print "test: known issue now passes: " $$3 } \
 	  $$1 == "FAIL" && $$2 == "yes" { known++; print "test: known issue, still failing: " $$3 } \

@@ -463,8 +463,10 @@ package rcz_tb_tests_errors_pkg;
       host_errors_injected[0] = 1'b1;
       host_errors_injected[1] = 1'b1;
       for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
-      for (int i = 0; i < 5; i++)
+      for (int i = 0; i < 3; i++)
       setup_pair(retry_attributes(code, 1, 7), retry_attributes(code, 1, 7), 6, 6, pair);
+      for (int i = 0; i < 2; i++)
+      setup_pair(attributes(code, random_psn()), attributes(code, random_psn()), 6, 6, pair);
 
       // Write payload at B: the QP goes to ERR without a NAK, A's later requests go unanswered
       pair = pairs[0];
@@ -522,6 +524,11 @@ package rcz_tb_tests_errors_pkg;
       // CQE write, while nothing else raises events
       cqe_phase(pairs[3]);
       for (int i = 0; i < 2; i++) begin
+        // A requester that already ran out of retries is in ERR and refuses the doorbell
+        if (env.model.qp(0, pairs[i].qpn[0]).state == QPS_ERR) begin
+          tb_note($sformatf("host_err_write: A qpn %0d is in ERR already", pairs[i].qpn[0]));
+          continue;
+        end
         victim = next_count(0, pairs[i]);
         post_op(0, pairs[i], WQE_OP_WRITE, 500);
         post_op(0, pairs[i], WQE_OP_WRITE, 500);

@@ -164,6 +164,7 @@ package rcz_tb_tests_modes_pkg;
       rcz_ref_qp entry;
       rcz_tb_frame frame;
       int unsigned acked;
+      int unsigned in_flight = 0;
       for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
       env.link_latency(600);
       setup_pair(attributes(code, random_psn()), attributes(code, random_psn()), 8, 8, pair);
@@ -219,6 +220,34 @@ package rcz_tb_tests_modes_pkg;
       wait_event(0, EV_SQ_DRAINED, pair.qpn[0], 400000, drained_cycle);
       tb_check(drained_cycle != 0, "sqd_drain: no SQ_DRAINED event");
       tb_note($sformatf("sqd_drain: SQ_DRAINED read at cycle %0d", drained_cycle));
+
+      // No WQE that had sent a packet was still waiting for its covering response
+      received = frames_to(0, 1'b0, pair.qpn[0]);
+      foreach (entry.wqes[i]) begin
+        frame = first_request(0, pair, entry.wqes[i]);
+        if (frame == null || frame.first_cycle >= drained_cycle) continue;
+        in_flight++;
+        acked = 0;
+        foreach (received[r]) begin
+          if (received[r].last_cycle < drained_cycle &&
+              received[r].info.opcode >= OPC_READ_RESPONSE_FIRST &&
+              (received[r].info.opcode != OPC_ACKNOWLEDGE ||
+               received[r].info.aeth_syndrome[6:5] == AETH_TYPE_ACK) &&
+              !psn_before(received[r].info.psn, psn_add(entry.wqes[i].first_psn,
+                                                         int'(entry.wqes[i].packets) - 1))) begin
+            acked = 1;
+            break;
+          end
+        end
+        tb_check(acked != 0, $sformatf(
+                 "sqd_drain: SQ_DRAINED read at cycle %0d while %s, sent at cycle %0d, had no covering response",
+                 drained_cycle,
+                 entry.wqes[i].text(),
+                 frame.first_cycle
+                 ));
+      end
+      tb_note($sformatf("sqd_drain: %0d WQEs had sent packets before SQ_DRAINED", in_flight));
+      tb_check(in_flight > 0, "sqd_drain: no WQE was in flight at the Modify");
       env.wait_cycles(3000);
 
       // Every WQE that sent a packet has completed, and no later one has sent
@@ -504,6 +533,8 @@ package rcz_tb_tests_modes_pkg;
           try_modify(side, qpn, mask, 3'(target), attr, {what, " sweep"});
         end
       end
+      if (env.model.qp(side, qpn).state != QPS_RST)
+        qpn_command(side, CMD_DESTROY, qpn, CMD_BAD_STATE, {"Destroy in ", what});
       check_query(side, qpn, {what, " after refused Modifies"});
     endtask
 
@@ -524,6 +555,7 @@ package rcz_tb_tests_modes_pkg;
       pair_t pair;
       qp_attr_t attr = default_attributes();
       qp_attr_t bad;
+      qp_attr_t ends[2];
       bit [2:0] code = pmtu_code(env.pmtu_max);
       int qpn;
       int side = 0;
@@ -589,10 +621,26 @@ package rcz_tb_tests_modes_pkg;
                  "INIT to RTR without RQ_PSN");
       check_query(0, pair.qpn[0], "INIT after refused RTR");
 
-      // Both ends to RTR and RTS
-      attr = attributes(code, random_psn());
-      connect_pair(env.sw[0], env.sw[1], pair.qpn[0], pair.qpn[1], attr, attributes(
-                   code, random_psn()));
+      // A to RTR alone, then both ends to RTR and RTS
+      ends[0] = attributes(code, random_psn());
+      ends[1] = attributes(code, random_psn());
+      for (int s = 0; s < 2; s++) begin
+        ends[s].dmac = env.sw[1-s].mac;
+        ends[s].dip = env.sw[1-s].ip;
+        ends[s].dest_qpn = pair.qpn[1-s];
+        ends[s].rq_psn = ends[1-s].sq_psn;
+      end
+      bring_to_rtr(env.sw[0], pair.qpn[0], ends[0]);
+      check_query(0, pair.qpn[0], "RTR");
+      ring(0, pair);
+      sweep_state(0, pair.qpn[0], "RTR");
+      try_modify(0, pair.qpn[0], RTS_MASK & ~MASK_TIMEOUT, 3'(QPS_RTS), ends[0],
+                 "RTR to RTS without TIMEOUT");
+      bring_to_rtr(env.sw[1], pair.qpn[1], ends[1]);
+      fork
+        env.sw[0].modify_ok(pair.qpn[0], RTS_MASK, QPS_RTS, ends[0]);
+        env.sw[1].modify_ok(pair.qpn[1], RTS_MASK, QPS_RTS, ends[1]);
+      join
       check_query(0, pair.qpn[0], "RTS");
       check_query(1, pair.qpn[1], "peer RTS");
       sweep_state(0, pair.qpn[0], "RTS");

@@ -101,7 +101,7 @@ package rcz_tb_tests_pkg;
         test_host_err_responder test = new();
         return test;
       end
-      "host_err_write": begin
+      "host_err_write", "host_errors": begin
         test_host_err_write test = new();
         return test;
       end

@@ -348,8 +348,8 @@ module rcz_tb_axi_mem #(
     foreach (fired[i]) error_arms[fired[i]].fired_cycle = cycle;
     if (hit) begin
       errors_returned++;
-      tb_note($sformatf("%s: injecting read beat errors at 0x%0h len %0d", NAME, burst.address,
-                        burst.len));
+      tb_note($sformatf(
+              "%s: injecting read beat errors at 0x%0h len %0d", NAME, burst.address, burst.len));
     end else burst.beat_resp.delete();
   endfunction
 

@@ -528,7 +528,7 @@ package rcz_tb_ref_pkg;
       bit legal;
       if (qpn < 2 || qpn >= int'(num_qp) || entry == null) return CMD_BAD_QPN;
       from = entry.state;
-      to = mask[0] ? qp_state_e'(target) : from;
+      to   = mask[0] ? qp_state_e'(target) : from;
       if (target == 3'd7 && mask[0]) return CMD_BAD_STATE;
       required = '0;
       optional = '0;
@@ -541,12 +541,16 @@ package rcz_tb_ref_pkg;
         })
           {QPS_RST, QPS_INIT} : required = MASK_ACCESS;
           {QPS_INIT, QPS_INIT} : optional = MASK_ACCESS;
-          {QPS_INIT, QPS_RTR} : begin
+          {
+            QPS_INIT, QPS_RTR
+          } : begin
             required = MASK_PATH | MASK_PMTU | MASK_DEST_QPN | MASK_RQ_PSN |
                 MASK_MAX_DEST_RD_ATOMIC | MASK_MIN_RNR_TIMER;
             optional = MASK_ACCESS;
           end
-          {QPS_RTR, QPS_RTS} : begin
+          {
+            QPS_RTR, QPS_RTS
+          } : begin
             required = MASK_SQ_PSN | MASK_TIMEOUT | MASK_RETRY_CNT | MASK_RNR_RETRY |
                 MASK_MAX_RD_ATOMIC;
             optional = MASK_ACCESS | MASK_MIN_RNR_TIMER;
@@ -554,7 +558,9 @@ package rcz_tb_ref_pkg;
           {QPS_RTS, QPS_RTS} : optional = MASK_ACCESS | MASK_MIN_RNR_TIMER;
           {QPS_RTS, QPS_SQD} : ;
           {QPS_SQD, QPS_RTS} : optional = MASK_ACCESS | MASK_MIN_RNR_TIMER;
-          {QPS_SQD, QPS_SQD} :
+          {
+            QPS_SQD, QPS_SQD
+          } :
           optional = MASK_ACCESS | MASK_PATH | MASK_TIMEOUT | MASK_RETRY_CNT | MASK_RNR_RETRY |
               MASK_MAX_RD_ATOMIC | MASK_MAX_DEST_RD_ATOMIC | MASK_MIN_RNR_TIMER;
           default: legal = 1'b0;
@@ -989,7 +995,9 @@ package rcz_tb_ref_pkg;
         mark_receive_unknown(receive);
         if (cqe.status == WC_WR_FLUSH_ERR) begin
           if (!entry.receive_flushing && !entry.flush_allowed && !entry.errored &&
-              entry.state != QPS_ERR && !peer_fails(entry))
+              entry.state != QPS_ERR && !peer_fails(
+                  entry
+              ))
             fail($sformatf("%s: unexpected WR_FLUSH_ERR", where));
         end else if (cqe.status != receive.predicted_status && !entry.error_allowed(
                 cqe.status
@@ -1304,8 +1312,8 @@ package rcz_tb_ref_pkg;
           else if (info.aeth_syndrome[4:0] inside {NAK_INVALID_REQUEST, NAK_REMOTE_ACCESS}) begin
             engine.wire_error_naks++;
             check_error_nak(engine, entry, frame, where);
-          end
-          else fail($sformatf("%s: NAK code %0d is never sent", where, info.aeth_syndrome[4:0]));
+          end else
+            fail($sformatf("%s: NAK code %0d is never sent", where, info.aeth_syndrome[4:0]));
         end
         default: fail($sformatf("%s: reserved syndrome type", where));
       endcase

@@ -53,7 +53,7 @@ package rcz_tb_tests_errors_pkg;
 
     function qp_attr_t retry_attributes(bit [2:0] pmtu, int unsigned retry, int unsigned rnr);
       qp_attr_t attr = attributes(pmtu, random_psn());
-      attr.timeout = 5'd1;
+      attr.timeout   = 5'd1;
       attr.retry_cnt = 3'(retry);
       attr.rnr_retry = 3'(rnr);
       return attr;
@@ -83,14 +83,19 @@ package rcz_tb_tests_errors_pkg;
 
     // Poll Query until the QP reaches a state
     task wait_state(int side, int qpn, qp_state_e expected, int unsigned limit, string what);
-      qp_state_e state;
+      qp_state_e   state;
       int unsigned start = env.cycle();
       do begin
         query_state(side, qpn, state);
         if (state == expected) begin
           tb_note($sformatf(
-                  "%s: %s qpn %0d in %s at cycle %0d", what, env.sw[side].name, qpn, state.name(),
-                  env.cycle()));
+                  "%s: %s qpn %0d in %s at cycle %0d",
+                  what,
+                  env.sw[side].name,
+                  qpn,
+                  state.name(),
+                  env.cycle()
+                  ));
           return;
         end
         env.wait_cycles(200);
@@ -182,12 +187,12 @@ package rcz_tb_tests_errors_pkg;
       for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
       setup_pairs(3, 6, 6);
       for (int i = 0; i < 2; i++) begin
-        pair = pairs[i];
-        first = next_count(0, pair);
-        total = rng.range(3, 10);
+        pair   = pairs[i];
+        first  = next_count(0, pair);
+        total  = rng.range(3, 10);
         victim = first + rng.below(total);
-        arms.push_back(env.mem_arm_read_beats(0, sq_slot(0, pair, victim), SQ_WQE_BYTES,
-                                              random_resp()));
+        arms.push_back(env.mem_arm_read_beats(
+                       0, sq_slot(0, pair, victim), SQ_WQE_BYTES, random_resp()));
         tb_note($sformatf(
                 "host_err_wqe_fetch: qpn %0d, %0d WQEs, read error on the fetch of WQE %0d",
                 pair.qpn[0],
@@ -241,13 +246,14 @@ package rcz_tb_tests_errors_pkg;
       host_errors_injected[0] = 1'b1;
       for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
       for (int i = 0; i < 4; i++)
-      setup_pair(attributes(code, random_psn()), attributes(code, random_psn()), 6, 6, pair);
+        setup_pair(attributes(code, random_psn()), attributes(code, random_psn()), 6, 6, pair);
       lines = pairs[0].pmtu / 64;
       for (int phase = 0; phase < 3; phase++) begin
         pair = pairs[phase];
         post_receives(1, pair, 16, 3 * pair.pmtu);
         for (int i = rng.range(0, 3); i > 0; i--)
-        post_op(0, pair, rng.permille(500) ? WQE_OP_WRITE : WQE_OP_SEND, rng.range(1, 2 * pair.pmtu));
+        post_op(0, pair, rng.permille(500) ? WQE_OP_WRITE : WQE_OP_SEND, rng.range(1, 2 * pair.pmtu
+                ));
         ring(0, pair);
         victim  = next_count(0, pair);
         opcode  = rng.permille(500) ? WQE_OP_WRITE : WQE_OP_SEND;
@@ -257,7 +263,8 @@ package rcz_tb_tests_errors_pkg;
           0: offset = 0;
           1: offset = 64 * longint'(rng.range(9, int'(lines) - 1));
           default:
-          offset = longint'(pair.pmtu) * longint'(rng.range(1, 2)) + 64 * longint'(rng.below(lines));
+          offset = longint'(pair.pmtu) * longint'(rng.range(1, 2)) +
+              64 * longint'(rng.below(lines));
         endcase
         arms.push_back(env.mem_arm_read_beats(0, wqe.local_address + offset, 1, random_resp()));
         tb_note($sformatf(
@@ -271,7 +278,8 @@ package rcz_tb_tests_errors_pkg;
                 ));
         post(0, pair, wqe);
         for (int i = rng.range(1, 3); i > 0; i--)
-        post_op(0, pair, rng.permille(500) ? WQE_OP_WRITE : WQE_OP_SEND, rng.range(1, 2 * pair.pmtu));
+        post_op(0, pair, rng.permille(500) ? WQE_OP_WRITE : WQE_OP_SEND, rng.range(1, 2 * pair.pmtu
+                ));
         ring(0, pair);
         predict(0, pair, victim, WC_HOST_ERR);
       end
@@ -311,6 +319,7 @@ package rcz_tb_tests_errors_pkg;
       bit [2:0] code = pmtu_code(env.pmtu_max);
       rcz_sw_wqe wqe;
       rcz_sw_qp receiver;
+      rcz_ref_qp responder;
       int unsigned victim;
       int unsigned sends;
       longint unsigned slot;
@@ -338,10 +347,12 @@ package rcz_tb_tests_errors_pkg;
               sends
               ));
       post_receives(1, pair, int'(sends), 2 * pair.pmtu);
-      env.model.qp(1, pair.qpn[1]).receives[victim].predicted_status = WC_HOST_ERR;
+      responder = env.model.qp(1, pair.qpn[1]);
+      responder.receives[victim].predicted_status = WC_HOST_ERR;
       env.model.qp_error(1, pair.qpn[1], EV_QP_FATAL);
       env.model.allow_error(0, pair.qpn[0], WC_RETRY_EXC_ERR);
-      for (int i = 0; i < int'(sends); i++) post_op(0, pair, WQE_OP_SEND, rng.range(1, 2 * pair.pmtu));
+      for (int i = 0; i < int'(sends); i++)
+        post_op(0, pair, WQE_OP_SEND, rng.range(1, 2 * pair.pmtu));
       ring(0, pair);
 
       // Read-response data: the error lands inside the second response packet
@@ -351,8 +362,12 @@ package rcz_tb_tests_errors_pkg;
       wqe = make_wqe(0, WQE_OP_READ, 3 * pair.pmtu);
       offset = longint'(pair.pmtu) + 64 * longint'(rng.below(pair.pmtu / 64));
       arms.push_back(env.mem_arm_read_beats(
-                     1, env.model.engines[1].mrs[BUFFER_MR_INDEX].host + (wqe.remote_address -
-                     env.model.engines[1].mrs[BUFFER_MR_INDEX].va) + offset, 1, random_resp()));
+                     1,
+                     env.model.engines[1].mrs[BUFFER_MR_INDEX].host + (wqe.remote_address -
+                     env.model.engines[1].mrs[BUFFER_MR_INDEX].va) + offset,
+                     1,
+                     random_resp()
+                     ));
       tb_note($sformatf(
               "host_err_responder: Read WQE %0d of A qpn %0d, B's data read fails at byte %0d",
               victim,
@@ -371,9 +386,9 @@ package rcz_tb_tests_errors_pkg;
       for (int i = 0; i < 2; i++) begin
         check_state(0, pairs[i].qpn[0], "requester");
         check_state(1, pairs[i].qpn[1], "responder");
-        tb_check(naks_to(1, pairs[i].qpn[0], AETH_TYPE_NAK, int'(NAK_INVALID_REQUEST)) +
-                     naks_to(1, pairs[i].qpn[0], AETH_TYPE_NAK, int'(NAK_REMOTE_ACCESS)) +
-                     naks_to(1, pairs[i].qpn[0], AETH_TYPE_NAK, int'(NAK_REMOTE_OPERATIONAL)) == 0,
+        tb_check(naks_to(1, pairs[i].qpn[0], AETH_TYPE_NAK, int'(NAK_INVALID_REQUEST)) + naks_to(
+                 1, pairs[i].qpn[0], AETH_TYPE_NAK, int'(NAK_REMOTE_ACCESS)) + naks_to(
+                 1, pairs[i].qpn[0], AETH_TYPE_NAK, int'(NAK_REMOTE_OPERATIONAL)) == 0,
                  "B answered a host error with an error NAK");
       end
       expect_counter(1, CNT_HOST_RD_ERRS, 2, 2);
@@ -384,7 +399,8 @@ package rcz_tb_tests_errors_pkg;
 
     virtual function void check_final();
       super.check_final();
-      foreach (arms[i]) tb_check(env.mem_error_fired(1, arms[i]), "a responder read error never fired");
+      foreach (arms[i])
+      tb_check(env.mem_error_fired(1, arms[i]), "a responder read error never fired");
     endfunction
   endclass
 
@@ -411,13 +427,18 @@ package rcz_tb_tests_errors_pkg;
       // The victim's CQE starts a line, so the armed burst is its own
       victim = (next_count(0, pair) + rng.range(2, 5)) & ~32'd1;
       arms[0].push_back(env.mem_arm_error(
-                        0, 1'b1, entry.scq_base + longint'(CQE_BYTES) * longint'(victim % entry.sq_entries()),
-                        CQE_BYTES, random_resp()));
-      tb_note($sformatf("host_err_write: the CQE of A qpn %0d WQE %0d is lost", pair.qpn[0], victim));
+                        0,
+                        1'b1,
+                        entry.scq_base + longint'(CQE_BYTES) * longint'(victim % entry.sq_entries()),
+                        CQE_BYTES,
+                        random_resp()
+                        ));
+      tb_note($sformatf("host_err_write: the CQE of A qpn %0d WQE %0d is lost", pair.qpn[0], victim
+              ));
       env.sw[0].write(REG_CONTROL, 32'd1);
       env.model.expect_event(0, EV_DEVICE_FATAL, pair.qpn[0]);
       for (int i = 0; i < int'(victim - next_count(0, pair)) + 4; i++)
-      post_op(0, pair, WQE_OP_WRITE, rng.range(1, 2000));
+        post_op(0, pair, WQE_OP_WRITE, rng.range(1, 2000));
       ring(0, pair);
 
       // STATUS.FATAL and irq, then skip the lost CQE in software and the model
@@ -457,6 +478,7 @@ package rcz_tb_tests_errors_pkg;
       bit [2:0] code = pmtu_code(env.pmtu_max);
       rcz_sw_wqe wqe;
       rcz_sw_qp receiver;
+      rcz_ref_qp responder;
       int unsigned victim;
       int unsigned target;
       longint unsigned host;
@@ -464,9 +486,9 @@ package rcz_tb_tests_errors_pkg;
       host_errors_injected[1] = 1'b1;
       for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
       for (int i = 0; i < 3; i++)
-      setup_pair(retry_attributes(code, 1, 7), retry_attributes(code, 1, 7), 6, 6, pair);
+        setup_pair(retry_attributes(code, 1, 7), retry_attributes(code, 1, 7), 6, 6, pair);
       for (int i = 0; i < 2; i++)
-      setup_pair(attributes(code, random_psn()), attributes(code, random_psn()), 6, 6, pair);
+        setup_pair(attributes(code, random_psn()), attributes(code, random_psn()), 6, 6, pair);
 
       // Write payload at B: the QP goes to ERR without a NAK, A's later requests go unanswered
       pair = pairs[0];
@@ -481,39 +503,42 @@ package rcz_tb_tests_errors_pkg;
       lost(1, host, wqe.length);
       env.model.qp_error(1, pair.qpn[1], EV_QP_FATAL);
       env.model.allow_error(0, pair.qpn[0], WC_RETRY_EXC_ERR);
-      tb_note($sformatf("host_err_write: B's payload write of A qpn %0d WQE %0d fails", pair.qpn[0],
-                        victim));
+      tb_note($sformatf(
+              "host_err_write: B's payload write of A qpn %0d WQE %0d fails", pair.qpn[0], victim));
 
       // Send payload at B: its receive CQE may stand, the rest flush
       pair = pairs[1];
       post_receives(1, pair, 6, 2 * pair.pmtu);
       receiver = env.sw[1].qps[pair.qpn[1]];
       target = rng.range(0, 3);
-      host = env.model.qp(1, pair.qpn[1]).receives[target].address;
+      responder = env.model.qp(1, pair.qpn[1]);
+      host = responder.receives[target].address;
       arms[1].push_back(env.mem_arm_error(1, 1'b1, host, 64, random_resp()));
       lost(1, host, 2 * pair.pmtu);
       env.model.qp_error(1, pair.qpn[1], EV_QP_FATAL);
       env.model.allow_error(0, pair.qpn[0], WC_RETRY_EXC_ERR);
       for (int i = 0; i < 5; i++) post_op(0, pair, WQE_OP_SEND, rng.range(1, 2 * pair.pmtu));
       ring(0, pair);
-      tb_note($sformatf("host_err_write: B's write of receive %0d of qpn %0d fails", target,
-                        pair.qpn[1]));
+      tb_note($sformatf(
+              "host_err_write: B's write of receive %0d of qpn %0d fails", target, pair.qpn[1]));
 
       // Read-response data at A
-      pair = pairs[2];
+      pair   = pairs[2];
       victim = next_count(0, pair) + rng.range(0, 2);
       for (int i = 0; i < 4; i++) begin
         wqe = make_wqe(0, WQE_OP_READ, rng.range(100, 3 * pair.pmtu));
         if (next_count(0, pair) == victim) begin
-          arms[0].push_back(env.mem_arm_error(0, 1'b1, wqe.local_address, wqe.length, random_resp()));
+          arms[0].push_back(env.mem_arm_error(0, 1'b1, wqe.local_address, wqe.length, random_resp()
+                            ));
           lost(0, wqe.local_address, wqe.length);
         end
         post(0, pair, wqe);
       end
       ring(0, pair);
       env.model.qp_error(0, pair.qpn[0], EV_QP_FATAL);
-      tb_note($sformatf("host_err_write: A's write of Read data of qpn %0d WQE %0d fails",
-                        pair.qpn[0], victim));
+      tb_note($sformatf(
+              "host_err_write: A's write of Read data of qpn %0d WQE %0d fails", pair.qpn[0], victim
+              ));
 
       // Later requests to B's failed QPs find them in ERR
       wait_state(1, pairs[0].qpn[1], QPS_ERR, 100000, "host_err_write Write");
@@ -544,9 +569,9 @@ package rcz_tb_tests_errors_pkg;
         check_state(1, pairs[i].qpn[1], $sformatf("phase %0d responder", i));
       end
       for (int i = 0; i < 2; i++)
-      tb_check(naks_to(1, pairs[i].qpn[0], AETH_TYPE_NAK, int'(NAK_REMOTE_OPERATIONAL)) + naks_to(
-               1, pairs[i].qpn[0], AETH_TYPE_NAK, int'(NAK_INVALID_REQUEST)) == 0,
-               "B answered a payload write error with a NAK");
+        tb_check(naks_to(1, pairs[i].qpn[0], AETH_TYPE_NAK, int'(NAK_REMOTE_OPERATIONAL)) + naks_to(
+                 1, pairs[i].qpn[0], AETH_TYPE_NAK, int'(NAK_INVALID_REQUEST)) == 0,
+                 "B answered a payload write error with a NAK");
       expect_counter(0, CNT_HOST_WR_ERRS, 2, 2);
       expect_counter(1, CNT_HOST_WR_ERRS, 2, 2);
       expect_counter(0, CNT_HOST_RD_ERRS, 0, 0);
@@ -624,7 +649,8 @@ package rcz_tb_tests_errors_pkg;
       for (int phase = 0; phase < 5; phase++) begin
         pair = pairs[phase];
         post_receives(1, pair, 8, 1000);
-        for (int i = rng.range(0, 3); i > 0; i--) post_op(0, pair, WQE_OP_WRITE, rng.range(1, 3000));
+        for (int i = rng.range(0, 3); i > 0; i--)
+        post_op(0, pair, WQE_OP_WRITE, rng.range(1, 3000));
         victim = next_count(0, pair);
         opcode = rng.permille(500) ? WQE_OP_WRITE : WQE_OP_READ;
         case (phase)
@@ -665,10 +691,12 @@ package rcz_tb_tests_errors_pkg;
                 wqe.length
                 ));
         post(0, pair, wqe);
-        for (int i = rng.range(1, 3); i > 0; i--) post_op(0, pair, WQE_OP_WRITE, rng.range(1, 3000));
+        for (int i = rng.range(1, 3); i > 0; i--)
+        post_op(0, pair, WQE_OP_WRITE, rng.range(1, 3000));
         ring(0, pair);
-        tb_check(model_wqe(0, pair, victim).predicted_status == (phase < 3 ? WC_REM_ACCESS_ERR :
-                 WC_REM_INV_REQ_ERR), $sformatf(
+        tb_check(model_wqe(0, pair, victim
+                 ).predicted_status == (phase < 3 ? WC_REM_ACCESS_ERR : WC_REM_INV_REQ_ERR),
+                 $sformatf(
                  "remote_errors: the model predicts %s for the %s case",
                  status_name(
                      model_wqe(0, pair, victim).predicted_status
@@ -687,8 +715,8 @@ package rcz_tb_tests_errors_pkg;
       ring(0, pair);
       predict(0, pair, victim, WC_REM_INV_REQ_ERR);
       while (env.link_rule_fired(0, drop_rule) == 0) env.wait_cycles(16);
-      tb_note($sformatf("remote_errors: Write Middle at PSN 0x%06x into B qpn %0d", psn,
-                        pair.qpn[1]));
+      tb_note($sformatf("remote_errors: Write Middle at PSN 0x%06x into B qpn %0d", psn, pair.qpn[1]
+              ));
       env.inject(1, middle_frame(pair, psn), 1'b0);
 
       random_ops(0, pairs[6], 10, 2 * pairs[6].pmtu);
@@ -740,18 +768,18 @@ package rcz_tb_tests_errors_pkg;
       attr = retry_attributes(code, 7, rnr_retries);
       setup_pair(attr, attributes(code, random_psn()), 6, 6, pair);
       for (int i = 0; i < 3; i++)
-      setup_pair(attributes(code, random_psn()), attributes(code, random_psn()), 6, 6, pair);
+        setup_pair(attributes(code, random_psn()), attributes(code, random_psn()), 6, 6, pair);
 
       // Every request of the first QP is dropped
       pair = pairs[0];
       for (int i = 0; i < 128; i++) void'(env.link_rule(0, LINK_DROP, -1, pair.qpn[1], -1, 1, -1));
       dead_psn = env.model.qp(0, pair.qpn[0]).next_psn;
-      victim = next_count(0, pair);
+      victim   = next_count(0, pair);
       for (int i = 0; i < 4; i++) post_op(0, pair, WQE_OP_WRITE, rng.range(1, 2 * pair.pmtu));
       ring(0, pair);
       predict(0, pair, victim, WC_RETRY_EXC_ERR);
-      tb_note($sformatf("retry_exhaustion: qpn %0d on a dead link, retry_cnt %0d", pair.qpn[0],
-                        retries));
+      tb_note($sformatf(
+              "retry_exhaustion: qpn %0d on a dead link, retry_cnt %0d", pair.qpn[0], retries));
 
       // No receive is posted for the second QP's Sends
       pair = pairs[1];
@@ -760,8 +788,9 @@ package rcz_tb_tests_errors_pkg;
       for (int i = 0; i < 3; i++) post_op(0, pair, WQE_OP_SEND, rng.range(1, 2 * pair.pmtu));
       ring(0, pair);
       predict(0, pair, victim, WC_RNR_RETRY_EXC_ERR);
-      tb_note($sformatf("retry_exhaustion: qpn %0d without receives, rnr_retry %0d", pair.qpn[0],
-                        rnr_retries));
+      tb_note($sformatf(
+              "retry_exhaustion: qpn %0d without receives, rnr_retry %0d", pair.qpn[0], rnr_retries
+              ));
 
       for (int round = 0; round < 3; round++) begin
         for (int i = 2; i < 5; i++) begin
@@ -800,7 +829,9 @@ package rcz_tb_tests_errors_pkg;
                ));
       tb_check(naks_to(1, pairs[1].qpn[0], AETH_TYPE_RNR) == rnr_retries + 1, $sformatf(
                "retry_exhaustion: %0d RNR NAKs, expected %0d",
-               naks_to(1, pairs[1].qpn[0], AETH_TYPE_RNR),
+               naks_to(
+                   1, pairs[1].qpn[0], AETH_TYPE_RNR
+               ),
                rnr_retries + 1
                ));
     endfunction

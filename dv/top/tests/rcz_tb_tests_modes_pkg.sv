@@ -73,7 +73,13 @@ package rcz_tb_tests_modes_pkg;
       expected[REG_ATTR_RQ_PSN] = {8'd0, entry.rq_psn};
       expected[REG_ATTR_SQ_PSN] = {8'd0, entry.sq_psn};
       expected[REG_ATTR_TIMERS] = {
-        11'd0, entry.min_rnr_timer, 1'b0, 3'(entry.rnr_retry), 1'b0, 3'(entry.retry_cnt), 3'd0,
+        11'd0,
+        entry.min_rnr_timer,
+        1'b0,
+        3'(entry.rnr_retry),
+        1'b0,
+        3'(entry.retry_cnt),
+        3'd0,
         entry.timeout
       };
       expected[REG_ATTR_RD_ATOMIC] = {
@@ -171,8 +177,8 @@ package rcz_tb_tests_modes_pkg;
       check_query(0, pair.qpn[0], "RTS");
       post_receives(1, pair, 64, 2 * pair.pmtu);
       for (int i = 0; i < 3 * int'(env.wqe_inflight); i++)
-      post_op(0, pair, rng.permille(300) ? WQE_OP_READ : rng.permille(500) ? WQE_OP_WRITE :
-                  WQE_OP_SEND, rng.range(1, 2 * pair.pmtu));
+        post_op(0, pair, rng.permille(300) ? WQE_OP_READ : rng.permille(500
+                ) ? WQE_OP_WRITE : WQE_OP_SEND, rng.range(1, 2 * pair.pmtu));
       ring(0, pair);
       posted_before = next_count(0, pair);
       env.wait_cycles(rng.range(300, 1500));
@@ -189,8 +195,11 @@ package rcz_tb_tests_modes_pkg;
       foreach (entry.wqes[i]) begin
         foreach (received[r]) begin
           if (received[r].last_cycle <= sqd_cycle && received[r].info.opcode >= OPC_READ_RESPONSE_FIRST &&
-              !psn_before(received[r].info.psn, psn_add(entry.wqes[i].first_psn,
-                                                         int'(entry.wqes[i].packets) - 1))) begin
+              !psn_before(
+                  received[r].info.psn,
+                  psn_add(
+                      entry.wqes[i].first_psn, int'(entry.wqes[i].packets) - 1)
+              )) begin
             acked = i + 1;
             break;
           end
@@ -205,7 +214,7 @@ package rcz_tb_tests_modes_pkg;
               ));
 
       // SQD to SQD with attributes waits for the drain
-      attr.timeout = 5'd9;
+      attr.timeout   = 5'd9;
       attr.retry_cnt = 3'd5;
       env.sw[0].modify(pair.qpn[0], MASK_TIMEOUT | MASK_RETRY_CNT, QPS_SQD, attr, status);
       tb_check(status == CMD_BUSY, $sformatf(
@@ -233,8 +242,11 @@ package rcz_tb_tests_modes_pkg;
               received[r].info.opcode >= OPC_READ_RESPONSE_FIRST &&
               (received[r].info.opcode != OPC_ACKNOWLEDGE ||
                received[r].info.aeth_syndrome[6:5] == AETH_TYPE_ACK) &&
-              !psn_before(received[r].info.psn, psn_add(entry.wqes[i].first_psn,
-                                                         int'(entry.wqes[i].packets) - 1))) begin
+              !psn_before(
+                  received[r].info.psn,
+                  psn_add(
+                      entry.wqes[i].first_psn, int'(entry.wqes[i].packets) - 1)
+              )) begin
             acked = 1;
             break;
           end
@@ -256,7 +268,8 @@ package rcz_tb_tests_modes_pkg;
         if (frame == null) continue;
         tb_check(entry.wqes[i].completed, $sformatf(
                  "sqd_drain: %s sent a packet but has no CQE 3,000 cycles after SQ_DRAINED",
-                 entry.wqes[i].text()));
+                 entry.wqes[i].text()
+                 ));
       end
 
       env.sw[0].modify(pair.qpn[0], MASK_TIMEOUT | MASK_RETRY_CNT, QPS_SQD, attr, status);
@@ -273,7 +286,7 @@ package rcz_tb_tests_modes_pkg;
     endtask
 
     virtual function void check_final();
-      rcz_ref_qp entry = env.model.qp(0, pairs[0].qpn[0]);
+      rcz_ref_qp   entry = env.model.qp(0, pairs[0].qpn[0]);
       rcz_tb_frame frame;
       int unsigned started = 0;
       super.check_final();
@@ -346,11 +359,12 @@ package rcz_tb_tests_modes_pkg;
       env.mem_fixed(0, 100, 20);
       env.mem_fixed(1, 100, 2500);
       for (int i = 0; i < 3; i++)
-      setup_pair(attributes(code, random_psn()), attributes(code, random_psn()), 6, 6, pair);
+        setup_pair(attributes(code, random_psn()), attributes(code, random_psn()), 6, 6, pair);
       for (int index = 0; index < 2; index++) begin
         pair = pairs[index];
         post_receives(1, pair, 8, 2 * pair.pmtu);
-        for (int i = 0; i < 8; i++) post_op(0, pair, WQE_OP_WRITE, rng.range(pair.pmtu, 3 * pair.pmtu));
+        for (int i = 0; i < 8; i++)
+        post_op(0, pair, WQE_OP_WRITE, rng.range(pair.pmtu, 3 * pair.pmtu));
         for (int i = 0; i < 6; i++) post_op(0, pair, WQE_OP_SEND, rng.range(1, 2 * pair.pmtu));
         ring(0, pair);
       end
@@ -359,7 +373,7 @@ package rcz_tb_tests_modes_pkg;
 
       // B's QPs change while their payload writes wait 2,500 cycles for responses
       for (int index = 0; index < 2; index++) begin
-        pair = pairs[index];
+        pair   = pairs[index];
         target = index == 0 ? QPS_RST : QPS_ERR;
         collect(index, pair);
         tb_note($sformatf("rst_write_fence: B qpn %0d to %s", pair.qpn[1], target.name()));
@@ -400,8 +414,8 @@ package rcz_tb_tests_modes_pkg;
                 done_cycle[index]
                 ));
         tb_check(latest > start_cycle[index], $sformatf(
-                 "rst_write_fence: no write was pending when connection %0d's Modify started",
-                 index));
+                 "rst_write_fence: no write was pending when connection %0d's Modify started", index
+                 ));
         tb_check(latest <= done_cycle[index], $sformatf(
                  "rst_write_fence: connection %0d: a payload write landed at cycle %0d, after DONE at %0d",
                  index,
@@ -433,20 +447,22 @@ package rcz_tb_tests_modes_pkg;
       env.tx_ready_gap(0, 600);
       env.axil_delay(0, 0);
       for (int i = 0; i < 3; i++)
-      setup_pair(attributes(code, random_psn()), attributes(code, random_psn()), 6, 6, pair);
+        setup_pair(attributes(code, random_psn()), attributes(code, random_psn()), 6, 6, pair);
       for (int round = 0; round < 6; round++) begin
         foreach (pairs[i]) begin
-          for (int n = 0; n < 10; n++) post_op(0, pairs[i], WQE_OP_WRITE, rng.range(2, 3) * pairs[i].pmtu);
+          for (int n = 0; n < 10; n++)
+          post_op(0, pairs[i], WQE_OP_WRITE, rng.range(2, 3) * pairs[i].pmtu);
           ring(0, pairs[i]);
         end
         env.wait_cycles(rng.range(400, 3000));
-        pair = pairs[rng.below(pairs.size())];
+        pair   = pairs[rng.below(pairs.size())];
         target = rng.permille(500) ? QPS_ERR : QPS_RST;
         env.sw[0].modify_ok(pair.qpn[0], MASK_STATE, target, attr);
         done = env.cycle();
         changes++;
         frames = frames_to(0, 1'b1, pair.qpn[1]);
-        foreach (frames[i]) if (frames[i].first_cycle + 400 > done && frames[i].first_cycle <= done) near++;
+        foreach (frames[i])
+        if (frames[i].first_cycle + 400 > done && frames[i].first_cycle <= done) near++;
         tb_note($sformatf(
                 "modify_mid_frame: round %0d, A qpn %0d into %s done at cycle %0d",
                 round,
@@ -489,7 +505,13 @@ package rcz_tb_tests_modes_pkg;
                     string what);
       cmd_status_e status;
       cmd_status_e expected = env.model.modify_status(
-          side, qpn, mask, target, attr.pmtu, attr.max_rd_atomic, attr.max_dest_rd_atomic,
+          side,
+          qpn,
+          mask,
+          target,
+          attr.pmtu,
+          attr.max_rd_atomic,
+          attr.max_dest_rd_atomic,
           env.pmtu_max
       );
       env.sw[side].modify(qpn, mask, qp_state_e'(target), attr, status);
@@ -524,9 +546,16 @@ package rcz_tb_tests_modes_pkg;
           attr.max_dest_rd_atomic = 5'(rng.range(0, 20));
           mask = 13'(rng.next32()) | MASK_STATE;
           if (n == 0) mask = MASK_STATE;
-          expected = env.model.modify_status(side, qpn, mask, 3'(target), attr.pmtu,
-                                             attr.max_rd_atomic, attr.max_dest_rd_atomic,
-                                             env.pmtu_max);
+          expected = env.model.modify_status(
+              side,
+              qpn,
+              mask,
+              3'(target),
+              attr.pmtu,
+              attr.max_rd_atomic,
+              attr.max_dest_rd_atomic,
+              env.pmtu_max
+          );
 
           // Only refused Modifies here; legal ones are made on purpose
           if (expected == CMD_OK) continue;
@@ -566,7 +595,7 @@ package rcz_tb_tests_modes_pkg;
 
       // Command codes and QPNs
       for (int op = 7; op < 16; op++)
-      expect_command(side, cmd_op_e'(op), CMD_BAD_OP, $sformatf("command code %0d", op));
+        expect_command(side, cmd_op_e'(op), CMD_BAD_OP, $sformatf("command code %0d", op));
       expect_command(side, CMD_NOP, CMD_OK, "NOP");
       for (int i = 0; i < 3; i++) begin
         int number = i == 0 ? 0 : i == 1 ? 1 : int'(env.num_qp) - 1;
@@ -592,7 +621,7 @@ package rcz_tb_tests_modes_pkg;
       pair.qpn[0] = qpn;
       env.sw[1].create_qp(6, 6, qpn);
       pair.qpn[1] = qpn;
-      pair.pmtu = pmtu_bytes(code);
+      pair.pmtu   = pmtu_bytes(code);
       pairs.push_back(pair);
       env.model.connect(0, pair.qpn[0], pair.qpn[1]);
       check_query(0, pair.qpn[0], "after Create");
@@ -664,8 +693,9 @@ package rcz_tb_tests_modes_pkg;
       bad.retry_cnt = 3'd3;
       bad.rnr_retry = 3'd2;
       bad.max_rd_atomic = 5'd8;
-      try_modify(0, pair.qpn[0], MASK_TIMEOUT | MASK_RETRY_CNT | MASK_RNR_RETRY |
-                 MASK_MAX_RD_ATOMIC, 3'(QPS_SQD), bad, "SQD to SQD");
+      try_modify(0, pair.qpn[0],
+                 MASK_TIMEOUT | MASK_RETRY_CNT | MASK_RNR_RETRY | MASK_MAX_RD_ATOMIC, 3'(QPS_SQD),
+                 bad, "SQD to SQD");
       check_query(0, pair.qpn[0], "SQD after SQD to SQD");
       try_modify(0, pair.qpn[0], MASK_STATE | MASK_ACCESS, 3'(QPS_RTS), bad, "SQD to RTS");
       check_query(0, pair.qpn[0], "RTS after SQD");
@@ -761,7 +791,8 @@ package rcz_tb_tests_modes_pkg;
       connect_pair(env.sw[0], env.sw[1], pairs[0].qpn[0], pairs[0].qpn[1], attributes(
                    pmtu_code(pairs[0].pmtu), random_psn()), attributes(
                    pmtu_code(pairs[0].pmtu), random_psn()));
-      for (int side = 0; side < 2; side++) check_query(side, pairs[0].qpn[side], "reused QP in RTS");
+      for (int side = 0; side < 2; side++)
+        check_query(side, pairs[0].qpn[side], "reused QP in RTS");
       foreach (pairs[i]) begin
         random_ops(0, pairs[i], 10, 2 * pairs[i].pmtu);
         random_ops(1, pairs[i], 10, 2 * pairs[i].pmtu);
@@ -816,7 +847,7 @@ package rcz_tb_tests_modes_pkg;
       join
       pair.qpn[0] = int'(env.num_qp) - 1;
       pair.qpn[1] = int'(env.num_qp) - 1;
-      pair.pmtu = pmtu_bytes(code);
+      pair.pmtu   = pmtu_bytes(code);
       pairs.push_back(pair);
       connect_pair(env.sw[0], env.sw[1], pair.qpn[0], pair.qpn[1], attributes(code, random_psn()),
                    attributes(code, random_psn()));
@@ -839,19 +870,21 @@ package rcz_tb_tests_modes_pkg;
       int unsigned open;
       super.check_final();
       foreach (entry.wqes[i]) begin
-        frame = first_request(0, pairs[0], entry.wqes[i]);
+        frame   = first_request(0, pairs[0], entry.wqes[i]);
         covered = 0;
         foreach (received[r]) begin
           if (received[r].info.opcode == OPC_ACKNOWLEDGE &&
               received[r].info.aeth_syndrome[6:5] == AETH_TYPE_ACK &&
-              !psn_before(received[r].info.psn, entry.wqes[i].first_psn)) begin
+              !psn_before(
+                  received[r].info.psn, entry.wqes[i].first_psn
+              )) begin
             covered = received[r].last_cycle;
             break;
           end
         end
         if (frame == null || covered == 0) begin
-          tb_fail($sformatf("inflight_fill: %s has no first packet or covering ACK",
-                            entry.wqes[i].text()));
+          tb_fail($sformatf(
+                  "inflight_fill: %s has no first packet or covering ACK", entry.wqes[i].text()));
           continue;
         end
         starts.push_back(frame.first_cycle);

@@ -15,6 +15,8 @@ bind rcz_retx rcz_retx_chk #(
     .hdr_valid       (rx_retx_hdr_valid),
     .hdr_ready       (retx_rx_hdr_ready),
     .hdr             (rx_retx_hdr),
+    .host_error_valid(build_retx_error_valid),
+    .host_error_room (host_error_push_ready),
     .disp_valid      (retx_rx_disp_valid),
     .disp_ready      (rx_retx_disp_ready),
     .disp            (retx_rx_disp),
@@ -53,5 +55,7 @@ bind rcz_retx rcz_retx_chk #(
     .track_stale     (u_track.stale),
     .live_count      (u_track.live_count),
     .track_state     (u_track.st),
+    .read_bound      (u_track.row.entries[u_track.read_index].bound),
+    .start_current   (u_track.start_current),
     .done_count      (u_track.done_count)
 );

@@ -260,7 +260,7 @@ module tb
   int rnr_psn[NUM_QP];
   longint last_progress[NUM_QP];
   bit flushing[NUM_QP];
-  bit unbound_starts[NUM_QP];
+  int bind_epoch[NUM_QP];
   bit reopening[NUM_QP];
   bit flushed_sent[NUM_QP];
   int flush_next[NUM_QP];
@@ -318,11 +318,15 @@ module tb
   longint packets_stale;
   longint starts_seen;
   longint rebinds_seen;
+  longint stale_rebinds;
+  longint stale_starts;
   longint flushes_seen;
   longint rewinds_sent;
   longint events_seen;
   longint refused_strobes;
   longint err_events_seen;
+  longint qp_descs[NUM_QP];
+  longint qp_wqe_reads[NUM_QP];
   int expected_events;
   qp_err_t err_reports[$];
   int slot_check_qp;
@@ -438,7 +442,8 @@ module tb
   endtask
 
   // Create a QP and bring it to RTS
-  task automatic open_qp(input int qpn, input int pmtu, input int max_rd, input int log_size);
+  task automatic open_qp(input int qpn, input int pmtu, input int max_rd, input int log_size,
+                         input bit hold_rtr = 1'b0);
     if (!qp_live[qpn]) live_qpns.push_back(qpn);
     // A QP created again ignores its old traffic until the row reset is applied
     reopening[qpn] = 1'b1;
@@ -467,7 +472,7 @@ module tb
     reads_out[qpn] = 0;
     rnr_wait[qpn] = 1'b0;
     last_progress[qpn] = cycle;
-    unbound_starts[qpn] = 1'b0;
+    bind_epoch[qpn] = 0;
     flushing[qpn] = 1'b0;
     flushed_sent[qpn] = 1'b0;
     flush_next[qpn] = 0;
@@ -491,7 +496,7 @@ module tb
     send_cfg(qpn, CFG_STATE, QPS_INIT);
     send_cfg(qpn, CFG_STATE, QPS_RTR);
     send_cfg(qpn, CFG_ATTR, QPS_RTR);
-    send_cfg(qpn, CFG_STATE, QPS_RTS);
+    if (!hold_rtr) send_cfg(qpn, CFG_STATE, QPS_RTS);
   endtask
 
   // Write one WQE into the host SQ
@@ -619,11 +624,13 @@ module tb
     rewind_t rw;
     index = find_entry(qpn, psn);
     if (index < 0) return;
+    rw = '0;
     if (reason == REWIND_TIMEOUT || reason == REWIND_RNR || !ring[qpn][index].bound) begin
       for (int later = index; later < ring[qpn].size(); later++) ring[qpn][later].bound = 1'b0;
-      unbound_starts[qpn] = 1'b1;
+      bind_epoch[qpn]  = (bind_epoch[qpn] + 1) % 16;
+      rw.release_slots = 1'b1;
     end
-    rw = '0;
+    rw.bind_epoch = epoch_t'(bind_epoch[qpn]);
     rw.qpn = qpn_t'(qpn);
     rw.gen = gen_t'(qp_gen[qpn]);
     rw.reason = reason;
@@ -637,11 +644,23 @@ module tb
     last_progress[qpn] = cycle;
   endtask
 
-  // An ACK or NAK reaches the tracker
+  // The PSN after the newest WQE the tracker has seen start
+  function automatic int started_next(input int qpn);
+    if (ring[qpn].size() == 0) return una[qpn];
+    return pmask(ring[qpn][$].first_psn + ring[qpn][$].packets);
+  endfunction
+
+  // An ACK or NAK reaches the tracker. One past the PSNs of the started WQEs, which a slow start
+  // port lets happen, only updates the LSN, as the tracker does.
   task automatic tracker_ack(input ack_t ack);
     int qpn;
     qpn = ack.qpn;
     if (!qp_live[qpn] || flushing[qpn] || ack.gen != qp_gen[qpn]) return;
+    if (!psn_before(ack.psn, started_next(qpn))) begin
+      lsn[qpn] = pmask(ack.msn + ack.credits);
+      queue_progress(qpn);
+      return;
+    end
     lsn[qpn] = pmask(ack.msn + ack.credits);
     if (ack.kind == AckPlain) begin
       if (!psn_before(ack.psn, una[qpn]) && psn_before(ack.psn, hi_psn[qpn])) begin
@@ -663,7 +682,7 @@ module tb
         rnr_until[qpn] = cycle + rnr_wait_cycles;
         rnr_psn[qpn]   = ack.psn;
         for (int index = 0; index < ring[qpn].size(); index++) ring[qpn][index].bound = 1'b0;
-        unbound_starts[qpn] = 1'b1;
+        bind_epoch[qpn] = (bind_epoch[qpn] + 1) % 16;
         queue_progress(qpn);
       end else begin
         queue_progress(qpn);
@@ -730,7 +749,11 @@ module tb
       if (event_in.rebind) begin
         int found;
         rebinds_seen++;
-        unbound_starts[qpn] = 1'b0;
+        // A rebind sent before the scheduler took the last release is ignored
+        if (int'(event_in.bind_epoch) != bind_epoch[qpn]) begin
+          stale_rebinds++;
+          continue;
+        end
         found = 0;
         for (int pos = 0; pos < ring[qpn].size(); pos++) begin
           if ((ring[qpn][pos].idx & 16'hFFFF) == int'(e.wqe_idx)) begin
@@ -797,7 +820,9 @@ module tb
       end
       // A start that crossed a releasing rewind carries a slot given back since
       ring[qpn].push_back('{idx: next_start[qpn], first_psn: w.first_psn, packets: w.packets,
-                          opcode: w.opcode, slot: int'(e.slot), bound: !unbound_starts[qpn]});
+                          opcode: w.opcode, slot: int'(e.slot),
+                          bound: int'(event_in.bind_epoch) == bind_epoch[qpn]});
+      if (int'(event_in.bind_epoch) != bind_epoch[qpn]) stale_starts++;
       next_start[qpn]++;
     end
   endtask
@@ -923,6 +948,7 @@ module tb
     bit last;
     qpn = int'(desc.qpn);
     psn = int'(desc.psn);
+    qp_descs[qpn]++;
     if (int'(desc.epoch) != sink_epoch[qpn] || reopening[qpn]) begin
       packets_stale++;
       return;
@@ -932,6 +958,11 @@ module tb
            "QP %0d PSN %0h sent with the current epoch in state %0d", qpn, psn, qp_state[qpn]));
     end
     packets_sent++;
+    if (int'(desc.gen) != qp_gen[qpn]) begin
+      fail($sformatf(
+           "QP %0d PSN %0h sent with generation %0d, expected %0d", qpn, psn, desc.gen, qp_gen[qpn]
+           ));
+    end
     if (cycle >= window_start && cycle < window_end) window_packets++;
     if (measure_latency && ring_block_progress[qpn] >= 0) begin
       longint latency;
@@ -1325,6 +1356,7 @@ module tb
         p.completed_reads = 7'(progress_reads[qpn]);
         p.lsn = msn_t'(lsn[qpn]);
         p.rnr_wait = rnr_wait[qpn];
+        p.bind_epoch = epoch_t'(bind_epoch[qpn]);
         p.idle = ring[qpn].size() == 0;
         progress_reads[qpn] = 0;
         retx_sched_progress <= p;
@@ -1378,6 +1410,7 @@ module tb
         r.tag = int'(sched_dma_wqe_req.tag);
         r.error_from = -1;
         r.due = cycle + $urandom_range(wqe_latency_min, wqe_latency_max);
+        qp_wqe_reads[int'(sched_dma_wqe_req.addr[24+:QPN_W])]++;
         if (sched_dma_wqe_req.addr[6:0] != 7'd0 || sched_dma_wqe_req.length == '0 ||
             sched_dma_wqe_req.length > 13'd2048 || sched_dma_wqe_req.length[6:0] != 7'd0) begin
           fail($sformatf("bad WQE read %0h/%0d", sched_dma_wqe_req.addr, sched_dma_wqe_req.length));
@@ -1557,7 +1590,8 @@ module tb
               "  loader %0d/%0d segmenter %0d/%0d ending %0d visits %0d/%0d rewinds %0d list %0d",
               dut.loader_valid, dut.loader_qpn, dut.emit_active, dut.emit_qpn, dut.u_emit.ending_q,
               dut.visit_pop_valid, dut.visit_pop_qpn, dut.rewind_pop_valid, dut.active_count);
-          break;
+          // Later phases would only wait out their own limits behind a hang
+          $fatal(1, "FAIL sq_sched: stopped at a hang after %0d errors", errors);
         end
       end
     end
@@ -1575,9 +1609,9 @@ module tb
 
   task automatic report(input string name);
     $display(
-        "[%0d] %s: %0d packets, %0d stale, %0d starts, %0d rebinds, %0d flushed, %0d rewinds, %0d slot checks",
-        cycle, name, packets_sent, packets_stale, starts_seen, rebinds_seen, flushes_seen,
-        rewinds_sent, slot_checks);
+        "[%0d] %s: %0d packets, %0d stale, %0d starts (%0d stale), %0d rebinds (%0d stale), %0d flushed, %0d rewinds, %0d slot checks",
+        cycle, name, packets_sent, packets_stale, starts_seen, stale_starts, rebinds_seen,
+        stale_rebinds, flushes_seen, rewinds_sent, slot_checks);
   endtask
 
   // Post n WQEs per QP in doorbell batches of up to batch
@@ -1749,7 +1783,34 @@ module tb
     pick_qpns(qps, qpns);
     open_all(qpns, 9);
     post_and_ring(qpns, 60, 12, 0);
-    drain(2000000);
+    drain(400000);
+    finish_phase(name);
+  endtask
+
+  // Timeouts while the tracker takes starts slowly: starts and rebinds sent before the scheduler
+  // took a release reach the tracker after it, carry the old bind epoch and must bind nothing
+  task automatic phase_stale_binds(input string name);
+    int qpns[$];
+    longint stale_before;
+    phase_name = name;
+    default_knobs();
+    drop_permille = 60;
+    timeout_cycles = 120;
+    start_ready_percent = 8;
+    link_delay = 5;
+    ack_delay = 5;
+    wqe_latency_max = 30;
+    reset_all();
+    stale_before = stale_rebinds + stale_starts;
+    pick_qpns(6, qpns);
+    open_all(qpns, 9);
+    post_and_ring(qpns, 100, 12, 0);
+    drain(400000);
+    $display("[%0d] %s: %0d starts and rebinds of an old bind epoch", cycle, name,
+             stale_rebinds + stale_starts - stale_before);
+    if (stale_rebinds + stale_starts == stale_before) begin
+      fail("no start or rebind of an old bind epoch reached the tracker");
+    end
     finish_phase(name);
   endtask
 
@@ -1847,6 +1908,48 @@ module tb
     finish_phase(name);
   endtask
 
+  // Two QPs that hold most of the pool go to ERR: their slots come back without a Modify to RST,
+  // so a third QP that loses packets still fetches again after its timeouts
+  task automatic phase_err_release(input string name);
+    int qpns[$];
+    int held;
+    int free_slots;
+    phase_name = name;
+    default_knobs();
+    // The peer answers nothing while the two QPs fill the pool
+    drop_permille   = 1000;
+    wqe_latency_max = 20;
+    reset_all();
+    pick_qpns(3, qpns);
+    open_qp(qpns[0], 3, 4, 9);
+    open_qp(qpns[1], 3, 4, 9);
+    for (int index = 0; index < 2; index++) begin
+      for (int k = 0; k < 300; k++) post_wqe(qpns[index], int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      ring_doorbell(qpns[index], posted[qpns[index]]);
+    end
+    repeat (3000) @(posedge clk);
+    held = PoolSlots - int'(dut.u_pool.free_count) - int'(dut.u_pool.ring_count_q);
+    send_cfg(qpns[0], CFG_STATE, QPS_ERR);
+    send_cfg(qpns[1], CFG_STATE, QPS_ERR);
+    drain(200000);
+    repeat (300) @(posedge clk);
+    free_slots = int'(dut.u_pool.free_count) + int'(dut.u_pool.ring_count_q);
+    $display("[%0d] %s: two QPs held %0d slots, %0d of %0d free after their flush in ERR", cycle,
+             name, held, free_slots, PoolSlots);
+    if (free_slots != PoolSlots) begin
+      fail($sformatf("QPs in ERR still hold %0d slots", PoolSlots - free_slots));
+    end
+    drop_permille  = 20;
+    timeout_cycles = 600;
+    open_qp(qpns[2], 3, 4, 9);
+    post_and_ring(qpns[2:2], 120, 12, 0);
+    drain(1000000);
+    $display("[%0d] %s: QP %0d completed %0d of %0d in state %0d", cycle, name, qpns[2],
+             completed[qpns[2]], posted[qpns[2]], qp_state[qpns[2]]);
+    if (completed[qpns[2]] != posted[qpns[2]]) fail($sformatf("QP %0d did not finish", qpns[2]));
+    finish_phase(name);
+  endtask
+
   // Bad WQEs and host read errors complete with their status and move the QP to ERR
   task automatic phase_bad(input string name);
     int qpns  [$];
@@ -1882,6 +1985,64 @@ module tb
     kinds = 0;
     foreach (qpns[index]) if (qp_state[qpns[index]] == int'(QPS_ERR)) kinds++;
     if (kinds != qpns.size()) fail($sformatf("%0d of %0d QPs reached ERR", kinds, qpns.size()));
+    finish_phase(name);
+  endtask
+
+  // A doorbell and tracker progress that land while a visit sends from the QP: the visit's
+  // write-back must keep the new producer index, window, LSN and completed counts
+  task automatic visit_merge_one(input int qpn, input int opcode);
+    longint start;
+    longint descs_at_ring;
+    longint descs_before;
+    bit mid_visit;
+    descs_before = qp_descs[qpn];
+    for (int k = 0; k < 16; k++) post_wqe(qpn, opcode, 64, 1'b1, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    start = cycle;
+    post_wqe(qpn, opcode, 64, 1'b1, 1'b0);
+    while (qp_descs[qpn] == descs_before && cycle - start < 20000) @(posedge clk);
+    descs_at_ring = qp_descs[qpn] - descs_before;
+    @(posedge clk);
+    csr_sched_db_valid <= 1'b1;
+    csr_sched_db <= '{qpn: qpn_t'(qpn), producer_index: wqe_idx_t'(posted[qpn])};
+    do @(posedge clk); while (!sched_csr_db_ready);
+    csr_sched_db_valid <= 1'b0;
+    // Precondition only: the segmenter still held the QP when the doorbell was taken
+    mid_visit = dut.emit_active && int'(dut.emit_qpn) == qpn;
+    if (!mid_visit) fail($sformatf("QP %0d doorbell did not land in mid-visit", qpn));
+    drain(200000);
+    $display("[%0d] %s: QP %0d doorbell after %0d packets, mid-visit %0d, completed %0d of %0d",
+             cycle, phase_name, qpn, descs_at_ring, mid_visit, completed[qpn], posted[qpn]);
+    if (completed[qpn] != posted[qpn]) begin
+      fail($sformatf("QP %0d completed %0d of %0d", qpn, completed[qpn], posted[qpn]));
+    end
+  endtask
+
+  task automatic phase_visit_merge(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    sink_ready_percent = 100;
+    pay_ready_percent = 100;
+    start_ready_percent = 100;
+    wqe_req_ready_percent = 100;
+    wqe_beat_gap_percent = 0;
+    wqe_latency_min = 5;
+    wqe_latency_max = 10;
+    link_delay = 4;
+    ack_delay = 4;
+    credits_initial = 12;
+    credit_period = 20;
+    reset_all();
+    pick_qpns(2, qpns);
+    open_all(qpns, 8);
+    visit_merge_one(qpns[0], int'(WQE_OP_WRITE));
+    // Sends at few credits: LSN progress lands in mid-visit too, once a first Send has taught the
+    // QP its credits
+    post_wqe(qpns[1], int'(WQE_OP_SEND), 64, 1'b1, 1'b0);
+    ring_doorbell(qpns[1], posted[qpns[1]]);
+    drain(20000);
+    visit_merge_one(qpns[1], int'(WQE_OP_SEND));
     finish_phase(name);
   endtask
 
@@ -1928,6 +2089,39 @@ module tb
     send_cfg(qpns[1], CFG_STATE, QPS_RTR);
     ring_doorbell(qpns[1], 2);
     refused++;
+    // Refused in RTR, then RTS: the refused producer index must not send or fetch anything
+    begin
+      int qpn;
+      longint reads_before;
+      longint descs_before;
+      int errs_before;
+      qpn = qpns[0];
+      open_qp(qpn, 3, 4, 8, 1'b1);
+      reads_before = qp_wqe_reads[qpn];
+      descs_before = qp_descs[qpn];
+      errs_before  = err_reports.size();
+      ring_doorbell(qpn, 3);
+      refused++;
+      send_cfg(qpn, CFG_STATE, QPS_RTS);
+      repeat (3000) @(posedge clk);
+      if (qp_wqe_reads[qpn] != reads_before || qp_descs[qpn] != descs_before ||
+          err_reports.size() != errs_before) begin
+        fail($sformatf(
+             "QP %0d refused doorbell moved the SQ: %0d WQE reads, %0d descriptors, %0d errors",
+             qpn,
+             qp_wqe_reads[qpn] - reads_before,
+             qp_descs[qpn] - descs_before,
+             err_reports.size() - errs_before
+             ));
+      end
+      // The QP still sends what is posted and rung in RTS
+      for (int k = 0; k < 3; k++) post_random(qpn, 0);
+      ring_doorbell(qpn, posted[qpn]);
+      drain(100000);
+      if (completed[qpn] != posted[qpn]) begin
+        fail($sformatf("QP %0d completed %0d of %0d after RTS", qpn, completed[qpn], posted[qpn]));
+      end
+    end
     // ERR after some traffic, then RST
     open_qp(qpns[2], 3, 4, 8);
     for (int k = 0; k < 5; k++) post_random(qpns[2], 0);
@@ -1972,6 +2166,70 @@ module tb
     if (stale_strobes - stale_before != 2) begin
       fail($sformatf("QP %0d: %0d stale events counted of 2", qpn, stale_strobes - stale_before));
     end
+  endtask
+
+  // A timeout rewind of a QP's old generation that names slots a Modify to RST released, after
+  // another QP's fetches refilled them, must free nothing
+  task automatic phase_stale_rewind(input string name);
+    int qpns[$];
+    entry_t old_entries[$];
+    int old_gen;
+    int refilled;
+    longint stale_before;
+    phase_name = name;
+    default_knobs();
+    ack_delay = 600;
+    reset_all();
+    pick_qpns(2, qpns);
+    open_all(qpns, 8);
+    for (int k = 0; k < 24; k++) post_wqe(qpns[0], int'(WQE_OP_WRITE), 300, 1'b0, 1'b0);
+    ring_doorbell(qpns[0], posted[qpns[0]]);
+    repeat (400) @(posedge clk);
+    old_entries = ring[qpns[0]];
+    old_gen = qp_gen[qpns[0]];
+    if (old_entries.size() == 0) fail("no WQE of the first QP started before its reset");
+    open_qp(qpns[0], 3, 4, 8);
+    // Let the other QP fetch into the released slots; the free list hands them out last
+    ack_delay = 10;
+    fork
+      post_and_ring(qpns[1:1], 400, 16, 1);
+    join_none
+    refilled = 0;
+    begin
+      longint start;
+      start = cycle;
+      while (refilled == 0 && cycle - start < 200000) begin
+        @(posedge clk);
+        foreach (ring[qpns[1]][index]) begin
+          foreach (old_entries[old]) begin
+            if (old_entries[old].slot == ring[qpns[1]][index].slot) refilled++;
+          end
+        end
+      end
+    end
+    stale_before = stale_strobes;
+    foreach (old_entries[old]) begin
+      rewind_t rw;
+      rw = '0;
+      rw.qpn = qpn_t'(qpns[0]);
+      rw.gen = gen_t'(old_gen);
+      rw.reason = REWIND_TIMEOUT;
+      rw.wqe_idx = wqe_idx_t'(old_entries[old].idx);
+      rw.slot = slot_t'(old_entries[old].slot);
+      rw.psn = wire_psn_t'(old_entries[old].first_psn);
+      rewind_queue.push_back(rw);
+    end
+    repeat (50) @(posedge clk);
+    wait fork;
+    if (stale_strobes - stale_before != longint'(old_entries.size())) begin
+      fail($sformatf(
+           "%0d stale events counted of %0d", stale_strobes - stale_before, old_entries.size()));
+    end
+    drain(400000);
+    $display("[%0d] %s: %0d stale rewinds named old slots, %0d of them refilled by QP %0d", cycle,
+             name, old_entries.size(), refilled, qpns[1]);
+    if (refilled == 0) fail("no released slot was refilled before the stale rewinds");
+    finish_phase(name);
   endtask
 
   // Modify to RST in mid-traffic, then the QP starts afresh
@@ -2377,6 +2635,8 @@ module tb
     packets_stale = 0;
     starts_seen = 0;
     rebinds_seen = 0;
+    stale_rebinds = 0;
+    stale_starts = 0;
     flushes_seen = 0;
     rewinds_sent = 0;
     events_seen = 0;
@@ -2399,12 +2659,16 @@ module tb
       phase_faults("seq_naks", 20, 0, 6);
       phase_faults("rnr_timeouts", 15, 60, 6);
     end
+    if (only == "all" || only == "stale_binds") phase_stale_binds("stale_binds");
     if (only == "all" || only == "sqd") phase_sqd("sqd");
     if (only == "all" || only == "pool") phase_pool_pressure("pool_pressure");
     if (only == "all" || only == "flush") phase_flush("err_flush");
+    if (only == "all" || only == "err_release") phase_err_release("err_release");
     if (only == "all" || only == "bad") phase_bad("bad_wqe");
     if (only == "all" || only == "doorbells") phase_doorbells("doorbells");
+    if (only == "all" || only == "visit_merge") phase_visit_merge("visit_merge");
     if (only == "all" || only == "row_reset") phase_row_reset("row_reset");
+    if (only == "all" || only == "stale_rewind") phase_stale_rewind("stale_rewind");
     if (only == "all" || only == "reset") phase_reset("unit_reset");
     if (only == "all" || only == "latency") phase_latency("latency_one_qp");
     if (only == "all" || only == "perf") begin

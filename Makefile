@@ -191,7 +191,7 @@ include dv/top/top.mk
 # An entry is a test or one run of it (TEST.SEED, or TEST.NAME-VALUE.SEED at a parameter end).
 # They still run, and their failures are reported but do not fail the target.
 TOP_KNOWN_FAIL := reset_mid_traffic perf_64b_1qp perf_nak_retransmit \
-  host_err_wqe_fetch.1 host_err_wqe_fetch.2 host_err_payload.1 host_err_payload.2 \
+  host_err_wqe_fetch.1 host_err_wqe_fetch.2 \
   modify_mid_frame.1 modify_mid_frame.2
 
 # Count the runs

@@ -332,6 +332,7 @@ module rcz_tb_axi_mem #(
     longint unsigned beat_address;
     bit hit;
     int fired[$];
+    string beats = "";
     for (int unsigned beat = 0; beat <= burst.len; beat++) begin
       beat_address = axi_beat_address(burst.address, burst.size, beat) & ~64'd63;
       burst.beat_resp.push_back(burst.resp);
@@ -348,8 +349,16 @@ module rcz_tb_axi_mem #(
     foreach (fired[i]) error_arms[fired[i]].fired_cycle = cycle;
     if (hit) begin
       errors_returned++;
+      foreach (burst.beat_resp[beat])
+      if (burst.beat_resp[beat] != burst.resp) beats = {beats, $sformatf(" %0d", beat)};
       tb_note($sformatf(
-              "%s: injecting read beat errors at 0x%0h len %0d", NAME, burst.address, burst.len));
+              "%s: injecting read resp %0d on beats%s of the burst at 0x%0h len %0d",
+              NAME,
+              error_arms[fired[0]].resp,
+              beats,
+              burst.address,
+              burst.len
+              ));
     end else burst.beat_resp.delete();
   endfunction
 

@@ -1137,7 +1137,8 @@ error found while the QP is already in ERR or RST raises no further event.
 Counters
 ~~~~~~~~
 
-Each counter is 32 bits, wraps, and is cleared only by reset.
+Each counter is 32 bits, wraps, and is cleared only by reset. Every event counts, also when
+several units count events of one kind in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1483,7 +1484,9 @@ must have passed every frame that arrived before the state changed, and every ho
 queued up to then must have its write response. It then pushes a ``CMD_DONE`` event. RST to
 RST and ERR to ERR are Modifies of this kind too. RST to RST restarts the QP once more, and
 ERR to ERR waits again for the frames that arrived before it. Every other command completes
-without waiting for traffic.
+without waiting for traffic. While a Modify waits, the engine still moves other QPs to ERR on
+datapath errors and raises their events, so those events can enter the FIFO before its
+``CMD_DONE``.
 
 Query
 ~~~~~
@@ -2827,8 +2830,9 @@ Responder errors
      - RNR, for each such Send at e
      - unchanged
    * - opcode with immediate, opcode out of sequence (a Middle or Last without a First, a
-       First or Only inside a message), payload length not allowed for the opcode, Write
-       total not equal to its RETH length, Read length above 2\ :sup:`31`
+       First, Only or Read Request inside a Send or Write message, a Middle or Last of the
+       other kind of message), payload length not allowed for the opcode, Write total not
+       equal to its RETH length, Read length above 2\ :sup:`31`
      - invalid request
      - ERR, ``QP_REQ_ERR``
    * - Write on a QP without remote write access, Read on a QP without remote read access
@@ -2939,12 +2943,14 @@ unanswered and runs out of retries.
        ``HOST_ERR`` and the QP goes to ERR.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of a receive WQE
-     - That receive WQE completes with ``HOST_ERR`` and later ones flush. The Send that needed
-       it is dropped. The QP goes to ERR.
+     - That receive WQE completes with ``HOST_ERR`` and the others not yet completed flush.
+       The QP goes to ERR when the read fails, also if the WQE was read ahead and no Send has
+       needed it yet. The Send that needed it, and every later request, is dropped without a
+       response.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of data for a Read response
      - The response packet is not sent, or its frame is aborted if it has started. The QP
-       goes to ERR.
+       goes to ERR. Later response packets of the QP can still leave until it is in ERR.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Write of payload (received Send or Write data, or Read response data)
      - The QP goes to ERR. CQEs already queued stand, even ``SUCCESS`` for the failed
@@ -2957,6 +2963,12 @@ unanswered and runs out of retries.
 
 A payload read error on a re-sent packet whose PSN the peer has already acknowledged changes
 nothing, because the peer holds that packet's data from an earlier send.
+
+A payload write that the engine splits into several bursts raises at most one ``QP_FATAL``,
+however many of its write responses carry an error, and ``HOST_WR_ERRS`` counts each of those
+responses. A lost CQE keeps its place in the ring. The CQ's later CQEs are written to the
+following entries, so the lost entry keeps its old contents and its old phase bit, and software
+that polls the ring stops there. Each lost CQE raises its own ``DEVICE_FATAL`` event.
 
 The engine acknowledges a Write once its payload is queued for the host, before the write
 response, so a ``SUCCESS`` CQE or an ACK does not prove that a payload write succeeded. A

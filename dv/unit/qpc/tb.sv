@@ -9,7 +9,8 @@ module tb;
   localparam int NumCfgPorts = 5;
   localparam int NumErrPorts = 4;
   localparam int NumEventPorts = 3;
-  localparam int TbCountSources = 3;
+  // Counter sources beside the command engine, as many as the top level wires
+  localparam int TbCountSources = 6;
   localparam int NumCountSources = TbCountSources + 1;
   localparam int WriteCountW = 16;
   localparam int OwnerDelayMax = 6;

@@ -331,8 +331,11 @@ takes no new command until the parked one has pushed CMD_DONE and responded. Uni
 able to hand over their error events at any time, because a unit whose error waited for the
 engine could otherwise hold up the very drain that the parked command waits for.
 The builder also receives the broadcast, once the scheduler has taken it and moved
-the QP's send epoch on. It takes a row reset or a change into ERR or RST only once every frame
-it started before has left on mac_tx, so no request frame of the QP follows the completion.
+the QP's send epoch on, and once the responder has applied it and handed over every ACK and NAK
+made before it. The builder takes a row reset or a change into ERR or RST only once every frame
+it started before has left on mac_tx. ACK and NAK descriptors it has queued count too, because
+they carry no epoch to drop them by. It waits until the last of them has started and then until
+that frame has left, so no frame of the QP follows the completion.
 The owners of the flush completions (rcz_retx and rcz_resp) put the broadcast's tag
 on each of them, and rcz_cq holds them until the drain has passed it.
 
@@ -754,7 +757,14 @@ until the builder has sent its last response frame.
 
 After a responder error, or a read error on an RQ WQE, the responder drops the QP's later
 requests until the broadcast of its ERR state arrives. An error NAK is still sent, after the
-QP's outstanding read jobs. Receive completions carry the RQ ring index of their WQE, as send
+QP's outstanding read jobs.
+
+A broadcast runs through the responder's pipeline as an op. An ACK op that follows it finds
+the QP out of RTR, RTS and SQD and sends only an error NAK, and a change into RST, or from ERR
+into ERR, clears that NAK as well. The responder holds the broadcast back from the builder
+until the op has passed the modify stage and every ACK and NAK made before it has gone to the
+builder. The ACK or NAK of a frame classified just before a change into ERR or RST therefore
+either leaves before the command completes or is never sent. Receive completions carry the RQ ring index of their WQE, as send
 completions carry the SQ ring index.
 
 .. list-table::

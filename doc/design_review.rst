@@ -335,3 +335,46 @@ of the eight were faults and were fixed. The others were already handled, and th
        progress. The segmenter skips the acknowledged packets and rebinds the WQEs it reaches.
      - dv/unit/sq_sched phase late_release (the rewind is held while one ACK passes its PSN,
        and every entry left in the tracker model's ring is bound again without a timeout)
+
+Review of the responder and command periphery as built
+------------------------------------------------------
+
+A later review worked cases through the responder, the builder's command fence and the
+counter wiring as "Rochlitz-RDMA architecture" described them. Each case got a directed unit
+test. The first was a fault and was fixed. The second was already handled, and its test stays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A duplicate or zero-length Write marks QP A for an ACK, and no host write is
+       outstanding. Software moves A to ERR. The builder has no started frame and takes the
+       change at once, the drain passes the frame, and CMD_DONE follows. The ACK op fires as
+       the drain passes the frame, so its frame leaves after CMD_DONE, and under MAC
+       backpressure an ACK queued in the builder can trail CMD_DONE by any amount.
+     - medium
+     - The responder holds the broadcast from the builder until its op has passed the modify
+       stage and every ACK made before it has gone to the builder. Later ACK ops send nothing
+       but an error NAK, and a change into RST or from ERR into ERR clears that too. The
+       builder waits for the ACK and NAK descriptors it had queued to start and leave.
+     - dv/unit/resp phase "response and stop" (24 duplicate and zero-length Writes just
+       before a change into ERR or RST, with the ACK held at the builder port or not, and a
+       check on every run that no response of a stopped QP reaches the builder), and
+       dv/unit/tx_build phase fence_ack (four ACKs queued behind a long frame under MAC
+       backpressure)
+   * - 2
+     - Two events of one counter from one unit in one cycle count once, because each source
+       has one strobe per counter. The scheduler could drop a stale fetch return and a stale
+       progress in the same cycle.
+     - none
+     - No fault. Every strobe comes from one pipeline stage that handles one op per cycle. The
+       scheduler counts stale events only in its modify stage and checks no generation on
+       fetch returns. The register file adds up the strobes of all sources.
+     - dv/unit/qpc test of the counters (all seven sources of the top level strobe one
+       counter in the same cycle, beside stale errors of the command engine)

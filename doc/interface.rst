@@ -2854,8 +2854,9 @@ Responder errors
 From a request that draws an error NAK or meets a host error on, the QP's later requests are
 dropped without a response, also before the QP has reached ERR. The error NAK leaves after the
 responses of the QP's outstanding read jobs. A read job stays outstanding until its last
-response frame has been sent. A receive WQE that a failing Send had consumed, other than for a
-length error, completes with ``WR_FLUSH_ERR``.
+response frame has been sent. If a Modify into RST, or from ERR into ERR, completes first, the
+error NAK is not sent. A receive WQE that a failing Send had consumed, other than for a length
+error, completes with ``WR_FLUSH_ERR``.
 
 
 Ordering
@@ -2897,8 +2898,10 @@ This section states the outcome wherever two requests meet on one address or res
    * - Modify into ERR or RST during traffic
      - Frames that arrive after the change are dropped. Frames that arrived before are
        executed or dropped. No payload write of the QP is made after its first flush CQE or
-       after ``DONE``. No beat of a request frame or Read response of the QP is on ``mac_tx``
-       after ``DONE``. A frame already started when the change is made is sent whole first.
+       after ``DONE``. No beat of any frame of the QP (request, Read response, ACK or NAK) is
+       on ``mac_tx`` after ``DONE``. A frame already started when the change is made is sent
+       whole first. An ACK or NAK still owed when the change is made is either sent before
+       ``DONE`` or never sent.
    * - Destroy and QPN reuse
      - After the Modify into RST has completed, nothing of the old QP (CQE, payload write,
        event, frame) reaches the new QP with the reused QPN.

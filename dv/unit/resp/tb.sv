@@ -1033,6 +1033,8 @@ module tb
       end
       if (!(ack || nak != NakNone)) settled = 1;
       if (!serving(slot) && nak != NakInvalid && nak != NakAccess) settled = 1;
+      // A change into RST, or from ERR into ERR, cancels an error NAK as well
+      if (stop_level[slot] == 2) settled = 1;
     end
     if (!settled) begin
       fail($sformatf("QP %0d still owes a response at rest", slot_qpn[slot]));
@@ -2747,6 +2749,57 @@ module tb
              cycle, late_responses - late_before, held_responses);
   endtask
 
+  // An error NAK waits behind a Read job when the QP goes to ERR and then from ERR into ERR.
+  // The second change cancels the NAK.
+  task automatic phase_nak_cancel();
+    int slot;
+    int late_before;
+    pkt_t read_pkt;
+    pkt_t bad_pkt;
+    phase = "error NAK and stop";
+    finish_messages();
+    settle("error NAK and stop start");
+    late_before = late_responses;
+    $display("[%0d] phase error NAK and stop: an error NAK held behind a Read job meets ERR to ERR",
+             cycle);
+    slot = 1;
+    read_pkt = '{
+        psn: m_epsn[slot],
+        opcode: OP_READ_REQUEST,
+        payload: 0,
+        va: va_base[slot],
+        rkey: slot_rkey[slot],
+        reth_length: 64
+    };
+    bad_pkt = '{
+        psn: psn_wrap(m_epsn[slot] + 1),
+        opcode: OP_WRITE_ONLY,
+        payload: 100,
+        va: va_base[slot],
+        rkey: slot_rkey[slot],
+        reth_length: 101
+    };
+    done_hold = 1;
+    queue_request(slot, read_pkt, m_gen[slot]);
+    queue_request(slot, bad_pkt, m_gen[slot]);
+    while (req_q.size() > 0) @(negedge clk);
+    wait_cycles(60);
+    error_qp(slot);
+    wait_cycles(10);
+    error_qp(slot);
+    wait_cycles(10);
+    done_hold = 0;
+    settle("error NAK and stop flush");
+    if (!m_fatal[slot]) fail("the bad Write did not count as an error");
+    open_qp(slot, slot_qpn[slot], m_pmtu[slot], $urandom_range(1000, 0), m_rq_log[slot],
+            m_max_rd[slot]);
+    post_wqes(slot, 2, wqe_length[slot], -1);
+    while (db_q.size() > 0) @(negedge clk);
+    settle("error NAK and stop reopened");
+    $display("[%0d] phase error NAK and stop: %0d responses handed over after their QP stopped",
+             cycle, late_responses - late_before);
+  endtask
+
   // Request and ACK rates with always-ready neighbours
   task automatic phase_rate();
     longint start;
@@ -3011,6 +3064,7 @@ module tb
     phase_fetch_error();
     phase_stale();
     phase_ack_stop();
+    phase_nak_cancel();
     phase_rate();
     phase_random("random again", 10000, 30, 20, 20, 10);
 

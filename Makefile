@@ -198,8 +198,7 @@ include dv/top/top.mk
 # An entry is a test or one run of it (TEST.SEED, or TEST.NAME-VALUE.SEED at a parameter end).
 # They still run, and their failures are reported but do not fail the target.
 TOP_KNOWN_FAIL := perf_64b_1qp.1 pool_blocked.1 \
-  host_err_wqe_fetch.1 host_err_wqe_fetch.2 \
-  modify_mid_frame.1 modify_mid_frame.2
+  host_err_wqe_fetch.1 host_err_wqe_fetch.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -365,7 +365,8 @@ test. The first was a fault and was fixed. The second was already handled, and i
        builder waits for the ACK and NAK descriptors it had queued to start and leave.
      - dv/unit/resp phase "response and stop" (24 duplicate and zero-length Writes just
        before a change into ERR or RST, with the ACK held at the builder port or not, and a
-       check on every run that no response of a stopped QP reaches the builder), and
+       check on every run that no response of a stopped QP reaches the builder), its phase
+       "error NAK and stop" (an error NAK held behind a Read job meets ERR to ERR), and
        dv/unit/tx_build phase fence_ack (four ACKs queued behind a long frame under MAC
        backpressure)
    * - 2

@@ -76,6 +76,7 @@ package rcz_tb_ref_pkg;
     int unsigned cqe_cycle;
     int unsigned requests_seen;
     int unsigned responses_seen;
+    int unsigned rx_response_next;
 
     function bit [7:0] completion_opcode();
       case (opcode)
@@ -168,6 +169,19 @@ package rcz_tb_ref_pkg;
     int unsigned wire_rewinds;
     int unsigned wire_read_requests;
     int unsigned wire_read_responses;
+
+    // Rewinds the model predicts: each cause allows one return to a PSN from lo to hi
+    bit [23:0] rewind_lo[$];
+    bit [23:0] rewind_hi[$];
+    string rewind_cause[$];
+    rcz_ref_wqe open_reads[$];
+    bit rewound_valid;
+    bit [23:0] rewound_psn;
+    bit timer_idle = 1'b1;
+    int unsigned progress_cycle[$];
+    bit [23:0] progress_psn[$];
+    int unsigned rewinds_by_cause[string];
+    int unsigned timeout_rewind_cycles[$];
 
     function new(rcz_ref_engine owner, int number, int generation);
       engine = owner;
@@ -662,6 +676,7 @@ package rcz_tb_ref_pkg;
           local_engine.shadow.write_bytes(local_address, wqe.data);
           local_engine.add_target(local_address, longint'(length));
         end
+        entry.open_reads.push_back(wqe);
       end else begin
         entry.sends.push_back(wqe);
         match_receives(entry);
@@ -1054,11 +1069,16 @@ package rcz_tb_ref_pkg;
 
       // Order on the wire: next PSN, or a rewind to an earlier one
       if (entry.wire_started && info.psn != entry.wire_next) begin
-        if (psn_before(info.psn, entry.wire_next) || acknowledged(entry, psn_add(info.psn, -1)))
+        if (psn_before(info.psn, entry.wire_next)) begin
           entry.wire_rewinds++;
-        else
+          check_rewind(entry, info.psn, frame.first_cycle, where);
+        end else if (acknowledged(entry, psn_add(info.psn, -1))) begin
+          entry.wire_rewinds++;
+        end else begin
           fail($sformatf("%s: PSN 0x%06x skips ahead of 0x%06x", where, info.psn, entry.wire_next));
+        end
       end
+      note_wire_start(entry, frame.first_cycle);
       entry.wire_started = 1'b1;
       entry.wire_next = wqe.opcode == WQE_OP_READ ? psn_add(wqe.first_psn, int'(wqe.packets)) :
           psn_add(info.psn, 1);
@@ -1216,6 +1236,169 @@ package rcz_tb_ref_pkg;
       end
     endfunction
 
+    // Rewind prediction
+
+    // The oldest Read whose responses have not all arrived, or null
+    function rcz_ref_wqe open_read(rcz_ref_qp entry);
+      while (entry.open_reads.size() > 0 &&
+             (entry.open_reads[0].rx_response_next >= entry.open_reads[0].packets ||
+              entry.open_reads[0].completed))
+        void'(entry.open_reads.pop_front());
+      return entry.open_reads.size() > 0 ? entry.open_reads[0] : null;
+    endfunction
+
+    // Lowest PSN a rewind for a cause at PSN p may return to: an incomplete Read before p moves it
+    function bit [23:0] rewind_floor(rcz_ref_qp entry, bit [23:0] psn);
+      rcz_ref_wqe read = open_read(entry);
+      if (read != null && psn_before(read.first_psn, psn)) return read.first_psn;
+      return psn;
+    endfunction
+
+    function void allow_rewind(rcz_ref_qp entry, bit [23:0] lo, bit [23:0] hi, string cause,
+                               bit once = 1'b1);
+      // A sequence error for the PSN of the last rewind is ignored until u moves past it
+      if (entry.rewound_valid && acknowledged(entry, entry.rewound_psn)) entry.rewound_valid = 1'b0;
+      if (once && entry.rewound_valid &&
+          psn_distance(lo, entry.rewound_psn) <= psn_distance(lo, hi))
+        return;
+      foreach (entry.rewind_lo[i])
+      if (entry.rewind_lo[i] == lo && entry.rewind_hi[i] == hi) return;
+      if (entry.rewind_lo.size() >= 64) begin
+        void'(entry.rewind_lo.pop_front());
+        void'(entry.rewind_hi.pop_front());
+        void'(entry.rewind_cause.pop_front());
+      end
+      entry.rewind_lo.push_back(lo);
+      entry.rewind_hi.push_back(hi);
+      entry.rewind_cause.push_back(cause);
+    endfunction
+
+    // Responses reaching a requester that make it rewind (interface, "Acknowledgement and completion")
+    function void note_rewind_causes(rcz_ref_qp entry, frame_info_t info, int unsigned cycle);
+      rcz_ref_wqe wqe;
+      rcz_ref_wqe read;
+      int unsigned offset;
+      bit [23:0] last_read_psn;
+      if (entry == null || !check_wire) return;
+      if (info.opcode == OPC_ACKNOWLEDGE) begin
+        if (!info.has_aeth) return;
+        read = open_read(entry);
+        case (info.aeth_syndrome[6:5])
+          AETH_TYPE_ACK: begin
+            if (read != null) begin
+              last_read_psn = psn_add(read.first_psn, int'(read.packets) - 1);
+              if (!psn_before(info.psn, last_read_psn))
+                allow_rewind(entry, read.first_psn, last_read_psn, "ACK past a Read");
+            end
+          end
+          AETH_TYPE_RNR:
+          allow_rewind(entry, rewind_floor(entry, info.psn), psn_before(
+                       info.psn, entry.wire_next) ? psn_add(entry.wire_next, -1) : info.psn,
+                       "RNR NAK", 1'b0);
+          AETH_TYPE_NAK:
+          if (info.aeth_syndrome[4:0] == NAK_PSN_SEQUENCE)
+            allow_rewind(entry, rewind_floor(entry, info.psn), info.psn, "sequence NAK");
+          default: ;
+        endcase
+        return;
+      end
+
+      // Read responses against the expected response PSN x of the oldest incomplete Read: at x,
+      // before it (a duplicate), or past it
+      wqe = entry.wqe_of_psn(info.psn);
+      if (wqe == null || wqe.opcode != WQE_OP_READ) return;
+      read = open_read(entry);
+      if (read == null) return;
+      offset = psn_distance(read.first_psn, info.psn);
+      if (offset == read.rx_response_next) read.rx_response_next++;
+      else if (!psn_before(info.psn, psn_add(read.first_psn, int'(read.rx_response_next))))
+        allow_rewind(entry, read.first_psn, psn_add(info.psn, -1), "Read response gap");
+    endfunction
+
+    // Restarts of the ACK timer seen from the ports: a new PSN acknowledged, or a send after idle
+    function void add_progress(rcz_ref_qp entry, int unsigned cycle, bit [23:0] psn);
+      if (entry.progress_cycle.size() >= 16) begin
+        void'(entry.progress_cycle.pop_front());
+        void'(entry.progress_psn.pop_front());
+      end
+      entry.progress_cycle.push_back(cycle);
+      entry.progress_psn.push_back(psn);
+    endfunction
+
+    function void note_progress(rcz_ref_qp entry, int unsigned cycle);
+      bit [23:0] next_unacked;
+      if (entry == null || !entry.acked_valid || entry.timer_idle) return;
+      next_unacked = psn_add(entry.acked_psn, 1);
+      if (next_unacked != entry.progress_psn[$]) add_progress(entry, cycle, next_unacked);
+      if (entry.wire_started && !psn_before(entry.acked_psn, psn_add(entry.wire_next, -1)) &&
+          open_read(entry) == null)
+        entry.timer_idle = 1'b1;
+    endfunction
+
+    function void note_wire_start(rcz_ref_qp entry, int unsigned cycle);
+      if (!entry.timer_idle) return;
+      entry.timer_idle = 1'b0;
+      add_progress(entry, cycle, entry.acked_valid ? psn_add(entry.acked_psn, 1) : entry.sq_psn);
+    endfunction
+
+    // A request PSN on the wire moved back: a predicted cause, or an ACK timeout, must allow it
+    function void check_rewind(rcz_ref_qp entry, bit [23:0] psn, int unsigned cycle, string where);
+      longint unsigned run_min;
+      bit [23:0] floor_psn;
+      rcz_ref_wqe read;
+      int last;
+      int unsigned span_end;
+      if (!check_wire) return;
+      entry.rewound_valid = 1'b1;
+      entry.rewound_psn   = psn;
+      foreach (entry.rewind_lo[i]) begin
+        if (psn_distance(entry.rewind_lo[i], psn) <= psn_distance(
+                entry.rewind_lo[i], entry.rewind_hi[i]
+            )) begin
+          if (!entry.rewinds_by_cause.exists(entry.rewind_cause[i]))
+            entry.rewinds_by_cause[entry.rewind_cause[i]] = 0;
+          entry.rewinds_by_cause[entry.rewind_cause[i]]++;
+          entry.rewind_lo.delete(i);
+          entry.rewind_hi.delete(i);
+          entry.rewind_cause.delete(i);
+          return;
+        end
+      end
+
+      // An ACK timeout: before the frame started, the timer ran at least T ticks (less one
+      // tick for a timer started before the first packet reached the port) in a span without
+      // progress that ended at most 16,384 cycles before the frame, and the rewind goes to
+      // that span's oldest unacknowledged PSN or later. The rewind can land later than that
+      // PSN, because progress that arrives while the rewind is under way moves it forward.
+      if (entry.timeout != 0 && entry.progress_cycle.size() > 0) begin
+        run_min = timeout_ticks(entry.timeout) * 1024 - 1024;
+        read = open_read(entry);
+        last = entry.progress_cycle.size() - 1;
+        while (last > 0 && entry.progress_cycle[last] > cycle) last--;
+        for (int span = last; span >= 0; span--) begin
+          span_end = span == last ? cycle : entry.progress_cycle[span+1];
+          if (span_end + 16384 < cycle) break;
+          floor_psn = entry.progress_psn[span];
+          if (read != null && psn_before(read.first_psn, floor_psn)) floor_psn = read.first_psn;
+          if (span_end >= entry.progress_cycle[span] &&
+              longint'(span_end - entry.progress_cycle[span]) >= run_min &&
+              !psn_before(psn, floor_psn)) begin
+            if (!entry.rewinds_by_cause.exists("ACK timeout")) entry.rewinds_by_cause["ACK timeout"] = 0;
+            entry.rewinds_by_cause["ACK timeout"]++;
+            entry.timeout_rewind_cycles.push_back(cycle);
+            return;
+          end
+        end
+      end
+      fail($sformatf(
+           "%s: request PSN moves back to 0x%06x (next 0x%06x) without a predicted rewind; last ACK timer restart at cycle %0d",
+           where,
+           psn,
+           entry.wire_next,
+           entry.progress_cycle.size() > 0 ? entry.progress_cycle[$] : 0
+           ));
+    endfunction
+
     // An aborted request still used its PSN; its headers come before the missing payload
     function void track_aborted(rcz_ref_engine engine, rcz_tb_frame frame);
       frame_info_t info = frame.info;
@@ -1228,12 +1411,24 @@ package rcz_tb_ref_pkg;
       entry = engine.by_dest[int'(info.dqpn)];
       wqe   = entry.wqe_of_psn(info.psn);
       if (wqe == null) return;
-      if (entry.wire_started && info.psn != entry.wire_next && (psn_before(
-              info.psn, entry.wire_next
-          ) || acknowledged(
-              entry, psn_add(info.psn, -1)
-          )))
-        entry.wire_rewinds++;
+      if (entry.wire_started && info.psn != entry.wire_next) begin
+        if (psn_before(info.psn, entry.wire_next)) begin
+          entry.wire_rewinds++;
+          check_rewind(entry, info.psn, frame.first_cycle, $sformatf(
+                       "%s aborted tx frame %0d (%s) at cycle %0d from %s",
+                       engine.name,
+                       frame.index,
+                       frame_summary(
+                           info
+                       ),
+                       frame.first_cycle,
+                       entry.text()
+                       ));
+        end else if (acknowledged(entry, psn_add(info.psn, -1))) begin
+          entry.wire_rewinds++;
+        end
+      end
+      note_wire_start(entry, frame.first_cycle);
       entry.wire_started = 1'b1;
       entry.wire_next = wqe.opcode == WQE_OP_READ ? psn_add(wqe.first_psn, int'(wqe.packets)) :
           psn_add(info.psn, 1);
@@ -1361,8 +1556,11 @@ package rcz_tb_ref_pkg;
       rx_outcome_e   outcome = classify(side, frame, reason);
       engine.rx_outcomes[outcome]++;
       if (outcome == RX_TO_QP && frame.info.opcode >= OPC_READ_RESPONSE_FIRST &&
-          frame.info.opcode <= OPC_ACKNOWLEDGE)
+          frame.info.opcode <= OPC_ACKNOWLEDGE) begin
+        note_rewind_causes(engine.qps[int'(frame.info.dqpn)], frame.info, frame.last_cycle);
         note_acknowledge(engine.qps[int'(frame.info.dqpn)], frame.info);
+        note_progress(engine.qps[int'(frame.info.dqpn)], frame.last_cycle);
+      end
       if (outcome == RX_EXCEPTION) begin
         engine.exc_expected.push_back(frame);
         engine.exc_reasons.push_back(reason);
@@ -1704,6 +1902,21 @@ package rcz_tb_ref_pkg;
       return count;
     endfunction
 
+    function string rewind_causes_text(int side);
+      int unsigned totals[string];
+      rcz_ref_qp entries[$];
+      string text = "";
+      foreach (engines[side].qps[qpn]) entries.push_back(engines[side].qps[qpn]);
+      foreach (engines[side].retired[i]) entries.push_back(engines[side].retired[i]);
+      foreach (entries[e])
+      foreach (entries[e].rewinds_by_cause[cause]) begin
+        if (!totals.exists(cause)) totals[cause] = 0;
+        totals[cause] += entries[e].rewinds_by_cause[cause];
+      end
+      foreach (totals[cause]) text = {text, $sformatf(" %s %0d", cause, totals[cause])};
+      return text == "" ? " none" : text;
+    endfunction
+
     function void final_check(int side, rcz_tb_host_memory actual);
       foreach (engines[side].qps[qpn]) check_qp_final(engines[side].qps[qpn], 1'b0);
       foreach (engines[side].retired[i]) check_qp_final(engines[side].retired[i], 1'b1);
@@ -1751,6 +1964,7 @@ package rcz_tb_ref_pkg;
       foreach (statuses[key])
       tb_note($sformatf("scoreboard %s: send completions %s: %0d", engine.name, key, statuses[key]
               ));
+      tb_note($sformatf("scoreboard %s: rewinds by cause:%s", engine.name, rewind_causes_text(side)));
     endfunction
   endclass
 

@@ -64,6 +64,16 @@ module rcz_tb_axi_mem #(
     bit active;
   } fence_t;
 
+  // Read data held back before one beat of one burst
+  typedef struct {
+    longint unsigned address;
+    int unsigned nth;
+    int unsigned beat;
+    int unsigned cycles;
+    int unsigned fired_cycle;
+    rcz_tb_axi_burst burst;
+  } read_hold_t;
+
   typedef bit [64+4+8+3+2+4+3-1:0] address_payload_t;
 
   // Knobs
@@ -82,6 +92,7 @@ module rcz_tb_axi_mem #(
   bit read_interleave;
   int unsigned max_reads_outstanding = 32;
   int unsigned max_writes_outstanding = 32;
+  int unsigned read_rate_permille = 1000;
   bit verbose;
 
   // Statistics
@@ -120,6 +131,8 @@ module rcz_tb_axi_mem #(
   int unsigned write_sequence;
 
   error_arm_t error_arms[$];
+  read_hold_t read_holds[$];
+  int unsigned read_rate_credit;
   fence_t fences[$];
 
   bit reset_reported;
@@ -163,6 +176,73 @@ module rcz_tb_axi_mem #(
 
   function automatic void set_read_interleave(bit enable);
     read_interleave = enable;
+  endfunction
+
+  // Read data beats per 1,000 cycles, at most one a cycle
+  function automatic void set_read_rate(int unsigned permille);
+    read_rate_permille = permille > 1000 ? 1000 : permille;
+    read_rate_credit   = 0;
+  endfunction
+
+  // Hold the beat that carries an address, in the nth later read burst that carries it
+  function automatic int arm_read_hold(longint unsigned address, int unsigned nth,
+                                       int unsigned cycles);
+    read_hold_t hold;
+    hold.address = address;
+    hold.nth = nth == 0 ? 1 : nth;
+    hold.beat = 0;
+    hold.cycles = cycles;
+    hold.fired_cycle = 0;
+    hold.burst = null;
+    read_holds.push_back(hold);
+    return read_holds.size() - 1;
+  endfunction
+
+  function automatic int unsigned read_hold_fired(int handle);
+    return read_holds[handle].fired_cycle;
+  endfunction
+
+  // Count a burst for the holds whose address it carries
+  function automatic void match_read_holds(rcz_tb_axi_burst burst);
+    longint unsigned last = axi_last_byte(burst.address, burst.size, burst.len);
+    longint unsigned step = 64'd1 << burst.size;
+    foreach (read_holds[i]) begin
+      if (read_holds[i].burst != null || read_holds[i].nth == 0) continue;
+      if (read_holds[i].address < burst.address || read_holds[i].address > last) continue;
+      read_holds[i].nth--;
+      if (read_holds[i].nth == 0) begin
+        read_holds[i].burst = burst;
+        read_holds[i].beat  = int'((read_holds[i].address - (burst.address & ~(step - 1))) / step);
+      end
+    end
+  endfunction
+
+  // Push a held burst's next beat out once it reaches the held beat
+  function automatic void apply_read_holds();
+    foreach (read_holds[i]) begin
+      if (read_holds[i].burst == null || read_holds[i].fired_cycle != 0) continue;
+      if (read_holds[i].burst.beat == read_holds[i].beat &&
+          read_holds[i].burst.ready_cycle <= cycle + 1) begin
+        read_holds[i].fired_cycle = cycle;
+        read_holds[i].burst.ready_cycle = cycle + read_holds[i].cycles;
+        if (verbose)
+          tb_note($sformatf(
+                  "%s: read 0x%0h held before beat %0d for %0d cycles",
+                  NAME,
+                  read_holds[i].burst.address,
+                  read_holds[i].beat,
+                  read_holds[i].cycles
+                  ));
+      end
+    end
+  endfunction
+
+  // Credit of the read rate limit; a beat spends 1,000
+  function automatic bit read_rate_allows();
+    if (read_rate_permille >= 1000) return 1'b1;
+    read_rate_credit += read_rate_permille;
+    if (read_rate_credit > 1000 + read_rate_permille) read_rate_credit = 1000 + read_rate_permille;
+    return read_rate_credit >= 1000;
   endfunction
 
   function automatic void set_verbose(bit enable);
@@ -340,6 +420,7 @@ module rcz_tb_axi_mem #(
       if (!store.lines.exists(line)) unwritten_line_reads++;
       burst.data.push_back(store.read_line(line));
     end
+    match_read_holds(burst);
     read_queue[burst.id].push_back(burst);
     reads_outstanding++;
     reads_accepted++;
@@ -468,7 +549,10 @@ module rcz_tb_axi_mem #(
         candidates.push_back(read_queue[id][0]);
     end
     if (candidates.size() == 0) return null;
+    if (read_current != null && read_current.ready_cycle > cycle + 1) read_current = null;
     if (fixed_mode) begin
+      // A burst runs to its end unless a hold stops it
+      if (read_current != null) return read_current;
       oldest = candidates[0];
       foreach (candidates[i])
       if (candidates[i].sequence_number < oldest.sequence_number) oldest = candidates[i];
@@ -609,8 +693,10 @@ module rcz_tb_axi_mem #(
 
       // Drive read data
       if (!(s_axi_rvalid && !s_axi_rready)) begin
-        read_presented = choose_read();
+        apply_read_holds();
+        read_presented = read_rate_allows() ? choose_read() : null;
         if (read_presented != null) begin
+          if (read_rate_permille < 1000) read_rate_credit -= 1000;
           read_current = read_presented;
           s_axi_rvalid <= 1'b1;
           s_axi_rdata <= read_presented.data[read_presented.beat];

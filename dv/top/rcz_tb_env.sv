@@ -51,6 +51,9 @@ package rcz_tb_env_pkg;
     pure virtual function int unsigned link_count(int direction, link_action_e action, int opcode,
                                                   int dqpn, int psn);
     pure virtual function bit link_idle();
+    pure virtual function int link_hold_rule(int direction, int opcode, int dqpn, int psn, int nth,
+                                             int syndrome_class);
+    pure virtual function void link_release(int direction, int handle, bit discard);
 
     // Stream backpressure: ready gaps on mac_tx and exc, valid gaps on mac_rx
     pure virtual function void tx_ready_gap(int side, int unsigned permille);
@@ -66,6 +69,10 @@ package rcz_tb_env_pkg;
     pure virtual function int mem_arm_error(int side, bit is_write, longint unsigned address,
                                             longint unsigned length, bit [1:0] resp);
     pure virtual function void mem_read_interleave(int side, bit enable);
+    pure virtual function void mem_read_rate(int side, int unsigned permille);
+    pure virtual function int mem_arm_read_hold(int side, longint unsigned address,
+                                                int unsigned nth, int unsigned cycles);
+    pure virtual function int unsigned mem_read_hold_fired(int side, int handle);
 
     // Register port
     pure virtual function void axil_delay(int side, int unsigned cycles);

@@ -28,6 +28,7 @@ module rcz_tb_link_dir #(
   /* verilator lint_off BLKSEQ */
 
   localparam int MAX_FRAME_BYTES = 9216;
+  localparam int unsigned HOLD_FOREVER = 32'hffff_ffff;
 
   typedef struct {
     link_action_e action;
@@ -38,6 +39,7 @@ module rcz_tb_link_dir #(
     int nth;
     int match_count;
     int fired;
+    bit hold;
   } link_rule_t;
 
   typedef struct {
@@ -91,6 +93,7 @@ module rcz_tb_link_dir #(
   bit tx_waiting;
   bit [511+64+1+1:0] tx_saved;
 
+  bit hold_chosen;
   rcz_tb_frame out_queue[$];
   rcz_tb_frame held[$];
   rcz_tb_frame sending;
@@ -150,8 +153,33 @@ module rcz_tb_link_dir #(
     rule.nth = nth;
     rule.match_count = 0;
     rule.fired = 0;
+    rule.hold = 1'b0;
     rules.push_back(rule);
     return rules.size() - 1;
+  endfunction
+
+  // Hold the nth matching frame, and every later matching one, until released
+  function automatic int add_hold_rule(int opcode, int dqpn, int psn, int nth,
+                                       int syndrome_class = -1);
+    int handle = add_rule(LINK_DELAY, opcode, dqpn, psn, nth, syndrome_class);
+    rules[handle].hold = 1'b1;
+    return handle;
+  endfunction
+
+  // End a hold rule; every frame that hold rules keep goes at the next edge, in order, or is dropped
+  function automatic void release_rule(int handle, bit discard = 1'b0);
+    int index = 0;
+    rules[handle].hold = 1'b0;
+    while (index < held.size()) begin
+      if (held[index].hold_frames != HOLD_FOREVER) index++;
+      else if (discard) begin
+        held.delete(index);
+        dropped++;
+      end else begin
+        held[index].hold_deadline = cycle;
+        index++;
+      end
+    end
   endfunction
 
   function automatic int rule_fired(int handle);
@@ -205,11 +233,19 @@ module rcz_tb_link_dir #(
 
   function automatic link_action_e choose_action(frame_info_t info);
     int unsigned draw;
+    hold_chosen = 1'b0;
+    foreach (rules[i]) begin
+      if (rules[i].hold && rules[i].fired != 0 && rule_matches(rules[i], info)) begin
+        hold_chosen = 1'b1;
+        return LINK_DELAY;
+      end
+    end
     foreach (rules[i]) begin
       if (rules[i].fired == 0 && rule_matches(rules[i], info)) begin
         rules[i].match_count++;
         if (rules[i].match_count == rules[i].nth) begin
           rules[i].fired = 1;
+          hold_chosen = rules[i].hold;
           return rules[i].action;
         end
       end
@@ -258,7 +294,7 @@ module rcz_tb_link_dir #(
     int index = 0;
     push_out(frame);
     while (index < held.size()) begin
-      held[index].hold_frames--;
+      if (held[index].hold_frames != HOLD_FOREVER) held[index].hold_frames--;
       if (held[index].hold_frames == 0) release_held(index);
       else index++;
     end
@@ -319,8 +355,13 @@ module rcz_tb_link_dir #(
       end
       LINK_DELAY: begin
         delayed++;
-        frame.hold_frames   = $unsigned(fault_rng.range(1, int'(delay_frames_max)));
-        frame.hold_deadline = cycle + $unsigned(fault_rng.range(1, int'(delay_cycles_max)));
+        if (hold_chosen) begin
+          frame.hold_frames   = HOLD_FOREVER;
+          frame.hold_deadline = HOLD_FOREVER;
+        end else begin
+          frame.hold_frames   = $unsigned(fault_rng.range(1, int'(delay_frames_max)));
+          frame.hold_deadline = cycle + $unsigned(fault_rng.range(1, int'(delay_cycles_max)));
+        end
         held.push_back(frame);
       end
       LINK_CORRUPT: begin

@@ -592,6 +592,17 @@ module tb_top #(
       return u_link.idle();
     endfunction
 
+    virtual function int link_hold_rule(int direction, int opcode, int dqpn, int psn, int nth,
+                                        int syndrome_class);
+      if (direction == 0) return u_link.a_to_b.add_hold_rule(opcode, dqpn, psn, nth, syndrome_class);
+      return u_link.b_to_a.add_hold_rule(opcode, dqpn, psn, nth, syndrome_class);
+    endfunction
+
+    virtual function void link_release(int direction, int handle, bit discard);
+      if (direction == 0) u_link.a_to_b.release_rule(handle, discard);
+      else u_link.b_to_a.release_rule(handle, discard);
+    endfunction
+
     virtual function void tx_ready_gap(int side, int unsigned permille);
       if (side == 0) u_link.a_to_b.set_tx_ready_gap(permille);
       else u_link.b_to_a.set_tx_ready_gap(permille);
@@ -643,6 +654,22 @@ module tb_top #(
     virtual function void mem_read_interleave(int side, bit enable);
       if (side == 0) g_side[0].u_mem.set_read_interleave(enable);
       else g_side[1].u_mem.set_read_interleave(enable);
+    endfunction
+
+    virtual function void mem_read_rate(int side, int unsigned permille);
+      if (side == 0) g_side[0].u_mem.set_read_rate(permille);
+      else g_side[1].u_mem.set_read_rate(permille);
+    endfunction
+
+    virtual function int mem_arm_read_hold(int side, longint unsigned address, int unsigned nth,
+                                           int unsigned cycles);
+      if (side == 0) return g_side[0].u_mem.arm_read_hold(address, nth, cycles);
+      return g_side[1].u_mem.arm_read_hold(address, nth, cycles);
+    endfunction
+
+    virtual function int unsigned mem_read_hold_fired(int side, int handle);
+      if (side == 0) return g_side[0].u_mem.read_hold_fired(handle);
+      return g_side[1].u_mem.read_hold_fired(handle);
     endfunction
 
     virtual function void axil_delay(int side, int unsigned cycles);

@@ -114,6 +114,9 @@ package rcz_tb_tests_faults_pkg;
     bit [23:0] first_psn;
     int rule;
     int unsigned probe_cycle;
+    int unsigned ring_cycle;
+    int unsigned expiry_earliest;
+    int unsigned expiry_latest;
 
     function new();
       super.new("lost_final_ack_timeout");
@@ -130,7 +133,9 @@ package rcz_tb_tests_faults_pkg;
       rule = env.link_rule(1, LINK_DROP, int'(OPC_ACKNOWLEDGE), pair.qpn[0], int'(first_psn), 1,
                            int'(AETH_TYPE_ACK));
       post_op(0, pair, WQE_OP_SEND, 200);
+      ring_cycle = env.cycle();
       ring(0, pair);
+      watch_expiry();
       wait_complete("lost_final_ack_timeout", 100000);
 
       // Later Sends are not held at LSN
@@ -143,8 +148,59 @@ package rcz_tb_tests_faults_pkg;
       expect_counter(1, CNT_DUP_REQUESTS, 1, 1);
     endtask
 
+    // Poll TIMEOUTS until it steps; the expiry lies between the last read that saw 0 being
+    // issued and the first read that saw 1 returning
+    task watch_expiry();
+      bit [31:0] value = 0;
+      int unsigned issued = env.cycle();
+      expiry_earliest = issued;
+      while (value == 0 && env.cycle() - ring_cycle < 100000) begin
+        expiry_earliest = issued;
+        issued = env.cycle();
+        env.sw[0].read_counter(CNT_TIMEOUTS, value);
+      end
+      expiry_latest = env.cycle();
+      tb_check(value != 0, "TIMEOUTS never stepped");
+    endtask
+
+    // Expiry within T to T + 2 ticks of the timer's start, which lies between the doorbell
+    // and the Send's first beat on the wire (interface, "Timeouts")
+    function void check_expiry();
+      frame_q_t sent = requests_at(this, 0, pairs[0].qpn[1], first_psn);
+      longint unsigned ticks = timeout_ticks(5'd1);
+      int unsigned wire_cycle;
+      if (sent.size() == 0) return;
+      wire_cycle = sent[0].first_cycle;
+      tb_note($sformatf(
+              "lost_final_ack_timeout: timeout code 1 is T = %0d ticks; doorbell at cycle %0d, Send on the wire at %0d, TIMEOUTS stepped between %0d and %0d",
+              ticks,
+              ring_cycle,
+              wire_cycle,
+              expiry_earliest,
+              expiry_latest
+              ));
+      tb_note($sformatf(
+              "lost_final_ack_timeout: expiry %0.2f to %0.2f ticks after the Send left, bound %0d to %0d ticks",
+              real'(expiry_earliest - wire_cycle) / 1024.0,
+              real'(expiry_latest - wire_cycle) / 1024.0,
+              ticks,
+              ticks + 2
+              ));
+      tb_check(longint'(expiry_latest - ring_cycle) >= ticks * 1024, $sformatf(
+               "the ACK timeout fired %0d cycles after the doorbell, before T = %0d ticks",
+               expiry_latest - ring_cycle,
+               ticks
+               ));
+      tb_check(longint'(expiry_earliest - wire_cycle) <= (ticks + 2) * 1024, $sformatf(
+               "the ACK timeout fired %0d cycles after the Send left, after T + 2 = %0d ticks",
+               expiry_earliest - wire_cycle,
+               ticks + 2
+               ));
+    endfunction
+
     virtual function void check_final();
       int unsigned overlapped = sends_in_flight(this, pairs[0], probe_cycle);
+      check_expiry();
       tb_check(env.link_rule_fired(1, rule) != 0, "the link never dropped the final ACK");
       tb_check(requests_at(this, 0, pairs[0].qpn[1], first_psn).size() == 2,
                "the Send was not sent exactly twice");

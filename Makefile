@@ -187,9 +187,14 @@ $(foreach test,$(TESTS),$(foreach set,$($(test).params),$(foreach seed,$($(test)
 # Top-level tests of the two-engine testbench
 include dv/top/top.mk
 
-# Top-level tests that fail today; each is in the README's known issues with its reason.
-# They still run, and their failures are reported but do not fail the target.
-TOP_KNOWN_FAIL := reset_mid_traffic perf_64b_1qp perf_nak_retransmit
+# Runs that fail today, each in the README's known issues with its reason. A top-level run is
+# named TEST.SEED and a unit run unit/NAME/SET.SEED (SET as in its result file name). They still
+# run, and their failures are reported but do not fail the target; every other run of the same
+# test must pass.
+TOP_KNOWN_FAIL := \
+  reset_mid_traffic.2 \
+  perf_64b_1qp.1 \
+  perf_nak_retransmit.1
 
 # Count the runs
 test: $(TEST_RESULTS) $(TOP_RESULTS)
@@ -199,8 +204,8 @@ ifeq ($(TESTS),)
 	@false
 else
 	@for result in $(TEST_RESULTS) $(TOP_RESULTS); do \
-	  name=$$(basename $$(dirname $$result)); name=$${name%.*}; \
-	  known=no; for test in $(TOP_KNOWN_FAIL); do [ "$$name" = "$$test" ] && known=yes; done; \
+	  run=$${result#$(BUILD_DIR)/test/}; run=$${run%/result}; run=$${run%.result}; run=$${run#top/}; \
+	  known=no; for listed in $(TOP_KNOWN_FAIL); do [ "$$run" = "$$listed" ] && known=yes; done; \
 	  echo "$$(cat $$result) $$known $$result"; \
 	done | awk '$$1 == "PASS" { passed++; if ($$2 == "yes") print "test: known issue now passes: " $$3 } \
 	  $$1 == "FAIL" && $$2 == "yes" { known++; print "test: known issue, still failing: " $$3 } \

@@ -8,6 +8,7 @@ tests/rcz_tb_tests_traffic_pkg.sv
 tests/rcz_tb_tests_reset_pkg.sv
 tests/rcz_tb_tests_faults_pkg.sv
 tests/rcz_tb_tests_perf_pkg.sv
+tests/rcz_tb_tests_recovery_pkg.sv
 tests/rcz_tb_tests_pkg.sv
 rcz_tb_frame_monitor.sv
 rcz_tb_rx_mux.sv

@@ -28,18 +28,31 @@ TOP_TESTS := \
   nak_third_of_five \
   lost_read_response \
   lost_final_ack_timeout \
-  random_faults
+  random_faults \
+  retx_rob_full \
+  slow_host \
+  read_stall_abort \
+  retx_follower \
+  late_ack_rewind \
+  read_double_timeout \
+  rnr_pool_hold \
+  reset_during_fetch \
+  rnr_multi_packet_send \
+  long_visit_doorbell \
+  err_pool_release
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \
   perf_64b_1qp \
-  perf_nak_retransmit
+  perf_nak_retransmit \
+  perf_nak_loaded
 
 # Seeds of each test; random tests get more, measurements one
 $(foreach test,$(TOP_TESTS),$(eval top_seeds.$(test) := $(TOP_SEEDS)))
 top_seeds.random_traffic := 1 2 3 4 5 6
 top_seeds.random_faults := 1 2 3 4
 $(foreach test,$(TOP_PERF_TESTS),$(eval top_seeds.$(test) := 1))
+top_seeds.perf_nak_loaded := 1 2
 
 TOP_ARGS = +pcap_check=$(CURDIR)/dv/top/pcap_check.py
 TOP_RESULTS :=

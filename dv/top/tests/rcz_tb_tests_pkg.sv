@@ -7,6 +7,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_reset_pkg::*;
   import rcz_tb_tests_faults_pkg::*;
   import rcz_tb_tests_perf_pkg::*;
+  import rcz_tb_tests_recovery_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -85,6 +86,54 @@ package rcz_tb_tests_pkg;
       end
       "perf_nak_retransmit", "perf_nak_latency": begin
         test_perf_nak_retransmit test = new();
+        return test;
+      end
+      "retx_rob_full": begin
+        test_retx_rob_full test = new();
+        return test;
+      end
+      "slow_host": begin
+        test_slow_host test = new();
+        return test;
+      end
+      "read_stall_abort": begin
+        test_read_stall_abort test = new();
+        return test;
+      end
+      "retx_follower": begin
+        test_retx_follower test = new();
+        return test;
+      end
+      "perf_nak_loaded": begin
+        test_perf_nak_loaded test = new();
+        return test;
+      end
+      "late_ack_rewind": begin
+        test_late_ack_rewind test = new();
+        return test;
+      end
+      "read_double_timeout": begin
+        test_read_double_timeout test = new();
+        return test;
+      end
+      "rnr_pool_hold": begin
+        test_rnr_pool_hold test = new();
+        return test;
+      end
+      "reset_during_fetch": begin
+        test_reset_during_fetch test = new();
+        return test;
+      end
+      "rnr_multi_packet_send": begin
+        test_rnr_multi_packet_send test = new();
+        return test;
+      end
+      "long_visit_doorbell": begin
+        test_long_visit_doorbell test = new();
+        return test;
+      end
+      "err_pool_release": begin
+        test_err_pool_release test = new();
         return test;
       end
       default: return null;

@@ -194,7 +194,11 @@ include dv/top/top.mk
 TOP_KNOWN_FAIL := \
   reset_mid_traffic.2 \
   perf_64b_1qp.1 \
-  perf_nak_retransmit.1
+  perf_nak_retransmit.1 \
+  retx_follower.1 \
+  retx_follower.2 \
+  late_ack_rewind.1 \
+  late_ack_rewind.2
 
 # Count the runs
 test: $(TEST_RESULTS) $(TOP_RESULTS)

@@ -120,7 +120,7 @@ First review
        sequence NAKs for the waiting PSN.
      - responder half in dv/unit/resp phase rnr (a three-packet Send to an empty RQ draws one
        RNR NAK, and its later packets stay silent). The tracker half and the whole case:
-       top-level test rnr_multi_packet_send, planned
+       top-level test rnr_multi_packet_send, passes
    * - 10
      - A NAK names the third packet of a five-packet 4 KiB Write. A store-and-forward builder
        waits for all 64 beats, and the first beat leaves after about 25 + 400 + 63 = 488 cycles
@@ -132,8 +132,8 @@ First review
        client of their own, and a send epoch drops stale descriptors. The figure is measured
        with no other QP sending.
      - dv/unit/tx_build underrun phase (frames aborted on a missing payload beat). Top-level
-       test perf_nak_retransmit (perf_nak_latency), in progress, and read_stall_abort,
-       planned
+       test perf_nak_retransmit (perf_nak_latency), misses its target (known issue), and
+       read_stall_abort, passes. Under load: perf_nak_loaded, reported only
    * - 11
      - 64-byte Writes on one QP. Sixteen WQEs in flight at one per 4 cycles allow a 64-cycle
        round trip, but a stage-by-stage count with RAM output registers and FIFO cycles gives
@@ -191,7 +191,8 @@ Second review
      - dv/unit/tx_build phase order_retx_rule (a retransmit waiting for its payload lets other
        frames pass and starts soon after the payload arrives). The rcz_tx_build checker asserts
        per-QP PSN order within a send epoch. The full ROB itself: top-level test retx_rob_full,
-       planned
+       passes. A late re-sent payload beside another QP's new Write: retx_follower, fails
+       (known issue)
    * - 15
      - An ACK arrives late, after a timeout has already rewound the WQE. The tracker completes
        the WQE, its slot is freed and refilled by another QP's fetch, and the segmenter still
@@ -202,7 +203,8 @@ Second review
        unacknowledged PSN with its offset, and a send position that progress has overtaken
        jumps forward to it.
      - the rcz_sq_sched checker assertion that the segmenter sends only from FILLED slots of
-       its own QP, in every dv/unit/sq_sched run. Top-level test late_ack_rewind, planned
+       its own QP, in every dv/unit/sq_sched run. Top-level tests late_ack_rewind, fails (known
+       issue), and read_double_timeout, passes
    * - 16
      - Sixteen QPs enter RNR wait with unlimited RNR retries. Each holds its 16 started WQEs in
        pool slots, because blocking returned only unstarted ones, so the whole pool stays taken
@@ -216,7 +218,7 @@ Second review
      - dv/unit/sq_sched phase rnr_timeouts (RNR waits give back started WQEs, which are
        fetched and bound again) and dv/unit/retx scenario rnr (a Read response for an entry
        without a slot is dropped). Sixteen QPs holding the pool: top-level test rnr_pool_hold,
-       planned
+       passes, and err_pool_release (QPs moved to ERR beside a timeout), passes
    * - 17
      - A QP resets or blocks while a WQE fetch is in flight. Its slots are freed and handed to
        another QP, then the late data overwrites the new owner's WQE, and the slot is freed a
@@ -228,7 +230,7 @@ Second review
      - dv/unit/sq_sched phase row_reset (Modify to RST while WQE fetches are held 100 to 500
        cycles), with the rcz_sq_sched checker asserting one free per allocation and fetch
        returns only into FETCHING or CANCELLED slots. Top-level test reset_during_fetch,
-       planned
+       passes
    * - 18
      - Modify to RST completes while payload writes of the QP are still queued for the host.
        Software reuses the buffers and the old writes land afterwards. The drain tag only
@@ -250,4 +252,4 @@ Second review
        underrun the threshold steps back toward TX_START.
      - dv/unit/tx_build underrun phase (the threshold doubles after an abort, a re-sent packet
        waits for its whole payload while it is raised, and the threshold steps back after clean
-       frames). Top-level test slow_host, planned
+       frames). Top-level test slow_host, passes

@@ -293,6 +293,56 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - random traffic with drops, duplicates, delays and corruption in both directions, four
        seeds
      - passes
+   * - retx_rob_full
+     - the ROB is full of new-request payload behind a slow MAC when a sequence NAK arrives,
+       transmission goes on and the lost packet is re-sent without a timeout
+     - passes
+   * - slow_host
+     - 4 KiB Writes on 8 QPs with host read data at 0.7 beats per cycle, every Write completes
+       with success
+     - passes
+   * - read_stall_abort
+     - host read data stops for 800 cycles in the middle of a payload, the frame ends with
+       abort, the packet is re-sent and the Write lands
+     - passes
+   * - retx_follower
+     - QP A is rewound and the re-read of its first re-sent payload is 400 cycles late, QP B's
+       new Write is rung after the NAK and must leave with its own payload, and no frame may
+       abort because the host returns every beat
+     - fails at seeds 1 and 2 (known issue)
+   * - late_ack_rewind
+     - every response to a QP after the first is held until an ACK timeout has rewound into a
+       64-packet Write, then released, and later Reads, Writes and Sends complete
+     - fails at seeds 1 and 2 (known issue)
+   * - read_double_timeout
+     - the responder's reads of one Read's data are 14,000 and 12,000 cycles late, so the
+       requester times out twice with a re-sent Read in flight, while other QPs fetch
+     - passes
+   * - rnr_pool_hold
+     - 16 QPs wait in RNR wait with unlimited retries, each with 16 started WQEs, while 8 QPs
+       keep sending, then receives are posted
+     - passes
+   * - reset_during_fetch
+     - Modify to RST of a QP whose WQE fetches are held by the host and whose ACK timer fires,
+       while other QPs fetch, then the QP is reconnected
+     - passes
+   * - rnr_multi_packet_send
+     - an 8 KiB Send to an empty RQ with retry_cnt 1 and rnr_retry 7, four RNR NAKs and no
+       sequence NAK, then a receive is posted and the Send succeeds
+     - passes
+   * - long_visit_doorbell
+     - 16 inline Writes more are posted and rung six times while a QP's earlier Writes leave
+     - passes
+   * - err_pool_release
+     - two busy QPs go to ERR while a third recovers from an ACK timeout after its final ACK
+       was lost
+     - passes
+
+Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
+a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected
+response PSN, an ACK past an incomplete Read, or an ACK timeout after at least T - 1 ticks
+without progress. The ACK timeout test also measures the expiry in scan ticks against T to
+T + 2.
 
 The test names of the design review and of the corner cases below are accepted as aliases
 (err_flush_16, and the perf\_ names of the performance table).
@@ -327,10 +377,8 @@ Design review tests
 ~~~~~~~~~~~~~~~~~~~
 
 Each row of "Design review" names the unit and top-level tests that cover it. The top-level tests
-that the review asks for and that are not written yet are host_errors, rnr_multi_packet_send,
-read_stall_abort, retx_rob_full, late_ack_rewind, rnr_pool_hold, reset_during_fetch,
-rst_write_fence and slow_host. They are planned. Runs at the parameter ends are planned for the
-top level too.
+that the review asks for and that are not written yet are host_errors and rst_write_fence. They
+are planned. Runs at the parameter ends are planned for the top level too.
 
 Performance
 ~~~~~~~~~~~
@@ -361,6 +409,10 @@ Each performance test measures at the stream ports and fails below its target.
      - perf_nak_retransmit (perf_nak_latency)
      - five-packet Write, NAK for packet 3, no other QP sending
      - measured 494 cycles, misses (known issue)
+   * - none, reported only
+     - perf_nak_loaded
+     - as perf_nak_retransmit, with 63 other QPs sending 4 KiB Writes
+     - measured 868 and 690 cycles (seeds 1 and 2)
 
 The unit testbenches of the read DMA, the builder, the receive unit, the responder, the tracker
 and the scheduler measure their own parts of these figures, and the README gives the results.

@@ -16,11 +16,12 @@ package rcz_retx_pkg;
   typedef logic [GROUP_COUNT_W-1:0] group_count_t;
 
   typedef enum logic [2:0] {
-    OP_CFG   = 3'd0,
+    OP_CFG = 3'd0,
     OP_START = 3'd1,
-    OP_RSP   = 3'd2,
+    OP_RSP = 3'd2,
     OP_TIMER = 3'd3,
-    OP_DRAIN = 3'd4
+    OP_DRAIN = 3'd4,
+    OP_HOST_ERR = 3'd5
   } op_kind_e;
 
   typedef enum logic [2:0] {
@@ -76,6 +77,7 @@ package rcz_retx_pkg;
     msn_t                          lsn_candidate;
     logic                          start_flush;
     logic                          start_rebind;
+    epoch_t                        start_epoch;
     wc_status_e                    flush_status;
     group_count_t                  start_count;
     start_entry_t [GROUP_WQES-1:0] start_entries;
@@ -119,8 +121,7 @@ package rcz_retx_pkg;
     msn_t       lsn;
     logic       rewind_pending;
     logic       rnr_wait;
-    logic       rebind_wait;
-    wqe_idx_t   rebind_wqe;
+    epoch_t     bind_epoch;
     psn_t       rewind_psn;
     logic       read_valid;
     pos_t       read_pos;
@@ -202,8 +203,10 @@ package rcz_retx_pkg;
     group_count_t   done_reads;
     msn_t           lsn;
     logic           rnr_wait;
+    epoch_t         bind_epoch;
     logic           idle;
     logic           rewind_valid;
+    logic           rewind_release;
     rewind_reason_e rewind_reason;
     wqe_idx_t       rewind_wqe;
     slot_t          rewind_slot;

@@ -1221,14 +1221,24 @@ package rcz_tb_ref_pkg;
     // Note how far a response that reaches the requester acknowledges its PSNs
     function void note_acknowledge(rcz_ref_qp entry, frame_info_t info);
       bit [23:0] covered;
+      bit [23:0] expected;
       rcz_ref_wqe wqe;
+      rcz_ref_wqe read;
       if (info.opcode == OPC_ACKNOWLEDGE) begin
         if (!info.has_aeth) return;
         covered = info.aeth_syndrome[6:5] == AETH_TYPE_ACK ? info.psn : psn_add(info.psn, -1);
       end else begin
         wqe = entry.wqe_of_psn(info.psn);
         if (wqe == null) return;
-        covered = psn_add(wqe.first_psn, -1);
+        covered = wqe.opcode == WQE_OP_READ && wqe.rx_response_next > 0 ?
+            psn_add(wqe.first_psn, int'(wqe.rx_response_next) - 1) : psn_add(wqe.first_psn, -1);
+      end
+
+      // While a Read is incomplete, nothing from its expected response PSN on is acknowledged
+      read = open_read(entry);
+      if (read != null) begin
+        expected = psn_add(read.first_psn, int'(read.rx_response_next));
+        if (!psn_before(covered, expected)) covered = psn_add(expected, -1);
       end
       if (!entry.acked_valid || psn_before(entry.acked_psn, covered)) begin
         entry.acked_psn   = covered;

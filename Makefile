@@ -1,6 +1,7 @@
 # Rochlitz-RDMA checks
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD_DIR ?= build
 TEST_SEEDS ?= 1
@@ -14,7 +15,7 @@ SLANG_LINT := slang --quiet -Werror
 
 comma := ,
 
-.PHONY: ci lint test elab formal model clean FORCE
+.PHONY: ci lint test elab formal model synth clean FORCE
 .DELETE_ON_ERROR:
 
 ci:
@@ -23,6 +24,7 @@ ci:
 	$(MAKE) elab
 	$(MAKE) mutants
 	$(MAKE) -j$(JOBS) formal
+	$(MAKE) -j$(JOBS) coverage
 
 # A build is FILE_LIST:TOP or FILE_LIST:TOP:NAME=VALUE,NAME=VALUE; each unit adds its own.
 # Lint reads the bound checkers too; elaboration reads the synthesized RTL alone.
@@ -124,6 +126,11 @@ elab-$(call build_top,$1): $(call build_list,$1)
 endef
 $(foreach top,$(ELAB_TOPS),$(eval $(call elab_rule,$(top))))
 
+# Synthesize the whole default build at the slow corner, with the RAM macros, and time it
+synth:
+	@echo "synth: rcz_top"
+	@$(call SYNTH_CMD,$(BUILD_DIR)/synth,syn/rcz_top.sdc,rtl/rcz.f,rcz_top,RCZ_ASAP7_MACROS)
+
 # Every dv/unit/NAME/tb.f (top module tb) runs under the simulator at each seed and parameter set.
 # An optional dv/unit/NAME/test.mk may set SEEDS, PARAMS (sets such as DEPTH=4,WIDTH=8, or default), ARGS (plusargs),
 # DUT (the module whose flops start from random values, seeded by the run's seed)
@@ -192,13 +199,14 @@ include dv/top/top.mk
 # run, and their failures are reported but do not fail the target; every other run of the same
 # test must pass.
 TOP_KNOWN_FAIL := \
-  reset_mid_traffic.2 \
   perf_64b_1qp.1 \
-  perf_nak_retransmit.1 \
   retx_follower.1 \
   retx_follower.2 \
   late_ack_rewind.1 \
   late_ack_rewind.2
+
+# Line and branch coverage under Verilator
+include dv/coverage.mk
 
 # Count the runs
 test: $(TEST_RESULTS) $(TOP_RESULTS)
@@ -248,7 +256,7 @@ model-%: model/%.m FORCE
 	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,test formal model)
+	rm -rf $(addprefix $(BUILD_DIR)/,test formal model synth coverage)
 
 FORCE:
 
@@ -256,6 +264,10 @@ FORCE:
 MUTANT_UNITS ?= qpc_slice fifo icrc dma_rd tx_build rx resp dma_wr cq rresp qpc retx sq_sched
 MUTANT_JOBS ?= $(JOBS)
 
-.PHONY: mutants
+.PHONY: mutants mutants-equiv
 mutants:
 	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) $(addprefix --unit ,$(MUTANT_UNITS))
+
+# Prove the waived mutants equivalent to the design with eqy
+mutants-equiv:
+	python3 dv/mutants/equiv.py --work $(BUILD_DIR)/equiv --jobs $(MUTANT_JOBS)

@@ -34,11 +34,12 @@ The table says what has been run and what has not.
        runs make test. All 13 RTL unit testbenches are listed for make mutants, which a unit
        joins when its own tests first pass.
    * - bound checkers
-     - 14 exist in rtl/check, one per unit and wrapper that has a testbench or sits in one.
-       Each unit testbench binds the checkers of everything it contains.
+     - 15 exist in rtl/check, one per unit and wrapper that has a testbench or sits in one, and
+       a second one for the tracker's completion order. Each unit testbench binds the checkers
+       of everything it contains.
    * - proofs
-     - Five of the six required properties exist in formal/, with cover searches. make formal
-       runs them as part of make ci.
+     - All six required properties exist in formal/, with cover searches. make formal runs them
+       as part of make ci. Five are unbounded and the completion proof is bounded.
    * - protocol models
      - Both Murphi models exist in model/. make model runs them outside CI, and their results
        are recorded in the README of model/.
@@ -48,9 +49,10 @@ The table says what has been run and what has not.
      - The components exist. The reference model and the tests are written and being brought up
        against the engine. make test does not run them yet.
    * - coverage
-     - Not measured yet.
+     - make coverage exists and make ci runs it. The README gives the measured figures.
    * - synthesis and layout
-     - make synth and make pnr are not written. Neither has been run.
+     - make synth synthesizes the whole default build at the slow corner with the RAM macros and
+       times it against syn/rcz_top.sdc. make pnr is not written and has not been run.
 
 Reference model
 ---------------
@@ -126,13 +128,15 @@ output.
      - one seed
    * - rcz_dma_rd (dv/unit/dma_rd)
      - five clients at random, random latency, ID reordering, error responses, consumer stalls,
-       reset under traffic, two-burst WQE reads, aligned and unaligned 4 KiB runs
+       reset under traffic, two-burst WQE reads, a payload read whose second burst waits for
+       buffer space, aligned and unaligned 4 KiB runs
      - memory contents and error map as functions of the address, per-client order, burst
        rules, ROB accounting, ready-beat counts, payload rate
      - three seeds
    * - rcz_tx_build (dv/unit/tx_build)
      - descriptors of every queue and opcode, queue order, underruns, stale epochs, read errors,
-       random traffic with backpressure, reset
+       random traffic with backpressure, reset, a new packet passing re-sent ones of another QP,
+       a change into ERR while a frame of the QP is on the MAC port
      - frames predicted with scapy by the testbench's model and checked in the capture, latency,
        frame rates, queue order, abort reports
      - one seed
@@ -146,7 +150,9 @@ output.
      - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch
        returns at 17 offsets around a Send, WQE read errors, stale events, rates
      - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
-       credits, read jobs, completions, dispositions, counters)
+       credits, read jobs, completions, dispositions, counters). Each directed error case is
+       also held to the specification's AETH syndrome byte, error cause and receive completion
+       codes, written as literals
      - NUM_QP 64, 1,024 and 4,096, 8 banks, six seeds
    * - rcz_retx (dv/unit/retx)
      - a peer and link model with loss and delay, mid-message NAK, RNR waits, lost ACK and Read
@@ -165,8 +171,10 @@ output.
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_qpc, rcz_csr (dv/unit/qpc)
      - every register, doorbells, every command and transition, SQD drain, flush wait on the
-       drain and the write fence, Destroy and QPN reuse, error causes, MR commands, counters,
-       events and irq, reset in mid-traffic, access in the first cycle after reset
+       drain and the write fence, an error event taken while a flush waits, Destroy and QPN
+       reuse, every refusal followed by a Query,
+       error causes, MR commands, counters with same-cycle strobes from four sources, events
+       and irq, reset in mid-traffic, access in the first cycle after reset
      - register and command model in the testbench
      - NUM_QP 64, 1,024 and 4,096, two seeds
    * - rcz_dma_wr (dv/unit/dma_wr)
@@ -182,7 +190,7 @@ output.
      - three seeds
    * - rcz_rresp (dv/unit/rresp)
      - random jobs, frozen drain and fence, a change into ERR in mid-job, row reset, read errors
-       from the builder, back-to-back one-packet Reads
+       from the builder on four QPs while the error port is held, back-to-back one-packet Reads
      - expected packets of each job, fence order, done order, QP errors, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)
@@ -266,14 +274,14 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - passes
    * - pool_blocked
      - QPs blocked on credits and in SQD beside QPs that keep sending, then released
-     - passes
+     - fails at seed 1 (known issue)
    * - lost_final_ack
      - the peer's ACKs come after the ACK timeout, one CQE per WQE, later Sends not held at LSN
      - passes
    * - reset_mid_traffic
      - Modify to RST and ERR, Destroy and QPN reuse in mid-traffic, nothing of the old QP
        reaches the new one
-     - fails at seed 2 (known issue)
+     - passes at seeds 1 to 6
    * - first_cycle_after_reset
      - accesses on every port in the first cycle after each reset, and one engine reset alone
        in mid-traffic
@@ -398,7 +406,7 @@ Each performance test measures at the stream ports and fails below its target.
    * - 237 payload bits per cycle
      - perf_4k_64qp (perf_write4k_64qp)
      - 4 KiB Writes, PMTU 4,096, 64 QPs, 400-cycle read latency, 50,000 cycles
-     - measured 258.2, meets the target
+     - measured 239.9 with no frame aborted, meets the target
    * - 1 packet per 4 cycles per direction
      - perf_64b_256qp (perf_write64_256qp)
      - 64-byte inline Writes, 256 QPs, 16 WQEs per doorbell
@@ -410,11 +418,11 @@ Each performance test measures at the stream ports and fails below its target.
    * - 64 cycles plus one read latency
      - perf_nak_retransmit (perf_nak_latency)
      - five-packet Write, NAK for packet 3, no other QP sending
-     - measured 494 cycles, misses (known issue)
+     - measured 437 cycles, meets the target
    * - none, reported only
      - perf_nak_loaded
      - as perf_nak_retransmit, with 63 other QPs sending 4 KiB Writes
-     - measured 868 and 690 cycles (seeds 1 and 2)
+     - measured 868 and 690 cycles (seeds 1 and 2), before the read DMA fix
 
 The unit testbenches of the read DMA, the builder, the receive unit, the responder, the tracker
 and the scheduler measure their own parts of these figures, and the README gives the results.
@@ -451,7 +459,8 @@ the whole design.
      - exists
    * - rcz_tx_build_chk
      - MAC stream rules, per-QP PSN order within a send epoch, output queue and ICRC results,
-       ready-beat counts, queue selection
+       ready-beat counts, queue selection, retransmit descriptors taken only as their frames
+       start, no request beat of a QP after the builder took a change that stops it
      - exists
    * - rcz_rx_chk
      - known controls, output handshakes, no queue overflow, exactly one disposition per tag,
@@ -490,9 +499,11 @@ Proofs
 ------
 
 make formal runs every .sby file in formal/. A proof that ends undecided fails, and each bounded
-proof or cover search states its depth. The slice and responder properties are also concurrent
-assertions in rcz_qpc_slice_chk and rcz_resp_chk, so every simulation of those units checks
-them.
+proof or cover search states its depth. The slice, responder, scheduler and completion
+properties are also concurrent assertions in rcz_qpc_slice_chk, rcz_resp_chk, rcz_sq_sched_chk
+and rcz_retx_compl_chk, so every simulation of those units, and every top-level test, checks
+them. The PSN comparison has no simulation assertion of its own, because its functions have no
+state and the proof covers every input.
 
 .. list-table::
    :header-rows: 1
@@ -519,9 +530,13 @@ them.
      - exists
    * - no completion precedes an ACK or MSN covering the WQE's last PSN, and completions leave in
        SSN order
-     - rcz_retx
-     - bounded, depth to be stated
-     - planned
+     - rcz_retx front, PSN ring, state stage and output queues at 4 QPs and 4 WQEs in flight,
+       over the serial read-modify-write, checked where completions enter the completion queue
+       (retx_compl.sby). The completion queue's own order is checked only in simulation.
+     - bounded, 10 cycles (BMC), which checks the completions of steps 8 and 9 only. A cover
+       search to depth 12 (retx_compl_cover.sby) reaches success completions of a Write, a
+       Send and a Read, a third completion in order, a flush and a WQE across the PSN wrap
+     - exists
    * - no new Send is started past LSN, except the credit probe
      - rcz_sq_sched segmenter at the start decision (sq_lsn_gate.sby) and the modify stage's
        SSN, start count and LSN bookkeeping at 4 QPs (sq_lsn.sby)
@@ -575,11 +590,27 @@ ghost responses).
 Coverage
 --------
 
-make coverage will run the unit and top-level tests under Verilator. The goal is 90% of the RTL's
-lines and branches, and every exclusion carries a written reason. The test plan's cover points
-are SystemVerilog cover properties and covergroups in the checker modules. Some checkers carry
-cover properties already (rcz_icrc_chk, rcz_rx_chk, rcz_retx_chk, rcz_tx_build_chk). The target
-is not written, and no coverage has been measured.
+make coverage builds every unit testbench, once per parameter set, and the two-engine testbench
+under Verilator with line coverage and the cover points on. It runs each unit test at the seeds
+and parameter sets of make test, and each top-level test at the seeds of dv/top/top.mk, from one
+shared binary that takes the test and seed as plusargs. Flops start from random values drawn from
+the run's seed, as under make test. Verilator draws its own random numbers, so a seed does not
+give the same stimulus as on the simulator.
+
+dv/coverage.py merges the counts with verilator_coverage and reports, for every RTL file of
+rtl/rcz.f and in total, the lines and branches that ran. The bound checkers and the testbench are
+not counted. A line counts when any coverage point that spans it ran. A branch is one arm of an
+if, a case or a conditional operator, the implied else of an if included, as Verilator's line
+coverage marks them. A point counts when it ran in any instance of its module. make coverage
+fails below 90% of lines or of branches, on any run that fails (other than a known issue listed
+by test and seed in dv/coverage.mk), on a cover point that never ran and is not a listed known
+issue, and on an exclusion that no longer matches anything. dv/coverage_exclude.txt holds every
+exclusion with its reason. The report is written to build/coverage/report.txt, with every line
+and branch that did not run.
+
+The cover points are cover properties in dv/cover, one file per unit, each bound into its unit.
+A unit build takes the files of the units it contains, and the top-level build takes them all.
+The cover properties of the checker modules count as well.
 
 .. list-table::
    :header-rows: 1
@@ -590,33 +621,35 @@ is not written, and no coverage has been measured.
      - Status
    * - context slice
      - forwarding from each stage and from the buffer, full buffer stall, same-bank conflict
-     - planned
+     - exists
    * - PSN
      - wrap inside a message in the segmenter, responder and tracker
-     - planned
+     - exists
    * - pool
      - each slot state transition, FETCHING to CANCELLED to FREE, RNR release of started WQEs
-     - planned
+     - exists
    * - builder
      - each queue served, retransmit priority taken and deferred, underrun abort, threshold
        raised and stepped back, stale descriptor dropped
-     - planned
+     - exists
    * - receive
      - each classification, each disposition kind, exception FIFO full
-     - planned
+     - exists
    * - responder
      - each PSN class, each NAK code, duplicate Read replay, RQ fetch return meeting a Send
-     - planned
+     - exists
    * - tracker
      - each rewind reason, rewind-pending suppression, RNR wait entered and left, retry and RNR
        counters at zero, ghost ACK
-     - planned
+     - exists
    * - host DMA
-     - all 16 IDs in flight, ROB full, error response on each client, write fence waiting
-     - planned
+     - all 16 read IDs in flight, the whole ROB allocated, an error delivered to each read
+       client, a Read response waiting at the write fence
+     - exists
    * - commands
-     - each legal and refused transition, command during the init sweep, Destroy and QPN reuse
-     - planned
+     - Create, Query and Destroy completed, Modify into each state, a refused Modify, a bad QPN,
+       bad attributes, no free QPN, a command during the init sweep, Destroy and QPN reuse
+     - exists
 
 Mutants
 -------
@@ -655,8 +688,11 @@ survives, or if more than two rows are waived.
 The table dv/mutants/table.csv holds each row's file, line, kind, operator, old text, new text and
 catching test. It has 31 rows. One left it because it does not build, so 30 are active, 15 in
 control logic and 15 in data. Two of them are waived as equivalent, each with its reason in the
-table. A row leaves the table only if it does not build or its line is gone, and later draws only
-add rows. A survivor gets a new test or is proved equivalent with eqy or mcy. make ci runs every
+table. make mutants-equiv (dv/mutants/equiv.py) applies each waived row to a copy and compares
+it with the original in eqy, M29 in rcz_csr and M15 in the responder's modify stage over a
+serial row store. Neither run has finished yet, so both waivers still rest on their reasons. A
+row leaves the table only if it does not build or its line is gone, and later draws only add
+rows. A survivor gets a new test or is proved equivalent with eqy or mcy. make ci runs every
 active row, because all 13 RTL unit testbenches are listed. The results of the runs are not
 kept in the repository.
 
@@ -689,6 +725,10 @@ Make targets
      - the active rows of the mutant table
      - make ci
      - exists
+   * - mutants-equiv
+     - eqy equivalence of the waived mutant rows
+     - by hand, outside CI
+     - exists, not run to completion
    * - formal
      - every proof and cover search in formal/
      - by hand, CI once every unit runs at the top level
@@ -698,13 +738,14 @@ Make targets
      - outside CI
      - exists
    * - coverage
-     - the tests under Verilator against the coverage goal
-     - CI, once every unit runs at the top level
-     - planned
+     - the unit and top-level tests under Verilator against the coverage goal, and the cover
+       points
+     - make ci
+     - exists
    * - synth
      - synthesis and timing of the full-size design
      - release
-     - planned
+     - exists
    * - pnr
      - synthesis, place and route, equivalence of the routed netlist, a gate-level test from an
        unknown state

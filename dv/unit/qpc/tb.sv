@@ -9,6 +9,8 @@ module tb;
   localparam int NumCfgPorts = 5;
   localparam int NumErrPorts = 4;
   localparam int NumEventPorts = 3;
+  localparam int TbCountSources = 3;
+  localparam int NumCountSources = TbCountSources + 1;
   localparam int WriteCountW = 16;
   localparam int OwnerDelayMax = 6;
   localparam int MrDelayMax = 8;
@@ -67,8 +69,8 @@ module tb;
   cmd_rsp_t qpc_csr_rsp;
   logic qpc_csr_init_busy;
   logic qpc_csr_stale_event;
-  logic [NUM_COUNTERS-1:0] tb_count;
-  logic [NUM_COUNTERS-1:0] unit_csr_count;
+  logic [TbCountSources-1:0][NUM_COUNTERS-1:0] tb_count;
+  logic [NumCountSources-1:0][NUM_COUNTERS-1:0] unit_csr_count;
   logic [NumEventPorts-1:0] unit_csr_event_valid;
   logic [NumEventPorts-1:0] csr_unit_event_ready;
   async_event_t [NumEventPorts-1:0] unit_csr_event;
@@ -104,13 +106,14 @@ module tb;
   qpn_t rx_qpc_state_qpn;
   rx_state_t qpc_rx_state;
 
-  assign unit_csr_count = tb_count | (NUM_COUNTERS'(qpc_csr_stale_event) << StaleCounter);
+  assign unit_csr_count = {tb_count, NUM_COUNTERS'(qpc_csr_stale_event) << StaleCounter};
   assign unit_csr_event_valid = {tb_event_valid, qpc_csr_event_valid};
   assign unit_csr_event = {tb_event, qpc_csr_event};
 
   rcz_csr #(
-      .NUM_QP         (NUM_QP),
-      .NUM_EVENT_PORTS(NumEventPorts)
+      .NUM_QP           (NUM_QP),
+      .NUM_EVENT_PORTS  (NumEventPorts),
+      .NUM_COUNT_SOURCES(NumCountSources)
   ) u_csr (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -723,6 +726,26 @@ module tb;
     check(data == 0, $sformatf("%s: EVENT read 0x%08x from an empty FIFO", what, data));
   endtask
 
+  // Pop every event and compare with the model FIFO as a set
+  task automatic drain_events_any_order(input string what);
+    int unsigned data;
+    int unsigned expected[$];
+    int unsigned seen[$];
+    axil_read(RegEventCount, data);
+    check(data[6:0] == 7'(model.event_fifo.size()) && data[31] == model.take_overflow(), $sformatf(
+          "%s: EVENT_COUNT 0x%08x, expected count %0d", what, data, model.event_fifo.size()));
+    while (model.event_fifo.size() != 0) begin
+      expected.push_back(model.event_fifo.pop_front());
+      axil_read(RegEvent, data);
+      seen.push_back(data);
+    end
+    expected.sort();
+    seen.sort();
+    check(seen == expected, $sformatf("%s: events differ from the model as a set", what));
+    axil_read(RegEvent, data);
+    check(data == 0, $sformatf("%s: EVENT read 0x%08x from an empty FIFO", what, data));
+  endtask
+
   // ---------------------------------------------------------------------------
   // Commands
   // ---------------------------------------------------------------------------
@@ -1269,7 +1292,8 @@ module tb;
           reg_write(RegCmdState, target);
           reg_write(RegCmdMask, mask);
           run_cmd(2);
-          if (last_status == StatusOk) run_cmd(3);
+          // A refused Modify changes nothing, which the Query shows
+          run_cmd(3);
         end
       end
 
@@ -1431,6 +1455,81 @@ module tb;
     drain_events("destroy");
   endtask
 
+  // Every refusal by state, QPN or order of checks, each followed by a Query of what is left
+  task automatic test_refusals(ref int qpns[$]);
+    int qpn;
+    int fresh;
+    int freed;
+    $display("[%0d] refusals: state, freed QPN, order of checks, reuse", cycle);
+    qpn = qpns[$urandom_range(qpns.size()-1)];
+
+    // Destroy outside RST leaves the QP as it was
+    for (int state = StateInit; state <= StateErr; state++) begin
+      if (state == StateSqe) continue;
+      goto_state(qpn, state);
+      reg_write(RegCmdQpn, qpn);
+      expect_cmd(4, StatusBadState, $sformatf("Destroy in state %0d", state));
+      expect_cmd(3, StatusOk, $sformatf("Query after a refused Destroy in state %0d", state));
+      check(int'(regs[RegCmdState]) == state, "refused Destroy changed the state");
+    end
+
+    // SQD to SQD: no attribute is legal at once, a bad value or bit comes before BUSY
+    goto_state(qpn, StateSqd);
+    modify(qpn, StateSqd, bit_of(BitState), StatusOk, "SQD to SQD without attributes");
+    reg_write(RegAttrPmtu, 0);
+    modify(qpn, StateSqd, bit_of(BitState) | bit_of(BitPmtu), StatusBadAttr,
+           "SQD to SQD with the PMTU bit before the drain");
+    reg_write(RegAttrRdAtomic, 32'h0000_0011);
+    modify(qpn, StateSqd, bit_of(BitState) | bit_of(BitMaxRdAtomic), StatusBadAttr,
+           "SQD to SQD max_rd_atomic 17 before the drain");
+    modify(qpn, StateSqd, bit_of(BitState) | bit_of(BitDestQpn), StatusBadAttr,
+           "SQD to SQD with DEST_QPN before the drain");
+    modify(qpn, StateSqd, bit_of(BitState) | bit_of(BitTimeout), StatusBusy,
+           "SQD to SQD with TIMEOUT before the drain");
+    modify(qpn, 7, bit_of(BitState) | bit_of(BitTimeout), StatusBadState,
+           "state code 7 from SQD before the drain");
+    reg_write(RegCmdQpn, qpn);
+    expect_cmd(3, StatusOk, "Query after the SQD refusals");
+
+    // A freed QPN is refused before its state or attributes are looked at
+    goto_state(qpn, StateRst);
+    reg_write(RegCmdQpn, qpn);
+    expect_cmd(4, StatusOk, "Destroy for the refusal test");
+    freed = qpn;
+    modify(freed, StateInit, bit_of(BitState) | bit_of(BitAccess), StatusBadQpn,
+           "Modify of a freed QPN");
+    modify(freed, 7, bit_of(BitState) | bit_of(BitDestQpn), StatusBadQpn,
+           "illegal Modify of a freed QPN");
+    modify(freed, StateRst, bit_of(BitState), StatusBadQpn, "Modify into RST of a freed QPN");
+    reg_write(RegCmdQpn, freed);
+    expect_cmd(3, StatusBadQpn, "Query of a freed QPN");
+    expect_cmd(4, StatusBadQpn, "Destroy of a freed QPN");
+    for (int op = 7; op < 16; op += 4) expect_cmd(op, StatusBadOp, "bad op code on a freed QPN");
+
+    // The reused QPN starts in RST with zero attributes and the new queues
+    write_queues(1'b1);
+    write_random_attrs();
+    reg_write(RegCmdState, StateRts);
+    run_cmd(1);
+    fresh = (last_status == StatusOk) ? int'(regs[RegCmdQpn]) : -1;
+    check(fresh == freed, $sformatf("reuse gave QPN %0d, expected %0d", fresh, freed));
+    expect_cmd(3, StatusOk, "Query of the reused QPN");
+    check(regs[RegCmdState] == StateRst, "reused QPN not in RST");
+    check(
+        regs[RegAttrAccess] == 0 && regs[RegAttrPmtu] == 0 && regs[RegAttrDestQpn] == 0 &&
+              regs[RegAttrRqPsn] == 0 && regs[RegAttrSqPsn] == 0 && regs[RegAttrTimers] == 0,
+        "reused QPN kept attributes of the old QP");
+    modify(fresh, StateRts, bit_of(BitState), StatusBadState, "RST to RTS on the reused QPN");
+    modify(fresh, StateRst, bit_of(BitState) | bit_of(BitAccess), StatusBadAttr,
+           "RST to RST with an attribute");
+    modify(fresh, StateErr, bit_of(BitState) | bit_of(BitPath), StatusBadAttr,
+           "RST to ERR with an attribute");
+    modify(fresh, StateRst, bit_of(BitState), StatusOk, "RST to RST");
+    reg_write(RegCmdQpn, fresh);
+    expect_cmd(3, StatusOk, "Query after RST to RST");
+    drain_events("refusals");
+  endtask
+
   // Errors move a QP to ERR only with its current generation
   task automatic test_errors(ref int qpns[$]);
     int qpn;
@@ -1524,6 +1623,7 @@ module tb;
     other = qpns[6];
     goto_state(qpn, StateRts);
     goto_state(other, StateRts);
+    drain_events("before the error in a flush wait");
     @(negedge clk);
     traffic_free_run = 1'b0;
     drain_next = arrival_next - 3;
@@ -1545,6 +1645,15 @@ module tb;
       join_none
       repeat (50) @(negedge clk);
       check(model.state[other] == StateErr, "error in flush wait not taken by the model");
+
+      // The engine has taken the error and raised its event while the command still waits
+      axil_read(RegEventCount, status_value);
+      check(status_value == 32'd1, $sformatf(
+            "EVENT_COUNT 0x%08x while the command waits, expected the error's event alone",
+            status_value
+            ));
+      axil_read(RegCmdStatus, status_value);
+      check(status_value[31] && !status_value[8], "command done before its drain");
       drain_next = arrival_next;
       write_responded = write_issued;
       poll_done(status_value);
@@ -1555,7 +1664,8 @@ module tb;
       check_tables(qpn);
       check_tables(other);
     end
-    drain_events("errors");
+    // The engine takes the error while the command waits, so the order of the two events is free
+    drain_events_any_order("error during a flush wait");
   endtask
 
   // MR write and invalidate, bounds
@@ -1604,20 +1714,41 @@ module tb;
     $display("[%0d] counters, event FIFO overflow, fatal status and irq", cycle);
     repeat (500) begin
       @(negedge clk);
-      tb_count = NUM_COUNTERS'({$urandom, $urandom});
-      tb_count[StaleCounter] = 1'b0;
-      for (int index = 0; index < NUM_COUNTERS; index++) begin
-        if (tb_count[index]) strobe_count[index]++;
+      for (int source = 0; source < TbCountSources; source++) begin
+        tb_count[source] = NUM_COUNTERS'({$urandom, $urandom});
       end
+      count_strobes();
     end
     @(negedge clk);
     tb_count = '0;
-    strobe_count[StaleCounter] = longint'(model.stale_count);
-    for (int index = 0; index < NUM_COUNTERS; index++) begin
-      reg_expect(RegCounterBase + 4 * index, 32'(strobe_count[index]), $sformatf(
-                 "counter %0d", index));
-    end
+    check_counters("random strobes");
 
+    // Every source on one counter in every cycle, beside stale errors from the command engine
+    for (int round = 0; round < 3; round++) begin
+      int target;
+      target = round == 0 ? StaleCounter : $urandom_range(NUM_COUNTERS - 1);
+      fork
+        begin
+          repeat (200) begin
+            @(negedge clk);
+            tb_count = '0;
+            for (int source = 0; source < TbCountSources; source++) begin
+              tb_count[source][target] = 1'b1;
+              tb_count[source] |= NUM_COUNTERS'({$urandom, $urandom} & {$urandom, $urandom});
+            end
+            count_strobes();
+          end
+          @(negedge clk);
+          tb_count = '0;
+        end
+        // QP0 and QP1 are never allocated, so their errors are stale
+        for (int index = 0; index < 6; index++) begin
+          send_error($urandom_range(NumErrPorts - 1), index % 2, 0, ERR_CAUSE_BAD_RESP);
+        end
+      join
+      repeat (SettleCycles) @(negedge clk);
+      check_counters($sformatf("same-cycle strobes on counter %0d", target));
+    end
     // Interrupt follows the FIFO and the fatal status only when enabled
     drain_events("before the FIFO test");
     reg_write(RegControl, 0);
@@ -1659,6 +1790,26 @@ module tb;
     check(data == 32'h0000_0040, $sformatf("EVENT_COUNT 0x%08x after the read", data));
     drain_events("overflow");
     reg_write(RegControl, 32'h2, 4'h1);
+  endtask
+
+  // Add this cycle's strobes of every testbench source to the model
+  function automatic void count_strobes();
+    for (int source = 0; source < TbCountSources; source++) begin
+      for (int index = 0; index < NUM_COUNTERS; index++) begin
+        if (tb_count[source][index]) strobe_count[index]++;
+      end
+    end
+  endfunction
+
+  // Compare every counter; the stale counter also counts the engine's stale errors
+  task automatic check_counters(input string what);
+    longint expected;
+    for (int index = 0; index < NUM_COUNTERS; index++) begin
+      expected = strobe_count[index];
+      if (index == StaleCounter) expected += longint'(model.stale_count);
+      reg_expect(RegCounterBase + 4 * index, 32'(expected), $sformatf("%s: counter %0d", what, index
+                 ));
+    end
   endtask
 
   task automatic push_tb_event(input int port, input int code, input int qpn);
@@ -1772,6 +1923,7 @@ module tb;
     test_flush_wait(qpns[3], StateRst, tag_t'(16'hFFFC));
     test_flush_wait(qpns[4], StateErr, tag_t'(16'h0003));
     test_destroy(qpns);
+    test_refusals(qpns);
     test_errors(qpns);
     test_mr();
     test_counters_events();
@@ -1784,6 +1936,22 @@ module tb;
     end else begin
       $display("FAIL");
       $fatal(1, "%0d errors", errors);
+    end
+  end
+
+  // Stop a run whose control port hangs, long before the time limit
+  int port_stall = 0;
+  always @(negedge clk) begin
+    if ((s_axil_awvalid && !s_axil_awready) || (s_axil_wvalid && !s_axil_wready) ||
+        (s_axil_bready && !s_axil_bvalid) || (s_axil_arvalid && !s_axil_arready) ||
+        (s_axil_rready && !s_axil_rvalid)) begin
+      port_stall++;
+    end else begin
+      port_stall = 0;
+    end
+    if (port_stall > 4 * SweepLimit) begin
+      $display("FAIL: control port stalled for %0d cycles at cycle %0d", port_stall, cycle);
+      $fatal(1, "control port stalled");
     end
   end
 

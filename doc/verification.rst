@@ -422,7 +422,7 @@ Each performance test measures at the stream ports and fails below its target.
    * - none, reported only
      - perf_nak_loaded
      - as perf_nak_retransmit, with 63 other QPs sending 4 KiB Writes
-     - measured 868 and 690 cycles (seeds 1 and 2), before the read DMA fix
+     - measured 734 and 753 cycles (seeds 1 and 2)
 
 The unit testbenches of the read DMA, the builder, the receive unit, the responder, the tracker
 and the scheduler measure their own parts of these figures, and the README gives the results.

@@ -206,8 +206,7 @@ TOP_KNOWN_FAIL := \
   retx_follower.1 \
   retx_follower.2 \
   late_ack_rewind.1 \
-  late_ack_rewind.2 \
-  random_traffic.3
+  late_ack_rewind.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

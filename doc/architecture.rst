@@ -497,6 +497,11 @@ the QP.
 
 The SQ slice keeps the index of the newest WQE ever started. Only a WQE past that index gets a
 new SSN and goes to the tracker in a WQE started event, which carries up to four WQEs of one QP.
+The segmenter sends the event once no WQE has joined it for a cycle, so with the tracker ready
+the event arrives at most four cycles after the first packet descriptor of its newest WQE reaches
+the builder. The tracker drops an ACK at or past the next PSN it knows of. Holding the event for
+a long visit would therefore lose the ACK of a packet already on the wire, and the ACK timeout
+would then rewind to a PSN that was already acknowledged.
 A WQE re-entered by a rewind keeps its SSN and its ring entry.
 
 When tracker progress overtakes the send position (an ACK covers packets the segmenter has not

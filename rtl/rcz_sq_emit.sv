@@ -149,6 +149,7 @@ module rcz_sq_emit
   logic acc_valid_q;
   logic acc_rebind_q;
   logic acc_switch_q;
+  logic acc_added_q;
   logic [START_W-1:0] acc_count_q;
   wqe_start_t acc_q;
   logic acc_send;
@@ -436,9 +437,11 @@ module rcz_sq_emit
       .count     (retx_pay_count)
   );
 
-  // Collect started and rebound WQEs, four per event; a change of kind sends the group first
-  assign acc_send = acc_valid_q &&
-      (acc_count_q == START_W'(WQE_PER_START) || ending_q || acc_switch_q);
+  // Collect started and rebound WQEs, four per event; a change of kind sends the group first.
+  // A group that no WQE joined in the last cycle leaves at once, so the tracker knows a PSN
+  // before the response to it can arrive, also in a long visit.
+  assign acc_send = acc_valid_q && (acc_count_q == START_W'(WQE_PER_START) || ending_q ||
+      acc_switch_q || !acc_added_q);
   assign acc_accepted = acc_send && flush_emit_start_ready;
   assign add_entry = (action == ACT_EMIT) && has_entry;
   assign emit_flush_start_valid = acc_send;
@@ -450,7 +453,9 @@ module rcz_sq_emit
     if (!rst_n) begin
       acc_valid_q  <= 1'b0;
       acc_switch_q <= 1'b0;
+      acc_added_q  <= 1'b0;
     end else begin
+      acc_added_q <= add_entry;
       if (add_entry) begin
         acc_valid_q <= 1'b1;
       end else if (acc_accepted) begin

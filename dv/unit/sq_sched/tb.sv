@@ -8,6 +8,8 @@ module tb
 );
 
   localparam int MaxErrors = 20;
+  // Started event after a WQE's first packet at the builder, with neither port waiting
+  localparam int StartLagMax = 4;
   localparam longint PsnMask = (64'd1 << PSN_W) - 1;
   localparam int PoolSlots = POOL_SLOTS;
 
@@ -352,6 +354,12 @@ module tb
   longint latency_max;
   longint ring_block_progress[NUM_QP];
   bit measure_latency;
+
+  // Cycle of each WQE's first packet at the builder, against its started event
+  bit measure_start_lag;
+  longint first_packet_cycle[longint];
+  longint start_lag_max;
+  longint start_lag_count;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -1252,6 +1260,11 @@ module tb
           record_request(int'(sched_build_new_desc.qpn), int'(sched_build_new_desc.epoch));
         check_descriptor(sched_build_new_desc, 1'b0);
         new_descs.push_back(sched_build_new_desc);
+        if (measure_start_lag) begin
+          longint packet_key;
+          packet_key = key(int'(sched_build_new_desc.qpn), int'(sched_build_new_desc.psn));
+          if (!first_packet_cycle.exists(packet_key)) first_packet_cycle[packet_key] = cycle;
+        end
       end
       if (sched_dma_pay_req_valid && dma_sched_pay_req_ready) new_pays.push_back(sched_dma_pay_req);
       if (sched_dma_retx_pay_req_valid && dma_sched_retx_pay_req_ready) begin
@@ -1261,7 +1274,10 @@ module tb
       pair_payloads(retx_descs, retx_pays, "retransmit payload");
 
       // Tracker inputs
-      if (sched_retx_start_valid && retx_sched_start_ready) tracker_start(sched_retx_start);
+      if (sched_retx_start_valid && retx_sched_start_ready) begin
+        if (measure_start_lag) check_start_lag(sched_retx_start);
+        tracker_start(sched_retx_start);
+      end
       if (retx_sched_progress_valid && sched_retx_progress_ready &&
           int'(retx_sched_progress.gen) == qp_gen[int'(retx_sched_progress.qpn)]) begin
         int qpn;
@@ -2446,6 +2462,57 @@ module tb
     finish_phase(name);
   endtask
 
+  // Measure how long a new WQE's first packet at the builder precedes its started event
+  task automatic check_start_lag(input wqe_start_t event_in);
+    if (event_in.flush || event_in.rebind) return;
+    for (int index = 0; index < int'(event_in.count); index++) begin
+      longint packet_key;
+      longint lag;
+      packet_key = key(int'(event_in.qpn), int'(event_in.entries[index].first_psn));
+      if (!first_packet_cycle.exists(packet_key)) continue;
+      lag = cycle - first_packet_cycle[packet_key];
+      start_lag_count++;
+      if (lag > start_lag_max) start_lag_max = lag;
+    end
+  endtask
+
+  // Long Writes at the builder's pace with small ones between them: the tracker must learn of
+  // each WQE within a few cycles of its first packet, because the ACK of that packet can come
+  // back while the segmenter still sends the rest of the WQE
+  task automatic phase_start_lag(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    sink_paced = 1'b1;
+    sink_ready_percent = 100;
+    pay_ready_percent = 100;
+    start_ready_percent = 100;
+    global_cfg.drr_quantum = 16'hFFFF;
+    reset_all();
+    pick_qpns(1, qpns);
+    open_qp(qpns[0], 1, 16, 10);
+    for (int k = 0; k < 6; k++) begin
+      post_wqe(qpns[0], int'(WQE_OP_WRITE), 40 * 256, 1'b0, 1'b0);
+      post_wqe(qpns[0], int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      post_wqe(qpns[0], int'(WQE_OP_SEND), 300, 1'b0, 1'b0);
+    end
+    first_packet_cycle.delete();
+    start_lag_max = 0;
+    start_lag_count = 0;
+    measure_start_lag = 1'b1;
+    ring_doorbell(qpns[0], posted[qpns[0]]);
+    drain(400000);
+    measure_start_lag = 1'b0;
+    $display("[%0d] %s: started event %0d cycles at most after the first packet, over %0d WQEs",
+             cycle, name, start_lag_max, start_lag_count);
+    if (start_lag_count == 0) fail("no started event followed its first packet");
+    if (start_lag_max > StartLagMax) begin
+      fail($sformatf("started event %0d cycles after the first packet, limit %0d", start_lag_max,
+                     StartLagMax));
+    end
+    finish_phase(name);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Round-robin order
   // ---------------------------------------------------------------------------
@@ -2710,6 +2777,7 @@ module tb
     stale_strobes = 0;
     slot_checks = 0;
     measure_latency = 1'b0;
+    measure_start_lag = 1'b0;
     for (int qpn = 0; qpn < NUM_QP; qpn++) qp_gen[qpn] = 0;
     default_knobs();
     qps_perf = (NUM_QP - 2 < 256) ? NUM_QP - 2 : 256;
@@ -2741,6 +2809,7 @@ module tb
     end
     if (only == "all" || only == "reset") phase_reset("unit_reset");
     if (only == "all" || only == "latency") phase_latency("latency_one_qp");
+    if (only == "all" || only == "start_lag") phase_start_lag("start_lag");
     if (only == "all" || only == "perf") begin
       phase_perf("perf_one_qp", 1, 6000);
       phase_perf("perf_many_qps", qps_perf, 20000);

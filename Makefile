@@ -204,9 +204,7 @@ TOP_KNOWN_FAIL := \
   host_err_wqe_fetch.1 \
   host_err_wqe_fetch.2 \
   retx_follower.1 \
-  retx_follower.2 \
-  late_ack_rewind.1 \
-  late_ack_rewind.2
+  retx_follower.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -203,8 +203,8 @@ Second review
        unacknowledged PSN with its offset, and a send position that progress has overtaken
        jumps forward to it.
      - the rcz_sq_sched checker assertion that the segmenter sends only from FILLED slots of
-       its own QP, in every dv/unit/sq_sched run. Top-level tests late_ack_rewind, fails (known
-       issue), and read_double_timeout, passes
+       its own QP, in every dv/unit/sq_sched run. Top-level tests late_ack_rewind and
+       read_double_timeout, both pass
    * - 16
      - Sixteen QPs enter RNR wait with unlimited RNR retries. Each holds its 16 started WQEs in
        pool slots, because blocking returned only unstarted ones, so the whole pool stays taken

@@ -165,8 +165,8 @@ output.
      - doorbells on 1 to 256 QPs, every limit, credits, drops with RNR waits and timeouts, SQD,
        ERR flush and slot release in ERR, bad WQEs and host read errors, refused doorbells and
        RTS after them, a doorbell in mid-visit, stale rewinds, starts and rebinds of an old bind
-       epoch, a releasing rewind that progress overtook, row reset, reset in mid-traffic,
-       latency and rate phases
+       epoch, a releasing rewind that progress overtook, row reset, reset in mid-traffic, the
+       lag of a WQE started event behind the WQE's first packet, latency and rate phases
      - independent segmentation of each WQE, a tracker and peer model in the testbench, rate and
        latency targets
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
@@ -324,7 +324,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
    * - late_ack_rewind
      - every response to a QP after the first is held until an ACK timeout has rewound into a
        64-packet Write, then released, and later Reads, Writes and Sends complete
-     - fails at seeds 1 and 2 (known issue)
+     - passes
    * - read_double_timeout
      - the responder's reads of one Read's data are 14,000 and 12,000 cycles late, so the
        requester times out twice with a re-sent Read in flight, while other QPs fetch

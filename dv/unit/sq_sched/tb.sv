@@ -2507,8 +2507,9 @@ module tb
              cycle, name, start_lag_max, start_lag_count);
     if (start_lag_count == 0) fail("no started event followed its first packet");
     if (start_lag_max > StartLagMax) begin
-      fail($sformatf("started event %0d cycles after the first packet, limit %0d", start_lag_max,
-                     StartLagMax));
+      fail($sformatf(
+           "started event %0d cycles after the first packet, limit %0d", start_lag_max, StartLagMax
+           ));
     end
     finish_phase(name);
   endtask

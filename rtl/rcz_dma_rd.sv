@@ -107,6 +107,7 @@ module rcz_dma_rd
   logic [RD_IDS-1:0] id_last_q;
   logic [RD_IDS-1:0][5:0] id_received_q;
   logic [RD_IDS-1:0] id_error_q;
+  logic [RD_IDS-1:0] id_counted_q;
   logic [RD_IDS-1:0] id_partner_valid_q;
   logic [IdWidth-1:0] id_partner_q[RD_IDS];
 
@@ -310,7 +311,22 @@ module rcz_dma_rd
   assign r_fire = r_valid && r_ready;
   assign r_wqe_fire = r_fire && !r_payload;
 
-  assign dma_rd_csr_error = r_fire && r_resp_error;
+  // Count each burst with an error response once, at its first error beat
+  assign dma_rd_csr_error = r_fire && r_resp_error && !id_counted_q[r_id];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_counted_q <= '0;
+    end else begin
+      for (int id = 0; id < RD_IDS; id++) begin
+        if (grant_valid && grant_id == IdWidth'(id)) begin
+          id_counted_q[id] <= 1'b0;
+        end else if (dma_rd_csr_error && r_id == IdWidth'(id)) begin
+          id_counted_q[id] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Mark WQE beats after an error in their request, in delivery order
   // A WQE request across a page has two bursts that may return interleaved. While both are in

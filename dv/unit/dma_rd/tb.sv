@@ -141,6 +141,7 @@ module tb
   // Memory model state
   burst_t              pending              [       Ids] [$];
   bit                  id_busy              [       Ids];
+  int                  id_error_beats       [       Ids];
   bit                  r_holding;
   int                  r_current;
   longint              cycle;
@@ -156,6 +157,8 @@ module tb
   longint              error_beats_done;
   longint              error_beats_sent;
   longint              error_pulses;
+  longint              error_bursts_sent;
+  longint              multi_error_bursts;
   longint              r_stalls;
   longint              race_hits;
   longint              last_progress;
@@ -602,10 +605,16 @@ module tb
   task automatic take_read_beat();
     int id;
     id = int'(m_axi_rid);
-    if (m_axi_rresp[1]) error_beats_sent++;
+    if (m_axi_rresp[1]) begin
+      error_beats_sent++;
+      id_error_beats[id]++;
+      if (id_error_beats[id] == 1) error_bursts_sent++;
+      if (id_error_beats[id] == 2) multi_error_bursts++;
+    end
     read_beats_taken++;
     pending[id][0].sent++;
     if (pending[id][0].sent == pending[id][0].beats) begin
+      id_error_beats[id] = 0;
       void'(pending[id].pop_front());
       id_busy[id] = 1'b0;
       inflight--;
@@ -621,6 +630,7 @@ module tb
     for (int id = 0; id < Ids; id++) begin
       pending[id].delete();
       id_busy[id] = 1'b0;
+      id_error_beats[id] = 0;
     end
     for (int index = 0; index < 3; index++) payload_exp[index].delete();
     for (int index = 0; index < WqeClients; index++) wqe_exp[index].delete();
@@ -1050,6 +1060,8 @@ module tb
     error_beats_done = 0;
     error_beats_sent = 0;
     error_pulses = 0;
+    error_bursts_sent = 0;
+    multi_error_bursts = 0;
     r_stalls = 0;
     race_hits = 0;
     addressed_beats = 0;
@@ -1207,9 +1219,12 @@ module tb
     drain("WQE");
 
     // Totals
-    if (error_pulses != error_beats_sent) begin
-      fail($sformatf("%0d error pulses for %0d error beats", error_pulses, error_beats_sent));
+    // Expect one counter strobe per burst with any error beat
+    if (error_pulses != error_bursts_sent) begin
+      fail($sformatf("%0d error pulses for %0d bursts with error beats", error_pulses,
+                     error_bursts_sent));
     end
+    if (multi_error_bursts == 0) fail("no burst had two error beats");
     if (error_beats_sent == 0 || error_beats_done == 0) fail("no error response was exercised");
     if (r_stalls == 0) fail("the read data channel was never held");
     if (ready_max_seen != ReadyBeatsMax) fail("no ready count reached saturation");
@@ -1217,6 +1232,8 @@ module tb
     $display("beats delivered %0d/%0d/%0d/%0d/%0d, error beats sent %0d, delivered with error %0d",
              beats_done[0], beats_done[1], beats_done[2], beats_done[3], beats_done[4],
              error_beats_sent, error_beats_done);
+    $display("error bursts sent %0d, %0d with two or more error beats, %0d counter strobes",
+             error_bursts_sent, multi_error_bursts, error_pulses);
     $display("read data held for %0d cycles", r_stalls);
     $display("ready count promises followed over %0d client cycles, %0d exact checks",
              promise_checks, exact_checks);

@@ -219,6 +219,7 @@ module tb
   int rnr_wait_cycles;
   int timeout_cycles;
   int host_error_permille;
+  bit host_error_once;
   int credits_initial;
   int credit_period;
   int sqd_since[NUM_QP];
@@ -248,6 +249,8 @@ module tb
   wqe_t wqes[longint];
   logic [511:0] host_mem[longint];
   bit host_error_lines[longint];
+  bit host_error_fired[longint];
+  int error_refetches;
   wqe_read_t wqe_reads[$];
 
   // Tracker model
@@ -546,6 +549,7 @@ module tb
     host_mem[addr>>6] = ctrl;
     host_mem[(addr>>6)+1] = w.inline_data;
     if (host_error_lines.exists(addr >> 6)) host_error_lines.delete(addr >> 6);
+    if (host_error_fired.exists(addr >> 6)) host_error_fired.delete(addr >> 6);
     if (host_error) host_error_lines[addr>>6] = 1'b1;
     posted[qpn]++;
   endtask
@@ -1442,7 +1446,16 @@ module tb
           beat.beat = 6'(wqe_reads[pick].sent);
           beat.last = wqe_reads[pick].sent == wqe_reads[pick].beats - 1;
           beat.error = 1'b0;
-          if (host_error_lines.exists(line)) wqe_reads[pick].error_from = wqe_reads[pick].sent;
+          // A one-shot error answers only the first read of its line
+          if (host_error_lines.exists(line)) begin
+            wqe_reads[pick].error_from = wqe_reads[pick].sent;
+            if (host_error_once) begin
+              host_error_lines.delete(line);
+              host_error_fired[line] = 1'b1;
+            end
+          end else if (host_error_fired.exists(line) && wqe_reads[pick].error_from < 0) begin
+            error_refetches++;
+          end
           if (wqe_reads[pick].error_from >= 0) beat.error = 1'b1;
           dma_sched_wqe_beat <= beat;
           dma_sched_wqe_beat_valid <= 1'b1;
@@ -1480,6 +1493,7 @@ module tb
     wqes.delete();
     host_mem.delete();
     host_error_lines.delete();
+    host_error_fired.delete();
     wqe_reads.delete();
     comp_status.delete();
     progress_queue.delete();
@@ -1541,6 +1555,7 @@ module tb
     rnr_wait_cycles = 300;
     timeout_cycles = 0;
     host_error_permille = 0;
+    host_error_once = 1'b0;
     credits_initial = 1 << 20;
     credit_period = 0;
     global_cfg = '0;
@@ -1773,6 +1788,36 @@ module tb
     open_all(qpns, 8);
     post_and_ring(qpns, 50, 16, 0);
     drain(800000);
+    finish_phase(name);
+  endtask
+
+  // A Send held at LSN gives back the slots behind it, among them a WQE whose read failed once.
+  // Read again, that WQE arrives whole, yet it must still complete with HOST_ERR.
+  task automatic phase_fetch_error_once(input string name);
+    int qpns[$];
+    phase_name = name;
+    default_knobs();
+    credits_initial = 1;
+    credit_period = 400;
+    ack_delay = 40;
+    host_error_once = 1'b1;
+    reset_all();
+    error_refetches = 0;
+    pick_qpns(4, qpns);
+    open_all(qpns, 8);
+    foreach (qpns[index]) begin
+      int victim;
+      victim = $urandom_range(2, 5);
+      for (int k = 0; k < 10; k++) begin
+        post_wqe(qpns[index], int'(WQE_OP_SEND), $urandom_range(1, 2 * pmtu_bytes(qpns[index])),
+                 1'b0, k == victim);
+      end
+      ring_doorbell(qpns[index], posted[qpns[index]]);
+    end
+    drain(400000);
+    $display("[%0d] %s: %0d reads of a failed WQE line answered without error", cycle, name,
+             error_refetches);
+    if (error_refetches == 0) fail("no WQE read in error was fetched again");
     finish_phase(name);
   endtask
 
@@ -2721,6 +2766,7 @@ module tb
     if (only == "all" || only == "many") phase_many("many_qps");
     if (only == "all" || only == "limits") phase_limits("limits");
     if (only == "all" || only == "credits") phase_credits("credits");
+    if (only == "all" || only == "fetch_error_once") phase_fetch_error_once("fetch_error_once");
     if (only == "all" || only == "faults") begin
       phase_faults("seq_naks", 20, 0, 6);
       phase_faults("rnr_timeouts", 15, 60, 6);

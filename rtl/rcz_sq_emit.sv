@@ -104,6 +104,7 @@ module rcz_sq_emit
   logic behind;
   psn_t gap;
   logic skip_whole;
+  logic fetch_error;
   logic bad;
   wc_status_e bad_status;
   logic ring_full;
@@ -204,9 +205,11 @@ module rcz_sq_emit
   assign behind = !new_start && psn_lt(ctx_q.next_psn, ctx_q.una);
   assign gap = psn_diff(ctx_q.una, ctx_q.next_psn);
   assign skip_whole = gap >= remaining;
-  assign bad = pool_emit_error ||
+  assign fetch_error = pool_emit_error ||
+      (new_start && ctx_q.fetch_err_valid && ctx_q.send_wqe == ctx_q.fetch_err_wqe);
+  assign bad = fetch_error ||
       (new_start && (summary.status != WC_SUCCESS || (is_read && ctx_q.max_rd_atomic == '0)));
-  assign bad_status = pool_emit_error ? WC_HOST_ERR :
+  assign bad_status = fetch_error ? WC_HOST_ERR :
       ((summary.status != WC_SUCCESS) ? summary.status : WC_LOC_QP_OP_ERR);
   assign ring_full = wqe_idx_t'(ctx_q.started_end - ctx_q.oldest_incomplete) >=
       wqe_idx_t'(WQE_INFLIGHT);

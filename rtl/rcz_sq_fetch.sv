@@ -29,12 +29,14 @@ module rcz_sq_fetch
     output logic                           fetch_sched_wake_valid,
     input  logic                           sched_fetch_wake_ready,
     output qpn_t                           fetch_sched_wake_qpn,
+    output fetch_error_t                   fetch_sched_wake_error,
     output logic                           fetch_sched_idle
 );
 
   localparam int RequestDepth = 4;
   localparam int WakeDepth = 2 * FETCH_ENTRIES;
   localparam int BeatIndexWidth = $clog2(FETCH_BATCH * WQE_BEATS);
+  localparam int WakeWidth = QPN_W + $bits(fetch_error_t);
 
   // Fetch table
   logic [FETCH_ENTRIES-1:0] entry_valid_q;
@@ -43,6 +45,10 @@ module rcz_sq_fetch
   batch_count_t entry_count_q[FETCH_ENTRIES];
   slot_t [FETCH_BATCH-1:0] entry_slots_q[FETCH_ENTRIES];
   logic [BeatIndexWidth:0] entry_received_q[FETCH_ENTRIES];
+  gen_t entry_gen_q[FETCH_ENTRIES];
+  wqe_idx_t entry_first_q[FETCH_ENTRIES];
+  logic [FETCH_ENTRIES-1:0] entry_error_q;
+  batch_count_t entry_error_index_q[FETCH_ENTRIES];
   fetch_tag_t free_tag;
 
   // Request space is reserved before each issue and the beat ready keeps room for wakes
@@ -61,6 +67,9 @@ module rcz_sq_fetch
   logic [BeatIndexWidth:0] beat_received;
   logic beat_fire;
   logic beat_last;
+  batch_count_t beat_wqe;
+  logic beat_error_first;
+  fetch_error_t beat_wake_error;
   logic stage_valid_q;
   logic stage_last_q;
   qpn_t stage_qpn_q;
@@ -68,10 +77,12 @@ module rcz_sq_fetch
   logic stage_second_q;
   data_t stage_data_q;
   logic stage_error_q;
+  fetch_error_t stage_wake_error_q;
   pmtu_e stage_pmtu_q;
 
   // Wakes
   logic [$clog2(WakeDepth+1)-1:0] wake_count;
+  logic [WakeWidth-1:0] wake_pop_data;
 
   // Pick the lowest free entry
   always_comb begin
@@ -94,6 +105,17 @@ module rcz_sq_fetch
   assign beat_received = entry_received_q[beat_tag] + 1'b1;
   assign beat_last = beat_received == {entry_count_q[beat_tag], 1'b0};
 
+  // Keep the earliest WQE of the batch with an error beat, as beats may land out of order
+  assign beat_wqe = batch_count_t'(beat_index[BeatIndexWidth-1:1]);
+  assign beat_error_first = dma_sched_wqe_beat.error &&
+      (!entry_error_q[beat_tag] || beat_wqe < entry_error_index_q[beat_tag]);
+  assign beat_wake_error = '{
+          valid: entry_error_q[beat_tag] || dma_sched_wqe_beat.error,
+          gen: entry_gen_q[beat_tag],
+          wqe: entry_first_q[beat_tag] + wqe_idx_t'(beat_error_first ? beat_wqe :
+              entry_error_index_q[beat_tag])
+      };
+
   // Track entries
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,12 +137,32 @@ module rcz_sq_fetch
       entry_pmtu_q[free_tag]  <= modify_fetch_issue.pmtu;
       entry_count_q[free_tag] <= modify_fetch_issue.count;
       entry_slots_q[free_tag] <= modify_fetch_issue_slots;
+      entry_gen_q[free_tag]   <= modify_fetch_issue.gen;
+      entry_first_q[free_tag] <= modify_fetch_issue.first;
     end
     for (int index = 0; index < FETCH_ENTRIES; index++) begin
       if (modify_fetch_issue_valid && free_tag == fetch_tag_t'(index)) begin
         entry_received_q[index] <= '0;
       end else if (beat_fire && beat_tag == fetch_tag_t'(index)) begin
         entry_received_q[index] <= beat_received;
+      end
+      if (beat_fire && beat_error_first && beat_tag == fetch_tag_t'(index)) begin
+        entry_error_index_q[index] <= beat_wqe;
+      end
+    end
+  end
+
+  // Track read errors per entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_error_q <= '0;
+    end else begin
+      for (int index = 0; index < FETCH_ENTRIES; index++) begin
+        if (modify_fetch_issue_valid && free_tag == fetch_tag_t'(index)) begin
+          entry_error_q[index] <= 1'b0;
+        end else if (beat_fire && dma_sched_wqe_beat.error && beat_tag == fetch_tag_t'(index)) begin
+          entry_error_q[index] <= 1'b1;
+        end
       end
     end
   end
@@ -167,6 +209,7 @@ module rcz_sq_fetch
       stage_data_q <= dma_sched_wqe_beat.data;
       stage_error_q <= dma_sched_wqe_beat.error;
       stage_pmtu_q <= entry_pmtu_q[beat_tag];
+      stage_wake_error_q <= beat_wake_error;
     end
   end
 
@@ -177,20 +220,22 @@ module rcz_sq_fetch
   assign fetch_pool_beat_error  = stage_error_q;
   assign fetch_pool_beat_pmtu   = stage_pmtu_q;
 
-  // Wake the QP once its whole batch has landed
+  // Wake the QP once its whole batch has landed, with its first WQE read in error
   rcz_fifo #(
-      .WIDTH(QPN_W),
+      .WIDTH(WakeWidth),
       .DEPTH(WakeDepth)
   ) u_wake (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(stage_valid_q && stage_last_q),
       .push_ready(wake_push_ready),
-      .push_data (stage_qpn_q),
+      .push_data ({stage_qpn_q, stage_wake_error_q}),
       .pop_valid (fetch_sched_wake_valid),
       .pop_ready (sched_fetch_wake_ready),
-      .pop_data  (fetch_sched_wake_qpn),
+      .pop_data  (wake_pop_data),
       .count     (wake_count)
   );
+
+  assign {fetch_sched_wake_qpn, fetch_sched_wake_error} = wake_pop_data;
 
 endmodule

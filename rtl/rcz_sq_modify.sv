@@ -69,6 +69,7 @@ module rcz_sq_modify
   visit_wb_t wb;
   slot_t walk_next;
   wake_e wake_reason;
+  wake_op_t wake_op;
   logic load_rewind;
   gen_t flushed_gen;
   logic rewind_applies;
@@ -95,6 +96,7 @@ module rcz_sq_modify
   assign wb = visit_wb_t'(mod_op.data[$bits(visit_wb_t)-1:0]);
   assign walk_next = slot_t'(mod_op.data[SLOT_W-1:0]);
   assign wake_reason = wake_e'(mod_op.data[0]);
+  assign wake_op = wake_op_t'(mod_op.data[$bits(wake_op_t)-1:0]);
   assign load_rewind = mod_op.data[0];
   assign flushed_gen = gen_t'(mod_op.data[GEN_W-1:0]);
 
@@ -218,6 +220,7 @@ module rcz_sq_modify
               row.park = PARK_NONE;
               row.err_valid = 1'b0;
               row.err_reported = 1'b0;
+              row.fetch_err_valid = 1'b0;
               row.flush_done = 1'b0;
               row.epoch = row.epoch + 1'b1;
               row.bind_epoch = '0;
@@ -371,6 +374,14 @@ module rcz_sq_modify
 
         OPK_WAKE: begin
           mod_write = 1'b1;
+          // Remember a WQE read in error, as its slot may be given back and fetched again
+          if (wake_reason == WAKE_FETCH && wake_op.error.valid && wake_op.error.gen == row.gen &&
+              (!row.fetch_err_valid || idx_before(
+                  wake_op.error.wqe, row.fetch_err_wqe
+              ))) begin
+            row.fetch_err_valid = 1'b1;
+            row.fetch_err_wqe = wake_op.error.wqe;
+          end
           // A slot wake fetches for the QP, also while the segmenter sends from it, and keeps
           // its place on the slot-wait list while more can be fetched
           if (wake_reason == WAKE_SLOT) begin
@@ -610,6 +621,8 @@ module rcz_sq_modify
       modify_pool_take_count   = batch_count_t'(batch);
       modify_fetch_issue_valid = 1'b1;
       modify_fetch_issue.qpn   = mod_op.qpn;
+      modify_fetch_issue.gen   = mod_row.gen;
+      modify_fetch_issue.first = mod_row.fetch_idx;
       modify_fetch_issue.pmtu  = mod_row.pmtu;
       modify_fetch_issue.count = batch_count_t'(batch);
       modify_fetch_issue.addr  = {mod_row.sq_base + (ADDR_W - 7)'(ring_index), 7'd0};

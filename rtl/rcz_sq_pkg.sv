@@ -104,6 +104,8 @@ package rcz_sq_pkg;
     wqe_idx_t err_wqe;
     wc_status_e err_status;
     logic flush_done;
+    logic fetch_err_valid;
+    wqe_idx_t fetch_err_wqe;
   } sq_row_t;
 
   // WQE fields kept per pool slot, decoded when the control beat lands
@@ -166,6 +168,19 @@ package rcz_sq_pkg;
     WAKE_SLOT  = 1'b1
   } wake_e;
 
+  // First WQE of a landed batch whose read had an error
+  typedef struct packed {
+    logic valid;
+    gen_t gen;
+    wqe_idx_t wqe;
+  } fetch_error_t;
+
+  // Wake payload, the reason in the lowest bit
+  typedef struct packed {
+    fetch_error_t error;
+    wake_e reason;
+  } wake_op_t;
+
   function automatic int max_int(input int a, input int b);
     return (a > b) ? a : b;
   endfunction
@@ -209,6 +224,8 @@ package rcz_sq_pkg;
   // Fetch of count WQEs into the first count slots of the prefetch ring
   typedef struct packed {
     qpn_t qpn;
+    gen_t gen;
+    wqe_idx_t first;
     pmtu_e pmtu;
     batch_count_t count;
     addr_t addr;

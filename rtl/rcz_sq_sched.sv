@@ -192,6 +192,7 @@ module rcz_sq_sched
   logic wake_valid;
   logic wake_ready;
   qpn_t wake_qpn;
+  fetch_error_t wake_error;
   logic walk_push_valid;
   walk_pair_t walk_push;
   logic walk_pool_valid;
@@ -376,7 +377,7 @@ module rcz_sq_sched
       SRC_WAKE: begin
         op.kind = OPK_WAKE;
         op.qpn  = wake_qpn;
-        op.data = OP_DATA_W'(WAKE_FETCH);
+        op.data = OP_DATA_W'(wake_op_t'{error: wake_error, reason: WAKE_FETCH});
       end
       SRC_SLOT_WAKE: begin
         op.kind = OPK_WAKE;
@@ -633,6 +634,7 @@ module rcz_sq_sched
       .fetch_sched_wake_valid   (wake_valid),
       .sched_fetch_wake_ready   (wake_ready),
       .fetch_sched_wake_qpn     (wake_qpn),
+      .fetch_sched_wake_error   (wake_error),
       .fetch_sched_idle         (fetch_idle)
   );
 

@@ -69,6 +69,7 @@ module rcz_sq_fetch
   logic beat_last;
   batch_count_t beat_wqe;
   logic beat_error_first;
+  batch_count_t beat_error_index;
   fetch_error_t beat_wake_error;
   logic stage_valid_q;
   logic stage_last_q;
@@ -109,11 +110,11 @@ module rcz_sq_fetch
   assign beat_wqe = batch_count_t'(beat_index[BeatIndexWidth-1:1]);
   assign beat_error_first = dma_sched_wqe_beat.error &&
       (!entry_error_q[beat_tag] || beat_wqe < entry_error_index_q[beat_tag]);
+  assign beat_error_index = beat_error_first ? beat_wqe : entry_error_index_q[beat_tag];
   assign beat_wake_error = '{
           valid: entry_error_q[beat_tag] || dma_sched_wqe_beat.error,
           gen: entry_gen_q[beat_tag],
-          wqe: entry_first_q[beat_tag] + wqe_idx_t'(beat_error_first ? beat_wqe :
-              entry_error_index_q[beat_tag])
+          wqe: entry_first_q[beat_tag] + wqe_idx_t'(beat_error_index)
       };
 
   // Track entries

@@ -95,8 +95,8 @@ module rcz_sq_modify
   assign rewind = rewind_t'(mod_op.data[$bits(rewind_t)-1:0]);
   assign wb = visit_wb_t'(mod_op.data[$bits(visit_wb_t)-1:0]);
   assign walk_next = slot_t'(mod_op.data[SLOT_W-1:0]);
-  assign wake_reason = wake_e'(mod_op.data[0]);
   assign wake_op = wake_op_t'(mod_op.data[$bits(wake_op_t)-1:0]);
+  assign wake_reason = wake_op.reason;
   assign load_rewind = mod_op.data[0];
   assign flushed_gen = gen_t'(mod_op.data[GEN_W-1:0]);
 

@@ -380,7 +380,7 @@ module rcz_sq_modify
                   wake_op.error.wqe, row.fetch_err_wqe
               ))) begin
             row.fetch_err_valid = 1'b1;
-            row.fetch_err_wqe = wake_op.error.wqe;
+            row.fetch_err_wqe   = wake_op.error.wqe;
           end
           // A slot wake fetches for the QP, also while the segmenter sends from it, and keeps
           // its place on the slot-wait list while more can be fetched

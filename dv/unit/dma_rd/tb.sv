@@ -1221,8 +1221,8 @@ module tb
     // Totals
     // Expect one counter strobe per burst with any error beat
     if (error_pulses != error_bursts_sent) begin
-      fail($sformatf("%0d error pulses for %0d bursts with error beats", error_pulses,
-                     error_bursts_sent));
+      fail($sformatf(
+           "%0d error pulses for %0d bursts with error beats", error_pulses, error_bursts_sent));
     end
     if (multi_error_bursts == 0) fail("no burst had two error beats");
     if (error_beats_sent == 0 || error_beats_done == 0) fail("no error response was exercised");

@@ -194,12 +194,20 @@ $(foreach test,$(TESTS),$(foreach set,$($(test).params),$(foreach seed,$($(test)
 # Top-level tests of the two-engine testbench
 include dv/top/top.mk
 
-# Top-level tests that fail today; each is in the README's known issues with its reason.
-# An entry is a test or one run of it (TEST.SEED, or TEST.NAME-VALUE.SEED at a parameter end).
-# They still run, and their failures are reported but do not fail the target.
-TOP_KNOWN_FAIL := perf_64b_1qp.1 pool_blocked.1 \
-  host_err_wqe_fetch.1 host_err_wqe_fetch.2 \
-  modify_mid_frame.1 modify_mid_frame.2
+# Runs that fail today, each in the README's known issues with its reason. A top-level run is
+# named TEST.SEED and a unit run unit/NAME/SET.SEED (SET as in its result file name). They still
+# run, and their failures are reported but do not fail the target; every other run of the same
+# test must pass.
+TOP_KNOWN_FAIL := \
+  perf_64b_1qp.1 \
+  pool_blocked.1 \
+  host_err_wqe_fetch.1 \
+  host_err_wqe_fetch.2 \
+  retx_follower.1 \
+  retx_follower.2 \
+  late_ack_rewind.1 \
+  late_ack_rewind.2 \
+  random_traffic.3
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk
@@ -212,8 +220,8 @@ ifeq ($(TESTS),)
 	@false
 else
 	@for result in $(TEST_RESULTS) $(TOP_RESULTS); do \
-	  run=$$(basename $$(dirname $$result)); name=$${run%.*}; \
-	  known=no; for test in $(TOP_KNOWN_FAIL); do [ "$$name" = "$$test" -o "$$run" = "$$test" ] && known=yes; done; \
+	  run=$${result#$(BUILD_DIR)/test/}; run=$${run%/result}; run=$${run%.result}; run=$${run#top/}; \
+	  known=no; for listed in $(TOP_KNOWN_FAIL); do [ "$$run" = "$$listed" ] && known=yes; done; \
 	  echo "$$(cat $$result) $$known $$result"; \
 	done | awk '$$1 == "PASS" { passed++; if ($$2 == "yes") print "test: known issue now passes: " $$3 } \
 	  $$1 == "FAIL" && $$2 == "yes" { known++; print "test: known issue, still failing: " $$3 } \

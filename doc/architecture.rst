@@ -459,6 +459,13 @@ opcode. A Read response that arrives while its entry has no slot is dropped, bec
 Read request brings it again. A dead peer therefore holds no pool slots while it waits, and
 software must leave a posted WQE unchanged until its CQE arrives.
 
+A host read error on a WQE fetch marks the WQE's slot, and the segmenter ends the QP with
+HOST_ERR when it reaches that slot. The mark alone would be lost when a release gives the slot
+back before the WQE starts, and a second read may succeed. The fetch unit therefore also reports
+the first WQE of each batch read in error with the batch's wake, and the scheduler keeps that
+index (fetch_err_wqe) in the QP's row, stamped with the QP generation. The segmenter treats a
+new WQE at that index as read in error, whatever its slot holds.
+
 The tracker decides each release. It marks the rewind (release_slots) on a timeout or RNR
 rewind and on a rewind into a WQE whose ring entry has no bound slot, and every WQE before the
 rewind point completes in the same op. Entering RNR wait releases too. Each release moves the

@@ -15,6 +15,11 @@ module rcz_sq_emit
     input  logic                modify_emit_fetch_valid,
     input  qpn_t                modify_emit_fetch_qpn,
     input  wqe_idx_t            modify_emit_fetch_idx,
+    input  logic                sched_emit_progress_valid,
+    // Only the QPN, generation and the two limits of a progress event are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  progress_t           sched_emit_progress,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                emit_modify_load_free,
     output logic                emit_sched_loader_valid,
     output qpn_t                emit_sched_loader_qpn,
@@ -86,6 +91,13 @@ module rcz_sq_emit
   sq_row_t ctx_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic data_valid_q;
+  wqe_idx_t ld_ring_oldest_q;
+  wqe_idx_t ring_oldest_q;
+  psn_t ld_window_una_q;
+  psn_t window_una_q;
+  logic ring_wait_q;
+  logic ld_progress;
+  logic progress_hit;
   bytes_t bytes_q;
   logic any_sent_q;
   visit_end_e reason_q;
@@ -107,6 +119,7 @@ module rcz_sq_emit
   logic bad;
   wc_status_e bad_status;
   logic ring_full;
+  logic ring_hold;
   logic window_full;
   logic reads_full;
   logic lsn_block;
@@ -190,6 +203,36 @@ module rcz_sq_emit
     end
   end
 
+  // Follow the tracker's progress on the QP in the loader and in the visit, for the ring and
+  // window limits only. The other limits stay as loaded.
+  assign ld_progress = sched_emit_progress_valid && sched_emit_progress.qpn == ld_q.qpn &&
+      sched_emit_progress.gen == ld_q.row.gen;
+  assign progress_hit = sched_emit_progress_valid && sched_emit_progress.qpn == qpn_q &&
+      sched_emit_progress.gen == ctx_q.gen;
+
+  always_ff @(posedge clk) begin
+    if (modify_emit_load_valid) begin
+      ld_ring_oldest_q <= modify_emit_load.row.oldest_incomplete;
+      ld_window_una_q  <= modify_emit_load.row.una;
+    end else if (ld_progress) begin
+      ld_ring_oldest_q <= sched_emit_progress.oldest_incomplete;
+      ld_window_una_q  <= psn_t'(sched_emit_progress.oldest_unacked_psn);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && ld_progress) begin
+      ring_oldest_q <= sched_emit_progress.oldest_incomplete;
+      window_una_q  <= psn_t'(sched_emit_progress.oldest_unacked_psn);
+    end else if (take) begin
+      ring_oldest_q <= ld_ring_oldest_q;
+      window_una_q  <= ld_window_una_q;
+    end else if (progress_hit) begin
+      ring_oldest_q <= sched_emit_progress.oldest_incomplete;
+      window_una_q  <= psn_t'(sched_emit_progress.oldest_unacked_psn);
+    end
+  end
+
   // Classify the packet at the send position
   assign summary = pool_emit_summary;
   assign abort_now = abort_q || (sched_emit_abort_valid && sched_emit_abort_qpn == qpn_q) ||
@@ -208,9 +251,12 @@ module rcz_sq_emit
       (new_start && (summary.status != WC_SUCCESS || (is_read && ctx_q.max_rd_atomic == '0)));
   assign bad_status = pool_emit_error ? WC_HOST_ERR :
       ((summary.status != WC_SUCCESS) ? summary.status : WC_LOC_QP_OP_ERR);
-  assign ring_full = wqe_idx_t'(ctx_q.started_end - ctx_q.oldest_incomplete) >=
-      wqe_idx_t'(WQE_INFLIGHT);
-  assign window_full = window_used(ctx_q.next_psn, ctx_q.una) >= psn_t'(WINDOW_PKTS);
+  assign ring_full = wqe_idx_t'(ctx_q.started_end - ring_oldest_q) >= wqe_idx_t'(WQE_INFLIGHT);
+
+  // Hold a full ring while no other visit waits in the loader, so the next progress event
+  // lets the QP send at once instead of after a write-back and a new visit
+  assign ring_hold = !ld_valid_q;
+  assign window_full = window_used(ctx_q.next_psn, window_una_q) >= psn_t'(WINDOW_PKTS);
   assign reads_full = reads_t'(ctx_q.reads_started - ctx_q.reads_completed) >=
       reads_t'(ctx_q.max_rd_atomic);
   assign lsn_block = is_send && !lsn_allows(
@@ -269,6 +315,8 @@ module rcz_sq_emit
       end else if (new_start && ctx_q.state != QPS_RTS) begin
         action = ACT_END;
         end_reason = END_SQD;
+      end else if (new_start && ring_full && ring_hold) begin
+        action = ACT_WAIT;
       end else if (new_start && ring_full) begin
         action = ACT_END;
         end_reason = END_RING;
@@ -438,7 +486,7 @@ module rcz_sq_emit
 
   // Collect started and rebound WQEs, four per event; a change of kind sends the group first
   assign acc_send = acc_valid_q &&
-      (acc_count_q == START_W'(WQE_PER_START) || ending_q || acc_switch_q);
+      (acc_count_q == START_W'(WQE_PER_START) || ending_q || acc_switch_q || ring_wait_q);
   assign acc_accepted = acc_send && flush_emit_start_ready;
   assign add_entry = (action == ACT_EMIT) && has_entry;
   assign emit_flush_start_valid = acc_send;
@@ -450,12 +498,14 @@ module rcz_sq_emit
     if (!rst_n) begin
       acc_valid_q  <= 1'b0;
       acc_switch_q <= 1'b0;
+      ring_wait_q  <= 1'b0;
     end else begin
       if (add_entry) begin
         acc_valid_q <= 1'b1;
       end else if (acc_accepted) begin
         acc_valid_q <= 1'b0;
       end
+      ring_wait_q <= action == ACT_WAIT && new_start && ring_full;
       if (acc_accepted) begin
         acc_switch_q <= 1'b0;
       end else if (action == ACT_WAIT && has_entry && acc_valid_q &&

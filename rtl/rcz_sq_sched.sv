@@ -233,6 +233,7 @@ module rcz_sq_sched
   epoch_t epoch;
   logic cfg_done;
   logic stale;
+  logic progress_s2;
   logic refuse_direct;
 
 
@@ -653,6 +654,9 @@ module rcz_sq_sched
       .walk_sched_idle       (walk_idle)
   );
 
+  // Pass each progress event at s2 to the segmenter
+  assign progress_s2 = stage_s2_q.valid && stage_s2_q.slice && stage_s2_q.op.kind == OPK_PROGRESS;
+
   rcz_sq_emit #(
       .WQE_INFLIGHT(WQE_INFLIGHT)
   ) u_emit (
@@ -662,6 +666,8 @@ module rcz_sq_sched
       .modify_emit_fetch_valid     (emit_fetch_valid),
       .modify_emit_fetch_qpn       (stage_s2_q.op.qpn),
       .modify_emit_fetch_idx       (load.row.fetch_idx),
+      .sched_emit_progress_valid   (progress_s2),
+      .sched_emit_progress         (progress_t'(stage_s2_q.op.data[$bits(progress_t)-1:0])),
       .modify_emit_load_valid      (load_valid),
       .modify_emit_load            (load),
       .emit_modify_load_free       (load_free),

@@ -393,7 +393,7 @@ their RAM when empty, which the one-QP 64-byte figure needs.
 
 A visit may issue one fetch of up to 16 consecutive WQEs into free pool slots. The fetch index
 advances when the fetch is issued, which lets several fetches of one QP be in flight. A QP holds at
-most POOL_SLOTS/2 fetched but unstarted WQEs and fetches only WQEs it could start under its
+most 3/4 of POOL_SLOTS fetched but unstarted WQEs and fetches only WQEs it could start under its
 current limits. The visit enters the visit FIFO only if the QP's next WQE is in the pool or on
 its way. Otherwise the QP leaves the list and waits for a free slot. A QP whose next WQE is
 still being fetched when the segmenter reaches it parks, and the landing of the fetch batch
@@ -484,7 +484,12 @@ QP's SQ row once per visit, sends up to one packet per cycle from its own copy a
 row back once when the visit ends. The write-back changes only the fields the segmenter owns
 (send position, next and highest PSN, started WQEs, SSN and Reads started). A doorbell or
 tracker progress that the slice applies during the visit therefore stands. The segmenter acts
-on it from the next visit, which the write-back schedules if the QP has work. A rewind, entry
+on it from the next visit, which the write-back schedules if the QP has work. The exception is
+the ring and window limits: the scheduler passes every progress event it applies to the
+segmenter, which takes the oldest incomplete WQE and oldest unacknowledged PSN of its own QP
+from it. A visit that reaches a full ring waits for that progress, rather than ending, as long
+as no other visit waits in the loader. A single busy QP thus sends the cycle after its ring
+opens, and a loaded visit of another QP ends the wait. A rewind, entry
 into RNR wait, and a change into ERR or RST bump the QP's send epoch and abort a visit in
 progress. The segmenter sends only from a FILLED slot. For each packet it assigns the PSN,
 updates the SQ slice, sends a descriptor to the builder and, for a payload that is not inline,

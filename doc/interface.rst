@@ -3114,22 +3114,28 @@ RTL must meet its lines. Steps 8 and 9 may overlap.
      - 6
      - 50
    * - 15
-     - Scheduler applies progress in the SQ slice, ring limit released, QP pushed through
-       the empty active list's bypass
+     - Scheduler applies progress in the SQ slice and passes the new ring and window limits
+       to the segmenter, which still holds the QP at its full ring
      - ``rcz_sq_sched``
-     - 5
-     - 55
+     - 3
+     - 53
    * - 16
-     - DRR pop, visit FIFO bypass, segmenter resumes the QP and assigns PSN n + 16
+     - Segmenter assigns PSN n + 16
      - ``rcz_sq_sched``
-     - 5
-     - 60
+     - 1
+     - 54
 
-The loop takes 60 cycles, 4 under the limit. The builder's lines assume a free port. At the
-figure's rate each port carries a Write frame and, with ACKs coalesced, about 0.7 ACK frames
-per 4 cycles, so it is busy about 92% of the time. A Write frame was measured to wait for it
-3.1 cycles on average and an ACK frame 0.8 cycles, which takes the 4 spare cycles. The table
-below gives the resulting budget of each unit.
+The loop takes 54 cycles, 10 under the limit. Steps 15 and 16 hold only because the segmenter
+keeps a QP whose ring is full and waits for its progress, as long as no other visit waits in
+its loader. A QP that leaves the segmenter at its ring limit instead takes a write-back, a pass
+through the active list and a new visit, about 10 cycles more. The segmenter also needs the
+WQEs fetched far enough ahead to cover the host read latency, which is why a QP may hold up to
+192 fetched but unstarted WQEs.
+
+The builder's lines assume a free port. At the figure's rate each port carries a Write frame
+and, with ACKs coalesced, about 0.6 ACK frames per 4 cycles, so it is busy about 90% of the
+time. The waits for the port take the spare cycles. The table below gives the resulting
+budget of each unit.
 
 .. list-table::
    :header-rows: 1
@@ -3142,8 +3148,9 @@ below gives the resulting budget of each unit.
      - PSN assigned to descriptor at the builder
      - 1 cycle
    * - ``rcz_sq_sched``
-     - progress event accepted to the next PSN assigned, for a QP held only by the ring limit
-     - 10 cycles
+     - progress event accepted to the next PSN assigned, for a QP held by the segmenter at
+       its ring limit
+     - 3 cycles
    * - ``rcz_tx_build``
      - descriptor at the head of its queue, payload inline or buffered, to first beat valid
      - 6 cycles

@@ -41,11 +41,11 @@ First review
        the segmenter waits for data that was never requested. The whole send side hangs.
      - high
      - A visit is queued only if the QP's next WQE is in the pool or being fetched. A QP holds at
-       most 128 unstarted WQEs and fetches only what it could start. A QP that blocks returns its
+       most 192 unstarted WQEs and fetches only what it could start. A QP that blocks returns its
        unstarted WQEs and rolls its fetch index back.
      - dv/unit/sq_sched phases limits, credits and sqd (QPs held by the ring, window, Read,
        LSN and SQD limits, then released), with the rcz_sq_sched checker bounding each QP's
-       fetched, unstarted WQEs at 128. The full pool itself: top-level test pool_blocked, in
+       fetched, unstarted WQEs at 192. The full pool itself: top-level test pool_blocked, in
        progress
    * - 3
      - The final ACK of a transfer is lost. The timeout rewinds to the first packet of the newest

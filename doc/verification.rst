@@ -429,7 +429,7 @@ the whole design.
      - exists
    * - rcz_sq_sched_chk
      - handshakes, sweep, whole-WQE reads, payload reads within one packet, each QP once on
-       its lists, one free per slot allocation, at most 128 unstarted WQEs per QP, slot states
+       its lists, one free per slot allocation, at most 192 unstarted WQEs per QP, slot states
        on walks and fetch returns, the segmenter sending only from FILLED slots of its QP
      - exists
    * - rcz_cq_chk

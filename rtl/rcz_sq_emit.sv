@@ -120,6 +120,7 @@ module rcz_sq_emit
   wc_status_e bad_status;
   logic ring_full;
   logic ring_hold;
+  logic ring_wait;
   logic window_full;
   logic reads_full;
   logic lsn_block;
@@ -292,6 +293,7 @@ module rcz_sq_emit
     action = ACT_IDLE;
     end_reason = END_BUDGET;
     end_status = WC_SUCCESS;
+    ring_wait = 1'b0;
     if (active_q && !ending_q) begin
       if (abort_now) begin
         action = ACT_END;
@@ -317,6 +319,7 @@ module rcz_sq_emit
         end_reason = END_SQD;
       end else if (new_start && ring_full && ring_hold) begin
         action = ACT_WAIT;
+        ring_wait = 1'b1;
       end else if (new_start && ring_full) begin
         action = ACT_END;
         end_reason = END_RING;
@@ -505,7 +508,7 @@ module rcz_sq_emit
       end else if (acc_accepted) begin
         acc_valid_q <= 1'b0;
       end
-      ring_wait_q <= action == ACT_WAIT && new_start && ring_full;
+      ring_wait_q <= ring_wait;
       if (acc_accepted) begin
         acc_switch_q <= 1'b0;
       end else if (action == ACT_WAIT && has_entry && acc_valid_q &&
@@ -625,6 +628,11 @@ module rcz_sq_emit
         if (!last) begin
           ctx_q.send_offset <= ctx_q.send_offset + 1'b1;
         end
+      end
+      // A wait at the ring with no other visit loaded starts a new quantum, as a new visit would
+      if (ring_wait) begin
+        bytes_q <= '0;
+        any_sent_q <= 1'b0;
       end
       if (action == ACT_SKIP && !skip_whole) begin
         ctx_q.send_offset <= psn_add(ctx_q.send_offset, gap);

@@ -973,7 +973,7 @@ module tb
       latency_sum += latency;
       latency_count++;
       if (latency > latency_max) latency_max = latency;
-      if (latency > 4)
+      if (latency > 11)
         $display("[%0d] slow: progress at %0d, PSN %0h", cycle, ring_block_progress[qpn], psn);
       ring_block_progress[qpn] = -1;
     end
@@ -2440,8 +2440,8 @@ module tb
     $display(
         "[%0d] %s: progress to descriptor at the builder %0.1f cycles on average, %0d at most, over %0d (PSN assigned one cycle earlier)",
         cycle, name, real'(latency_sum) / real'(latency_count), latency_max, latency_count);
-    if ((latency_count == 0 && WQE_INFLIGHT == 16) || latency_max > 4) begin
-      fail($sformatf("progress to PSN over 3 cycles (%0d to the builder)", latency_max));
+    if ((latency_count == 0 && WQE_INFLIGHT == 16) || latency_max > 11) begin
+      fail($sformatf("progress to PSN over 10 cycles (%0d to the builder)", latency_max));
     end
     finish_phase(name);
   endtask

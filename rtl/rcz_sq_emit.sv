@@ -254,8 +254,9 @@ module rcz_sq_emit
       ((summary.status != WC_SUCCESS) ? summary.status : WC_LOC_QP_OP_ERR);
   assign ring_full = wqe_idx_t'(ctx_q.started_end - ring_oldest_q) >= wqe_idx_t'(WQE_INFLIGHT);
 
-  // Hold a full ring while no other visit waits in the loader, so the next progress event
-  // lets the QP send at once instead of after a write-back and a new visit
+  // Hold a full ring while no other visit waits in the loader and the quantum lasts, so the
+  // next progress event lets the QP send at once instead of after a write-back and a new visit.
+  // A spent quantum ends the visit at the ring, whose write-back lets the slice free slots.
   assign ring_hold = !ld_valid_q;
   assign window_full = window_used(ctx_q.next_psn, window_una_q) >= psn_t'(WINDOW_PKTS);
   assign reads_full = reads_t'(ctx_q.reads_started - ctx_q.reads_completed) >=
@@ -317,7 +318,7 @@ module rcz_sq_emit
       end else if (new_start && ctx_q.state != QPS_RTS) begin
         action = ACT_END;
         end_reason = END_SQD;
-      end else if (new_start && ring_full && ring_hold) begin
+      end else if (new_start && ring_full && ring_hold && !budget_over) begin
         action = ACT_WAIT;
         ring_wait = 1'b1;
       end else if (new_start && ring_full) begin
@@ -628,11 +629,6 @@ module rcz_sq_emit
         if (!last) begin
           ctx_q.send_offset <= ctx_q.send_offset + 1'b1;
         end
-      end
-      // A wait at the ring with no other visit loaded starts a new quantum, as a new visit would
-      if (ring_wait) begin
-        bytes_q <= '0;
-        any_sent_q <= 1'b0;
       end
       if (action == ACT_SKIP && !skip_whole) begin
         ctx_q.send_offset <= psn_add(ctx_q.send_offset, gap);

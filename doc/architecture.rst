@@ -488,7 +488,8 @@ on it from the next visit, which the write-back schedules if the QP has work. Th
 the ring and window limits: the scheduler passes every progress event it applies to the
 segmenter, which takes the oldest incomplete WQE and oldest unacknowledged PSN of its own QP
 from it. A visit that reaches a full ring waits for that progress, rather than ending, as long
-as no other visit waits in the loader. A single busy QP thus sends the cycle after its ring
+as no other visit waits in the loader and its quantum lasts. The periodic write-back is needed,
+because the slice frees the slots of completed WQEs only up to the written-back send position. A single busy QP thus sends the cycle after its ring
 opens, and a loaded visit of another QP ends the wait. A rewind, entry
 into RNR wait, and a change into ERR or RST bump the QP's send epoch and abort a visit in
 progress. The segmenter sends only from a FILLED slot. For each packet it assigns the PSN,

@@ -3127,8 +3127,10 @@ RTL must meet its lines. Steps 8 and 9 may overlap.
 
 The loop takes 54 cycles, 10 under the limit. Steps 15 and 16 hold only because the segmenter
 keeps a QP whose ring is full and waits for its progress, as long as no other visit waits in
-its loader. A QP that leaves the segmenter at its ring limit instead takes a write-back, a pass
-through the active list and a new visit, about 10 cycles more. The segmenter also needs the
+its loader and its quantum lasts. A QP that leaves the segmenter at its ring limit instead takes
+a write-back, a pass through the active list and a new visit, up to 10 cycles. On one busy QP
+this happens once per quantum (64 Writes of 64 bytes at the default 4,096), and the spare
+cycles absorb it. The segmenter also needs the
 WQEs fetched far enough ahead to cover the host read latency, which is why a QP may hold up to
 192 fetched but unstarted WQEs.
 
@@ -3151,6 +3153,9 @@ budget of each unit.
      - progress event accepted to the next PSN assigned, for a QP held by the segmenter at
        its ring limit
      - 3 cycles
+   * - ``rcz_sq_sched``
+     - the same, for a QP held only by the ring limit whose visit ended there
+     - 10 cycles
    * - ``rcz_tx_build``
      - descriptor at the head of its queue, payload inline or buffered, to first beat valid
      - 6 cycles

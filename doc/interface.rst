@@ -3135,7 +3135,7 @@ WQEs fetched far enough ahead to cover the host read latency, which is why a QP 
 192 fetched but unstarted WQEs.
 
 The builder's lines assume a free port. At the figure's rate each port carries a Write frame
-and, with ACKs coalesced, about 0.6 ACK frames per 4 cycles, so it is busy about 90% of the
+and, with ACKs coalesced, about 0.53 ACK frames per 4 cycles, so it is busy about 88% of the
 time. The waits for the port take the spare cycles. The table below gives the resulting
 budget of each unit.
 

@@ -199,7 +199,6 @@ include dv/top/top.mk
 # run, and their failures are reported but do not fail the target; every other run of the same
 # test must pass.
 TOP_KNOWN_FAIL := \
-  perf_64b_1qp.1 \
   pool_blocked.1 \
   retx_follower.1 \
   retx_follower.2 \

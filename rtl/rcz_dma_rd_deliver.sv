@@ -98,6 +98,11 @@ module rcz_dma_rd_deliver
   logic         [                3:0]                    pick_urgent;
   logic         [                3:0]                    pick_candidate;
   logic         [        Clients-1:0]                    drawn_q;
+  logic         [                3:0]                    drawn_wide;
+  logic                                                  stream_valid_q;
+  logic         [                1:0]                    stream_client_q;
+  logic                                                  stream_held;
+  logic         [                3:0]                    pick_stream;
   logic         [                5:0]                    beat_q             [Clients];
   logic         [      SlotWidth-1:0]                    read_position_q    [Clients];
   logic         [  OutCountWidth-1:0]                    out_used_q         [Clients];
@@ -393,7 +398,26 @@ module rcz_dma_rd_deliver
   end
 
   assign pick_urgent = head_ready & {1'b0, drawn_q};
-  assign pick_candidate = (pick_urgent != '0) ? pick_urgent : head_ready;
+
+  // Keep the buffer read on the client that has taken beats the longest
+  // A frame takes a beat in every cycle on the strength of the ready count it started on. A
+  // second client that starts to take beside it, such as a skid buffer filling, gets only the
+  // picks the frame cannot use, so the frame never sees a gap.
+  assign drawn_wide = {1'b0, drawn_q};
+  assign stream_held = stream_valid_q && drawn_wide[stream_client_q];
+  assign pick_stream = stream_held ? (head_ready & (4'b0001 << stream_client_q)) : '0;
+  assign pick_candidate = (pick_stream != '0) ? pick_stream :
+      (pick_urgent != '0) ? pick_urgent : head_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_valid_q  <= 1'b0;
+      stream_client_q <= '0;
+    end else if (!stream_held) begin
+      stream_valid_q  <= pick_valid_d0 && drawn_wide[pick_client_d0];
+      stream_client_q <= pick_client_d0;
+    end
+  end
 
   // Pick clients in turn
   always_comb begin

@@ -1035,6 +1035,89 @@ module tb
     drain("split wait");
   endtask
 
+  // A frame keeps one beat per cycle, as its ready count promised, when a second client starts
+  // to take beats beside it one or more cycles after the frame began
+  task automatic run_stream_priority(input int rounds);
+    int frame;
+    frame   = int'(RD_CLIENT_REQ_PAY);
+    traffic = TRAFFIC_SPLIT_WAIT;
+    for (int client = 0; client < Clients; client++) begin
+      generate_on[client]  = 1'b0;
+      consume_mode[client] = CONSUME_NEVER;
+    end
+    ar_ready_percent = 100;
+    r_gap_percent = 0;
+    r_switch_percent = 0;
+    latency_min = 20;
+    latency_max = 20;
+    error_divisor = 0;
+    repeat (SettleCycles) @(posedge clk);
+    for (int round = 0; round < rounds; round++) begin
+      int     other;
+      int     offset;
+      int     promised;
+      int     taken;
+      int     other_taken;
+      bit     gap;
+      longint start;
+      other = (round % 2 == 0) ? int'(RD_CLIENT_RETX_PAY) : int'(RD_CLIENT_RSP_PAY);
+      start = addressed_beats;
+
+      // Fill the frame's 4 KiB read and a shorter one of the second client
+      request_one(frame);
+      request_one(other);
+      wait_addressed(start + 64 + ((other == int'(RD_CLIENT_RETX_PAY)) ? 16 : 64), "stream fill");
+      check_ready_exact("stream fill");
+      promised = int'(ready_beats[0]);
+
+      // Run the frame and start the second consumer a few cycles later
+      offset = $urandom_range(1, 20);
+      consume_percent = $urandom_range(30, 90);
+      taken = 0;
+      other_taken = 0;
+      gap = 1'b0;
+      consume_mode[frame] = CONSUME_ALWAYS;
+      for (int step = 0; taken < promised && !gap; step++) begin
+        if (step == offset) begin
+          consume_mode[other] = (round % 2 == 0) ? CONSUME_ALWAYS : CONSUME_RANDOM;
+        end
+        @(negedge clk);
+        if (client_dma_rd_beat_ready[frame]) begin
+          if (dma_rd_client_beat_valid[frame]) begin
+            taken++;
+          end else begin
+            fail($sformatf(
+                 "frame shows no beat after %0d of %0d promised, client %0d took %0d",
+                 taken,
+                 promised,
+                 other,
+                 other_taken
+                 ));
+            gap = 1'b1;
+          end
+        end
+        if (client_dma_rd_beat_ready[other] && dma_rd_client_beat_valid[other]) other_taken++;
+      end
+      $display("[%0d] stream round %0d: frame took %0d of %0d, client %0d took %0d from step %0d",
+               cycle, round, taken, promised, other, other_taken, offset);
+      if (other_taken == 0) fail("second client took no beat beside the frame");
+
+      // Take the rest
+      for (int client = 0; client < Clients; client++) consume_mode[client] = CONSUME_ALWAYS;
+      start = cycle;
+      while (remaining_total() != 0) begin
+        @(negedge clk);
+        if (cycle - start > longint'(WatchdogCycles)) begin
+          fail("stream: payload beats not delivered");
+          $fatal(1, "hang");
+        end
+      end
+      for (int client = 0; client < Clients; client++) consume_mode[client] = CONSUME_NEVER;
+      repeat (SettleCycles) @(posedge clk);
+    end
+    drain("stream");
+  endtask
+
   real payload_rate;
   real share;
   real payload_rate_unaligned;
@@ -1145,6 +1228,10 @@ module tb
     // A split read waiting for buffer space
     $display("[%0d] phase split wait: a read whose second burst waits for buffer space", cycle);
     run_split_wait();
+
+    // A second client taking beats beside a running frame
+    $display("[%0d] phase stream: a second client takes beats beside a running frame", cycle);
+    run_stream_priority(8);
 
     // 4 KiB reads on one payload client and shorter ones on another share the buffer
     $display("[%0d] phase share: 4 KiB and shorter payload reads on two clients", cycle);

@@ -597,9 +597,10 @@ abort in CNT_TX_ABORTS and discards the rest of that payload as it arrives. The 
 accept the aborted frame, and go-back-N recovers it like a lost packet.
 
 Discards of stale and aborted payloads wait while a frame of another client runs, and the discard
-beats already buffered drain before the next frame with host payload starts. The read DMA's ROB
-read serves in turn the clients whose consumers took a beat in the previous cycle, so a discard
-beside a frame would halve the frame's beat rate and break the ready count it started on.
+beats already buffered drain before the next frame with host payload starts. The read DMA keeps
+its ROB read on the client that has taken beats the longest, so a discard that starts beside a
+frame slows only itself, but one that starts in the cycle the frame starts could break the
+ready count the frame started on.
 
 After a frame aborted by an underrun the builder doubles its working start threshold, up to the
 whole payload. While the threshold is raised, a re-sent packet waits for its whole payload
@@ -982,7 +983,12 @@ an error and moves the QP to ERR, and a packet with bad payload is not sent or i
 Each payload client also gets a registered ready-beat count, the number of beats the read DMA
 will deliver on consecutive cycles, saturating at 127. The builder uses it to decide when a frame
 may start. To keep the count true, a client whose consumer took a beat in the previous cycle is
-served first by the ROB read.
+served first by the ROB read. Among such clients the one that has taken beats for the most
+consecutive cycles keeps the ROB read, and the others get only the picks it cannot use. A
+frame that started on its count therefore keeps one beat per cycle even when another client's
+consumer, such as the builder's buffer for a waiting re-sent packet, starts to take beats
+beside it. When two clients start to take beats in the same cycle, the first one picked keeps
+the ROB read, and the count of the other does not hold.
 
 The count must also promise that the rest of the payload follows at one beat per cycle once the
 host returns it at that rate, or the builder starts a frame at its threshold and aborts it. The

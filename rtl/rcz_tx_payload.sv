@@ -66,9 +66,9 @@ module rcz_tx_payload
     );
 
     // Drop beats of stale and aborted frames as they arrive, but not while a frame of another
-    // client runs. The read DMA serves the clients that took a beat last cycle first and in
-    // turn, so a discard beside a frame halves the frame's beat rate and breaks the ready count
-    // the frame started on.
+    // client runs. The read DMA keeps its buffer read on the client that has taken beats the
+    // longest, but a discard that starts in the cycle the frame starts can still take the
+    // frame's picks and break the ready count the frame started on.
     assign pay_discard_pop[client] = discard_q[client] != '0 && pay_seq_valid[client] &&
         !seq_pay_pop[client] && !(seq_pay_active != '0 && !seq_pay_active[client]);
     assign pop[client] = seq_pay_pop[client] || pay_discard_pop[client];

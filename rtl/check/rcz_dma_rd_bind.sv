@@ -43,5 +43,10 @@ bind rcz_dma_rd rcz_dma_rd_chk u_chk (
     .out_push_ready          (u_deliver.out_push_ready),
     .out_count               (u_deliver.out_count),
     .out_used                (u_deliver.out_used_q),
-    .counted                 (u_deliver.ready_counted)
+    .counted                 (u_deliver.ready_counted),
+    .stream_held             (u_deliver.stream_held),
+    .stream_client           (u_deliver.stream_client_q),
+    .head_ready              (u_deliver.head_ready),
+    .pick_valid              (u_deliver.pick_valid_d0),
+    .pick_client             (u_deliver.pick_client_d0)
 );

@@ -47,7 +47,12 @@ module rcz_dma_rd_chk
     input logic         [            2:0]                    out_push_ready,
     input logic         [            2:0][              2:0] out_count,
     input logic         [            2:0]                    out_used                [3],
-    input logic         [            2:0][              8:0] counted
+    input logic         [            2:0][              8:0] counted,
+    input logic                                              stream_held,
+    input logic         [            1:0]                    stream_client,
+    input logic         [            3:0]                    head_ready,
+    input logic                                              pick_valid,
+    input logic         [            1:0]                    pick_client
 );
 
   // The reset is read as a level by disable iff, not as a clocked input
@@ -225,6 +230,14 @@ module rcz_dma_rd_chk
     ready_counted_a :
     assert property (@(posedge clk) disable iff (!rst_n) counted[pay] >= 9'(out_used[pay]));
   end
+
+  // Buffer read kept on the longest-taking client
+  stream_pick_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_held && head_ready[stream_client] |-> pick_valid && pick_client == stream_client);
+
+  stream_client_a :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_held |-> stream_client < 2'd3);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -129,7 +129,8 @@ output.
    * - rcz_dma_rd (dv/unit/dma_rd)
      - five clients at random, random latency, ID reordering, error responses, consumer stalls,
        reset under traffic, two-burst WQE reads, a payload read whose second burst waits for
-       buffer space, aligned and unaligned 4 KiB runs
+       buffer space, a second payload client taking beats beside a running frame, aligned and
+       unaligned 4 KiB runs
      - memory contents and error map as functions of the address, per-client order, burst
        rules, ROB accounting, ready-beat counts, payload rate
      - three seeds
@@ -275,7 +276,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - passes
    * - pool_blocked
      - QPs blocked on credits and in SQD beside QPs that keep sending, then released
-     - fails at seed 1 (known issue)
+     - passes
    * - lost_final_ack
      - the peer's ACKs come after the ACK timeout, one CQE per WQE, later Sends not held at LSN
      - passes
@@ -401,7 +402,8 @@ the whole design.
      - input controls, result timing
      - exists
    * - rcz_dma_rd_chk
-     - AXI address rules, burst table, ROB space, ready-beat counts
+     - AXI address rules, burst table, ROB space, ready-beat counts, the ROB read kept on the
+       longest-taking client
      - exists
    * - rcz_dma_wr_chk
      - input handshakes, request shapes, address and data channels, responses, error reports

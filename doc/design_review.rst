@@ -120,7 +120,7 @@ First review
        sequence NAKs for the waiting PSN.
      - responder half in dv/unit/resp phase rnr (a three-packet Send to an empty RQ draws one
        RNR NAK, and its later packets stay silent). The tracker half and the whole case:
-       top-level test rnr_multi_packet_send, planned
+       top-level test rnr_multi_packet_send, passes
    * - 10
      - A NAK names the third packet of a five-packet 4 KiB Write. A store-and-forward builder
        waits for all 64 beats, and the first beat leaves after about 25 + 400 + 63 = 488 cycles
@@ -132,7 +132,8 @@ First review
        client of their own, and a send epoch drops stale descriptors. The figure is measured
        with no other QP sending.
      - dv/unit/tx_build underrun phase (frames aborted on a missing payload beat). Top-level
-       test perf_nak_retransmit (perf_nak_latency), and read_stall_abort, planned
+       test perf_nak_retransmit (perf_nak_latency), passes, and read_stall_abort, passes.
+       Under load: perf_nak_loaded, reported only
    * - 11
      - 64-byte Writes on one QP. Sixteen WQEs in flight at one per 4 cycles allow a 64-cycle
        round trip, but a stage-by-stage count with RAM output registers and FIFO cycles gives
@@ -190,7 +191,8 @@ Second review
      - dv/unit/tx_build phase order_retx_rule (a retransmit waiting for its payload lets other
        frames pass and starts soon after the payload arrives). The rcz_tx_build checker asserts
        per-QP PSN order within a send epoch. The full ROB itself: top-level test retx_rob_full,
-       planned
+       passes. A late re-sent payload beside another QP's new Write: retx_follower, fails
+       (known issue)
    * - 15
      - An ACK arrives late, after a timeout has already rewound the WQE. The tracker completes
        the WQE, its slot is freed and refilled by another QP's fetch, and the segmenter still
@@ -201,7 +203,8 @@ Second review
        unacknowledged PSN with its offset, and a send position that progress has overtaken
        jumps forward to it.
      - the rcz_sq_sched checker assertion that the segmenter sends only from FILLED slots of
-       its own QP, in every dv/unit/sq_sched run. Top-level test late_ack_rewind, planned
+       its own QP, in every dv/unit/sq_sched run. Top-level tests late_ack_rewind, fails (known
+       issue), and read_double_timeout, passes
    * - 16
      - Sixteen QPs enter RNR wait with unlimited RNR retries. Each holds its 16 started WQEs in
        pool slots, because blocking returned only unstarted ones, so the whole pool stays taken
@@ -215,7 +218,7 @@ Second review
      - dv/unit/sq_sched phase rnr_timeouts (RNR waits give back started WQEs, which are
        fetched and bound again) and dv/unit/retx scenario rnr (a Read response for an entry
        without a slot is dropped). Sixteen QPs holding the pool: top-level test rnr_pool_hold,
-       planned
+       passes, and err_pool_release (QPs moved to ERR beside a timeout), passes
    * - 17
      - A QP resets or blocks while a WQE fetch is in flight. Its slots are freed and handed to
        another QP, then the late data overwrites the new owner's WQE, and the slot is freed a
@@ -227,7 +230,7 @@ Second review
      - dv/unit/sq_sched phase row_reset (Modify to RST while WQE fetches are held 100 to 500
        cycles), with the rcz_sq_sched checker asserting one free per allocation and fetch
        returns only into FETCHING or CANCELLED slots. Top-level test reset_during_fetch,
-       planned
+       passes
    * - 18
      - Modify to RST completes while payload writes of the QP are still queued for the host.
        Software reuses the buffers and the old writes land afterwards. The drain tag only
@@ -249,7 +252,7 @@ Second review
        underrun the threshold steps back toward TX_START.
      - dv/unit/tx_build underrun phase (the threshold doubles after an abort, a re-sent packet
        waits for its whole payload while it is raised, and the threshold steps back after clean
-       frames). Top-level test slow_host, planned
+       frames). Top-level test slow_host, passes
 
 Review of the scheduler and tracker as built
 --------------------------------------------
@@ -335,3 +338,47 @@ of the eight were faults and were fixed. The others were already handled, and th
        progress. The segmenter skips the acknowledged packets and rebinds the WQEs it reaches.
      - dv/unit/sq_sched phase late_release (the rewind is held while one ACK passes its PSN,
        and every entry left in the tracker model's ring is bound again without a timeout)
+
+Review of the responder and command periphery as built
+------------------------------------------------------
+
+A later review worked cases through the responder, the builder's command fence and the
+counter wiring as "Rochlitz-RDMA architecture" described them. Each case got a directed unit
+test. The first was a fault and was fixed. The second was already handled, and its test stays.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A duplicate or zero-length Write marks QP A for an ACK, and no host write is
+       outstanding. Software moves A to ERR. The builder has no started frame and takes the
+       change at once, the drain passes the frame, and CMD_DONE follows. The ACK op fires as
+       the drain passes the frame, so its frame leaves after CMD_DONE, and under MAC
+       backpressure an ACK queued in the builder can trail CMD_DONE by any amount.
+     - medium
+     - The responder holds the broadcast from the builder until its op has passed the modify
+       stage and every ACK made before it has gone to the builder. Later ACK ops send nothing
+       but an error NAK, and a change into RST or from ERR into ERR clears that too. The
+       builder waits for the ACK and NAK descriptors it had queued to start and leave.
+     - dv/unit/resp phase "response and stop" (24 duplicate and zero-length Writes just
+       before a change into ERR or RST, with the ACK held at the builder port or not, and a
+       check on every run that no response of a stopped QP reaches the builder), its phase
+       "error NAK and stop" (an error NAK held behind a Read job meets ERR to ERR), and
+       dv/unit/tx_build phase fence_ack (four ACKs queued behind a long frame under MAC
+       backpressure)
+   * - 2
+     - Two events of one counter from one unit in one cycle count once, because each source
+       has one strobe per counter. The scheduler could drop a stale fetch return and a stale
+       progress in the same cycle.
+     - none
+     - No fault. Every strobe comes from one pipeline stage that handles one op per cycle. The
+       scheduler counts stale events only in its modify stage and checks no generation on
+       fetch returns. The register file adds up the strobes of all sources.
+     - dv/unit/qpc test of the counters (all seven sources of the top level strobe one
+       counter in the same cycle, beside stale errors of the command engine)

@@ -50,6 +50,7 @@ package rcz_tb_ref_pkg;
     bit matched;
     bit [7:0] predicted_status;
     int unsigned predicted_length;
+    bit optional;
   endclass
 
   // Send WQE with its predicted packets and outcome
@@ -76,6 +77,7 @@ package rcz_tb_ref_pkg;
     int unsigned cqe_cycle;
     int unsigned requests_seen;
     int unsigned responses_seen;
+    int unsigned rx_response_next;
 
     function bit [7:0] completion_opcode();
       case (opcode)
@@ -158,6 +160,7 @@ package rcz_tb_ref_pkg;
     bit flushing;
     bit receive_flushing;
     bit errored;
+    bit error_event;
 
     // Wire view
     bit wire_started;
@@ -168,6 +171,19 @@ package rcz_tb_ref_pkg;
     int unsigned wire_rewinds;
     int unsigned wire_read_requests;
     int unsigned wire_read_responses;
+
+    // Rewinds the model predicts: each cause allows one return to a PSN from lo to hi
+    bit [23:0] rewind_lo[$];
+    bit [23:0] rewind_hi[$];
+    string rewind_cause[$];
+    rcz_ref_wqe open_reads[$];
+    bit rewound_valid;
+    bit [23:0] rewound_psn;
+    bit timer_idle = 1'b1;
+    int unsigned progress_cycle[$];
+    bit [23:0] progress_psn[$];
+    int unsigned rewinds_by_cause[string];
+    int unsigned timeout_rewind_cycles[$];
 
     function new(rcz_ref_engine owner, int number, int generation);
       engine = owner;
@@ -238,6 +254,7 @@ package rcz_tb_ref_pkg;
     int unsigned wire_responses;
     int unsigned wire_payload_bytes;
     int unsigned sq_db_refused;
+    string error_naks[$];
 
     // Receive side as the classification rules predict it
     int unsigned rx_outcomes[RX_OUTCOMES];
@@ -485,6 +502,96 @@ package rcz_tb_ref_pkg;
       if (entry != null) entry.allowed_errors.push_back(status);
     endfunction
 
+    // The datapath moved a QP to ERR; an error found in ERR or RST raises no further event
+    function void qp_error(int side, int qpn, event_e kind);
+      rcz_ref_qp entry = qp(side, qpn);
+      if (entry == null || entry.state inside {QPS_ERR, QPS_RST}) return;
+      entry.state = QPS_ERR;
+      entry.error_event = 1'b1;
+      expect_event(side, kind, qpn);
+      note($sformatf("%s to ERR with %s", entry.text(), kind.name()));
+    endfunction
+
+    // A WQE at or after this one ends in an error, so earlier ones may flush
+    function bit error_ahead(rcz_ref_qp entry, int unsigned index);
+      if (entry.allowed_errors.size() > 0 || entry.state == QPS_ERR || peer_fails(entry))
+        return 1'b1;
+      for (int unsigned i = index; i < entry.wqes.size(); i++)
+      if (entry.wqes[i].predicted_status != WC_SUCCESS) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // The peer's requests will draw an error NAK, which moves this QP to ERR
+    function bit peer_fails(rcz_ref_qp entry);
+      if (entry.peer == null) return 1'b0;
+      foreach (entry.peer.wqes[i])
+      if (entry.peer.wqes[i].predicted_status inside {WC_REM_INV_REQ_ERR, WC_REM_ACCESS_ERR})
+        return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Expected status of a Modify by the command table; the first failing check decides
+    function cmd_status_e modify_status(int side, int qpn, bit [12:0] mask, bit [2:0] target,
+                                        bit [2:0] pmtu, bit [4:0] max_rd_atomic,
+                                        bit [4:0] max_dest_rd_atomic, int unsigned pmtu_max);
+      rcz_ref_qp entry = qp(side, qpn);
+      qp_state_e from;
+      qp_state_e to;
+      bit [12:0] required;
+      bit [12:0] optional;
+      bit legal;
+      if (qpn < 2 || qpn >= int'(num_qp) || entry == null) return CMD_BAD_QPN;
+      from = entry.state;
+      to   = mask[0] ? qp_state_e'(target) : from;
+      if (target == 3'd7 && mask[0]) return CMD_BAD_STATE;
+      required = '0;
+      optional = '0;
+      legal = 1'b1;
+      if (to == QPS_RST || to == QPS_ERR) begin
+        legal = mask[0] || from == to;
+      end else begin
+        case ({
+          from, to
+        })
+          {QPS_RST, QPS_INIT} : required = MASK_ACCESS;
+          {QPS_INIT, QPS_INIT} : optional = MASK_ACCESS;
+          {
+            QPS_INIT, QPS_RTR
+          } : begin
+            required = MASK_PATH | MASK_PMTU | MASK_DEST_QPN | MASK_RQ_PSN |
+                MASK_MAX_DEST_RD_ATOMIC | MASK_MIN_RNR_TIMER;
+            optional = MASK_ACCESS;
+          end
+          {
+            QPS_RTR, QPS_RTS
+          } : begin
+            required = MASK_SQ_PSN | MASK_TIMEOUT | MASK_RETRY_CNT | MASK_RNR_RETRY |
+                MASK_MAX_RD_ATOMIC;
+            optional = MASK_ACCESS | MASK_MIN_RNR_TIMER;
+          end
+          {QPS_RTS, QPS_RTS} : optional = MASK_ACCESS | MASK_MIN_RNR_TIMER;
+          {QPS_RTS, QPS_SQD} : ;
+          {QPS_SQD, QPS_RTS} : optional = MASK_ACCESS | MASK_MIN_RNR_TIMER;
+          {
+            QPS_SQD, QPS_SQD
+          } :
+          optional = MASK_ACCESS | MASK_PATH | MASK_TIMEOUT | MASK_RETRY_CNT | MASK_RNR_RETRY |
+              MASK_MAX_RD_ATOMIC | MASK_MAX_DEST_RD_ATOMIC | MASK_MIN_RNR_TIMER;
+          default: legal = 1'b0;
+        endcase
+        if (to == QPS_SQE || (from == to && !(from inside {QPS_INIT, QPS_RTS, QPS_SQD})))
+          legal = 1'b0;
+      end
+      if (!legal) return CMD_BAD_STATE;
+      if ((mask & required) != required || (mask & ~(required | optional | MASK_STATE)) != 0)
+        return CMD_BAD_ATTR;
+      if ((mask & MASK_PMTU) != 0 && (pmtu < 3'd1 || pmtu > 3'd5 || pmtu > pmtu_code(pmtu_max)))
+        return CMD_BAD_ATTR;
+      if ((mask & MASK_MAX_RD_ATOMIC) != 0 && max_rd_atomic > 5'd16) return CMD_BAD_ATTR;
+      if ((mask & MASK_MAX_DEST_RD_ATOMIC) != 0 && max_dest_rd_atomic > 5'd16) return CMD_BAD_ATTR;
+      return CMD_OK;
+    endfunction
+
     // Events
 
     function string event_key(event_e kind, int qpn);
@@ -662,6 +769,7 @@ package rcz_tb_ref_pkg;
           local_engine.shadow.write_bytes(local_address, wqe.data);
           local_engine.add_target(local_address, longint'(length));
         end
+        entry.open_reads.push_back(wqe);
       end else begin
         entry.sends.push_back(wqe);
         match_receives(entry);
@@ -811,9 +919,19 @@ package rcz_tb_ref_pkg;
       end else begin
         mark_wqe_unknown(wqe);
         if (cqe.status == WC_WR_FLUSH_ERR) begin
-          if (!entry.flushing && !entry.flush_allowed)
+          if (!entry.flushing && !entry.flush_allowed && !error_ahead(entry, entry.send_cqes - 1))
             fail($sformatf("%s: unexpected WR_FLUSH_ERR for %s", where, wqe.text()));
-        end else if (entry.flushing) begin
+          else if (wqe.predicted_status != WC_SUCCESS && !entry.errored && !entry.flush_allowed &&
+                   !entry.error_event)
+            fail($sformatf(
+                 "%s: WR_FLUSH_ERR, expected %s for %s",
+                 where,
+                 status_name(
+                     wqe.predicted_status
+                 ),
+                 wqe.text()
+                 ));
+        end else if (entry.errored) begin
           fail($sformatf(
                "%s: %s after the QP's error, expected WR_FLUSH_ERR for %s",
                where,
@@ -835,10 +953,26 @@ package rcz_tb_ref_pkg;
                wqe.text()
                ));
         end
+        if (cqe.status != WC_WR_FLUSH_ERR && !entry.errored) send_error(entry, cqe.status);
         if (cqe.status != WC_WR_FLUSH_ERR) entry.errored = 1'b1;
         entry.flushing = 1'b1;
+
+        // The peer never finishes a Send that failed or flushed here, except a length error
+        if (wqe.receive != null && !wqe.receive.completed && cqe.status != WC_REM_INV_REQ_ERR)
+          wqe.receive.optional = 1'b1;
       end
       note($sformatf("%s %s: %s", where, status_name(cqe.status), wqe.text()));
+    endfunction
+
+    // An error completion moves the QP to ERR; a remote error NAK did the same to the peer
+    function void send_error(rcz_ref_qp entry, bit [7:0] status);
+      int side = entry.engine.side;
+      rcz_ref_qp peer = entry.peer;
+      if (qp(side, entry.qpn) == entry)
+        qp_error(side, entry.qpn, status == WC_HOST_ERR ? EV_QP_FATAL : EV_QP_ERR);
+      if (peer == null || qp(1 - side, peer.qpn) != peer) return;
+      if (status == WC_REM_INV_REQ_ERR) qp_error(1 - side, peer.qpn, EV_QP_REQ_ERR);
+      if (status == WC_REM_ACCESS_ERR) qp_error(1 - side, peer.qpn, EV_QP_ACCESS_ERR);
     endfunction
 
     function void observe_receive_cqe(rcz_ref_qp entry, cqe_t cqe, int unsigned cycle,
@@ -875,7 +1009,10 @@ package rcz_tb_ref_pkg;
       end else begin
         mark_receive_unknown(receive);
         if (cqe.status == WC_WR_FLUSH_ERR) begin
-          if (!entry.receive_flushing && !entry.flush_allowed && !entry.errored)
+          if (!entry.receive_flushing && !entry.flush_allowed && !entry.errored &&
+              entry.state != QPS_ERR && !peer_fails(
+                  entry
+              ))
             fail($sformatf("%s: unexpected WR_FLUSH_ERR", where));
         end else if (cqe.status != receive.predicted_status && !entry.error_allowed(
                 cqe.status
@@ -904,7 +1041,9 @@ package rcz_tb_ref_pkg;
         entry = engines[side].qps[qpn];
         count += entry.wqes.size() - entry.send_cqes;
         foreach (entry.receives[i]) begin
-          if (!entry.receives[i].completed && (entry.receives[i].matched || entry.state == QPS_ERR))
+          if (!entry.receives[i].completed && ((entry.receives[i].matched &&
+                                                !entry.receives[i].optional) ||
+                                               entry.state == QPS_ERR))
             count++;
         end
       end
@@ -1054,11 +1193,16 @@ package rcz_tb_ref_pkg;
 
       // Order on the wire: next PSN, or a rewind to an earlier one
       if (entry.wire_started && info.psn != entry.wire_next) begin
-        if (psn_before(info.psn, entry.wire_next) || acknowledged(entry, psn_add(info.psn, -1)))
+        if (psn_before(info.psn, entry.wire_next)) begin
           entry.wire_rewinds++;
-        else
+          check_rewind(entry, info.psn, frame.first_cycle, where);
+        end else if (acknowledged(entry, psn_add(info.psn, -1))) begin
+          entry.wire_rewinds++;
+        end else begin
           fail($sformatf("%s: PSN 0x%06x skips ahead of 0x%06x", where, info.psn, entry.wire_next));
+        end
       end
+      note_wire_start(entry, frame.first_cycle);
       entry.wire_started = 1'b1;
       entry.wire_next = wqe.opcode == WQE_OP_READ ? psn_add(wqe.first_psn, int'(wqe.packets)) :
           psn_add(info.psn, 1);
@@ -1185,12 +1329,40 @@ package rcz_tb_ref_pkg;
         AETH_TYPE_RNR: engine.wire_rnr_naks++;
         AETH_TYPE_NAK: begin
           if (info.aeth_syndrome[4:0] == NAK_PSN_SEQUENCE) engine.wire_seq_naks++;
-          else if (info.aeth_syndrome[4:0] inside {NAK_INVALID_REQUEST, NAK_REMOTE_ACCESS})
+          else if (info.aeth_syndrome[4:0] inside {NAK_INVALID_REQUEST, NAK_REMOTE_ACCESS}) begin
             engine.wire_error_naks++;
-          else fail($sformatf("%s: NAK code %0d is never sent", where, info.aeth_syndrome[4:0]));
+            check_error_nak(engine, entry, frame, where);
+          end else
+            fail($sformatf("%s: NAK code %0d is never sent", where, info.aeth_syndrome[4:0]));
         end
         default: fail($sformatf("%s: reserved syndrome type", where));
       endcase
+    endfunction
+
+    // An error NAK must name a PSN of the requester's WQE that the model predicts fails with it
+    function void check_error_nak(rcz_ref_engine engine, rcz_ref_qp entry, rcz_tb_frame frame,
+                                  string where);
+      frame_info_t info = frame.info;
+      rcz_ref_wqe wqe = entry.peer == null ? null : entry.peer.wqe_of_psn(info.psn);
+      bit [7:0] expected;
+      engine.error_naks.push_back($sformatf(
+                                  "%0d %0d %0d", info.dqpn, info.psn, info.aeth_syndrome[4:0]));
+      if (wqe == null) begin
+        fail($sformatf("%s: error NAK for PSN 0x%06x, which holds no WQE", where, info.psn));
+        return;
+      end
+      expected = info.aeth_syndrome[4:0] == NAK_INVALID_REQUEST ? WC_REM_INV_REQ_ERR :
+          WC_REM_ACCESS_ERR;
+      if (wqe.predicted_status != expected && !entry.peer.error_allowed(expected))
+        fail($sformatf(
+             "%s: NAK code %0d for %s, predicted %s",
+             where,
+             info.aeth_syndrome[4:0],
+             wqe.text(),
+             status_name(
+                 wqe.predicted_status
+             )
+             ));
     endfunction
 
     // True when a response the QP received covered the PSN
@@ -1201,19 +1373,192 @@ package rcz_tb_ref_pkg;
     // Note how far a response that reaches the requester acknowledges its PSNs
     function void note_acknowledge(rcz_ref_qp entry, frame_info_t info);
       bit [23:0] covered;
+      bit [23:0] expected;
       rcz_ref_wqe wqe;
+      rcz_ref_wqe read;
       if (info.opcode == OPC_ACKNOWLEDGE) begin
         if (!info.has_aeth) return;
         covered = info.aeth_syndrome[6:5] == AETH_TYPE_ACK ? info.psn : psn_add(info.psn, -1);
       end else begin
         wqe = entry.wqe_of_psn(info.psn);
         if (wqe == null) return;
-        covered = psn_add(wqe.first_psn, -1);
+        covered = wqe.opcode == WQE_OP_READ && wqe.rx_response_next > 0 ?
+            psn_add(wqe.first_psn, int'(wqe.rx_response_next) - 1) : psn_add(wqe.first_psn, -1);
+      end
+
+      // While a Read is incomplete, nothing from its expected response PSN on is acknowledged
+      read = open_read(entry);
+      if (read != null) begin
+        expected = psn_add(read.first_psn, int'(read.rx_response_next));
+        if (!psn_before(covered, expected)) covered = psn_add(expected, -1);
       end
       if (!entry.acked_valid || psn_before(entry.acked_psn, covered)) begin
         entry.acked_psn   = covered;
         entry.acked_valid = 1'b1;
       end
+    endfunction
+
+    // Rewind prediction
+
+    // The oldest Read whose responses have not all arrived, or null
+    function rcz_ref_wqe open_read(rcz_ref_qp entry);
+      while (entry.open_reads.size() > 0 &&
+             (entry.open_reads[0].rx_response_next >= entry.open_reads[0].packets ||
+              entry.open_reads[0].completed))
+        void'(entry.open_reads.pop_front());
+      return entry.open_reads.size() > 0 ? entry.open_reads[0] : null;
+    endfunction
+
+    // Lowest PSN a rewind for a cause at PSN p may return to: an incomplete Read before p moves it
+    function bit [23:0] rewind_floor(rcz_ref_qp entry, bit [23:0] psn);
+      rcz_ref_wqe read = open_read(entry);
+      if (read != null && psn_before(read.first_psn, psn)) return read.first_psn;
+      return psn;
+    endfunction
+
+    function void allow_rewind(rcz_ref_qp entry, bit [23:0] lo, bit [23:0] hi, string cause,
+                               bit once = 1'b1);
+      // A sequence error for the PSN of the last rewind is ignored until u moves past it
+      if (entry.rewound_valid && acknowledged(entry, entry.rewound_psn)) entry.rewound_valid = 1'b0;
+      if (once && entry.rewound_valid &&
+          psn_distance(lo, entry.rewound_psn) <= psn_distance(lo, hi))
+        return;
+      foreach (entry.rewind_lo[i])
+      if (entry.rewind_lo[i] == lo && entry.rewind_hi[i] == hi) return;
+      if (entry.rewind_lo.size() >= 64) begin
+        void'(entry.rewind_lo.pop_front());
+        void'(entry.rewind_hi.pop_front());
+        void'(entry.rewind_cause.pop_front());
+      end
+      entry.rewind_lo.push_back(lo);
+      entry.rewind_hi.push_back(hi);
+      entry.rewind_cause.push_back(cause);
+    endfunction
+
+    // Responses reaching a requester that make it rewind (interface, "Acknowledgement and completion")
+    function void note_rewind_causes(rcz_ref_qp entry, frame_info_t info, int unsigned cycle);
+      rcz_ref_wqe wqe;
+      rcz_ref_wqe read;
+      int unsigned offset;
+      bit [23:0] last_read_psn;
+      if (entry == null || !check_wire) return;
+      if (info.opcode == OPC_ACKNOWLEDGE) begin
+        if (!info.has_aeth) return;
+        read = open_read(entry);
+        case (info.aeth_syndrome[6:5])
+          AETH_TYPE_ACK: begin
+            if (read != null) begin
+              last_read_psn = psn_add(read.first_psn, int'(read.packets) - 1);
+              if (!psn_before(info.psn, last_read_psn))
+                allow_rewind(entry, read.first_psn, last_read_psn, "ACK past a Read");
+            end
+          end
+          AETH_TYPE_RNR:
+          allow_rewind(entry, rewind_floor(entry, info.psn), psn_before(
+                       info.psn, entry.wire_next) ? psn_add(entry.wire_next, -1) : info.psn,
+                       "RNR NAK", 1'b0);
+          AETH_TYPE_NAK:
+          if (info.aeth_syndrome[4:0] == NAK_PSN_SEQUENCE)
+            allow_rewind(entry, rewind_floor(entry, info.psn), info.psn, "sequence NAK");
+          default: ;
+        endcase
+        return;
+      end
+
+      // Read responses against the expected response PSN x of the oldest incomplete Read: at x,
+      // before it (a duplicate), or past it
+      wqe = entry.wqe_of_psn(info.psn);
+      if (wqe == null || wqe.opcode != WQE_OP_READ) return;
+      read = open_read(entry);
+      if (read == null) return;
+      offset = psn_distance(read.first_psn, info.psn);
+      if (offset == read.rx_response_next) read.rx_response_next++;
+      else if (!psn_before(info.psn, psn_add(read.first_psn, int'(read.rx_response_next))))
+        allow_rewind(entry, read.first_psn, psn_add(info.psn, -1), "Read response gap");
+    endfunction
+
+    // Restarts of the ACK timer seen from the ports: a new PSN acknowledged, or a send after idle
+    function void add_progress(rcz_ref_qp entry, int unsigned cycle, bit [23:0] psn);
+      if (entry.progress_cycle.size() >= 16) begin
+        void'(entry.progress_cycle.pop_front());
+        void'(entry.progress_psn.pop_front());
+      end
+      entry.progress_cycle.push_back(cycle);
+      entry.progress_psn.push_back(psn);
+    endfunction
+
+    function void note_progress(rcz_ref_qp entry, int unsigned cycle);
+      bit [23:0] next_unacked;
+      if (entry == null || !entry.acked_valid || entry.timer_idle) return;
+      next_unacked = psn_add(entry.acked_psn, 1);
+      if (next_unacked != entry.progress_psn[$]) add_progress(entry, cycle, next_unacked);
+      if (entry.wire_started && !psn_before(entry.acked_psn, psn_add(entry.wire_next, -1)) &&
+          open_read(entry) == null)
+        entry.timer_idle = 1'b1;
+    endfunction
+
+    function void note_wire_start(rcz_ref_qp entry, int unsigned cycle);
+      if (!entry.timer_idle) return;
+      entry.timer_idle = 1'b0;
+      add_progress(entry, cycle, entry.acked_valid ? psn_add(entry.acked_psn, 1) : entry.sq_psn);
+    endfunction
+
+    // A request PSN on the wire moved back: a predicted cause, or an ACK timeout, must allow it
+    function void check_rewind(rcz_ref_qp entry, bit [23:0] psn, int unsigned cycle, string where);
+      longint unsigned run_min;
+      bit [23:0] floor_psn;
+      rcz_ref_wqe read;
+      int last;
+      int unsigned span_end;
+      if (!check_wire) return;
+      entry.rewound_valid = 1'b1;
+      entry.rewound_psn   = psn;
+      foreach (entry.rewind_lo[i]) begin
+        if (psn_distance(entry.rewind_lo[i], psn) <= psn_distance(
+                entry.rewind_lo[i], entry.rewind_hi[i]
+            )) begin
+          if (!entry.rewinds_by_cause.exists(entry.rewind_cause[i]))
+            entry.rewinds_by_cause[entry.rewind_cause[i]] = 0;
+          entry.rewinds_by_cause[entry.rewind_cause[i]]++;
+          entry.rewind_lo.delete(i);
+          entry.rewind_hi.delete(i);
+          entry.rewind_cause.delete(i);
+          return;
+        end
+      end
+
+      // An ACK timeout: before the frame started, the timer ran at least T ticks (less one
+      // tick for a timer started before the first packet reached the port) in a span without
+      // progress that ended at most 16,384 cycles before the frame, and the rewind goes to
+      // that span's oldest unacknowledged PSN or later. The rewind can land later than that
+      // PSN, because progress that arrives while the rewind is under way moves it forward.
+      if (entry.timeout != 0 && entry.progress_cycle.size() > 0) begin
+        run_min = timeout_ticks(entry.timeout) * 1024 - 1024;
+        read = open_read(entry);
+        last = entry.progress_cycle.size() - 1;
+        while (last > 0 && entry.progress_cycle[last] > cycle) last--;
+        for (int span = last; span >= 0; span--) begin
+          span_end = span == last ? cycle : entry.progress_cycle[span+1];
+          if (span_end + 16384 < cycle) break;
+          floor_psn = entry.progress_psn[span];
+          if (read != null && psn_before(read.first_psn, floor_psn)) floor_psn = read.first_psn;
+          if (span_end >= entry.progress_cycle[span] &&
+              longint'(span_end - entry.progress_cycle[span]) >= run_min &&
+              !psn_before(psn, floor_psn)) begin
+            if (!entry.rewinds_by_cause.exists("ACK timeout")) entry.rewinds_by_cause["ACK timeout"] = 0;
+            entry.rewinds_by_cause["ACK timeout"]++;
+            entry.timeout_rewind_cycles.push_back(cycle);
+            return;
+          end
+        end
+      end
+      fail($sformatf(
+           "%s: request PSN moves back to 0x%06x (next 0x%06x) without a predicted rewind; last ACK timer restart at cycle %0d",
+           where,
+           psn,
+           entry.wire_next,
+           entry.progress_cycle.size() > 0 ? entry.progress_cycle[$] : 0
+           ));
     endfunction
 
     // An aborted request still used its PSN; its headers come before the missing payload
@@ -1226,14 +1571,36 @@ package rcz_tb_ref_pkg;
           ))
         return;
       entry = engine.by_dest[int'(info.dqpn)];
-      wqe   = entry.wqe_of_psn(info.psn);
+      if (entry.quiet && frame.last_cycle > entry.quiet_since)
+        fail($sformatf(
+             "%s aborted request PSN 0x%06x of %s ends at cycle %0d, after its Modify into %s completed at cycle %0d",
+             engine.name,
+             info.psn,
+             entry.text(),
+             frame.last_cycle,
+             entry.state.name(),
+             entry.quiet_since
+             ));
+      wqe = entry.wqe_of_psn(info.psn);
       if (wqe == null) return;
-      if (entry.wire_started && info.psn != entry.wire_next && (psn_before(
-              info.psn, entry.wire_next
-          ) || acknowledged(
-              entry, psn_add(info.psn, -1)
-          )))
-        entry.wire_rewinds++;
+      if (entry.wire_started && info.psn != entry.wire_next) begin
+        if (psn_before(info.psn, entry.wire_next)) begin
+          entry.wire_rewinds++;
+          check_rewind(entry, info.psn, frame.first_cycle, $sformatf(
+                       "%s aborted tx frame %0d (%s) at cycle %0d from %s",
+                       engine.name,
+                       frame.index,
+                       frame_summary(
+                           info
+                       ),
+                       frame.first_cycle,
+                       entry.text()
+                       ));
+        end else if (acknowledged(entry, psn_add(info.psn, -1))) begin
+          entry.wire_rewinds++;
+        end
+      end
+      note_wire_start(entry, frame.first_cycle);
       entry.wire_started = 1'b1;
       entry.wire_next = wqe.opcode == WQE_OP_READ ? psn_add(wqe.first_psn, int'(wqe.packets)) :
           psn_add(info.psn, 1);
@@ -1274,10 +1641,11 @@ package rcz_tb_ref_pkg;
       entry = engine.by_dest[int'(info.dqpn)];
       where = {where, " from ", entry.text()};
       if (info.opcode == OPC_ACKNOWLEDGE) check_acknowledge(engine, entry, frame, where);
-      if (entry.quiet && frame.first_cycle > entry.quiet_since) begin
+      if (entry.quiet && frame.last_cycle > entry.quiet_since) begin
         fail($sformatf(
-             "%s: frame after the QP's Modify into %s completed at cycle %0d",
+             "%s: frame ending at cycle %0d, after the QP's Modify into %s completed at cycle %0d",
              where,
+             frame.last_cycle,
              entry.state.name(),
              entry.quiet_since
              ));
@@ -1361,8 +1729,11 @@ package rcz_tb_ref_pkg;
       rx_outcome_e   outcome = classify(side, frame, reason);
       engine.rx_outcomes[outcome]++;
       if (outcome == RX_TO_QP && frame.info.opcode >= OPC_READ_RESPONSE_FIRST &&
-          frame.info.opcode <= OPC_ACKNOWLEDGE)
+          frame.info.opcode <= OPC_ACKNOWLEDGE) begin
+        note_rewind_causes(engine.qps[int'(frame.info.dqpn)], frame.info, frame.last_cycle);
         note_acknowledge(engine.qps[int'(frame.info.dqpn)], frame.info);
+        note_progress(engine.qps[int'(frame.info.dqpn)], frame.last_cycle);
+      end
       if (outcome == RX_EXCEPTION) begin
         engine.exc_expected.push_back(frame);
         engine.exc_reasons.push_back(reason);
@@ -1486,7 +1857,9 @@ package rcz_tb_ref_pkg;
               "%s: %0d of %0d send WQEs completed", entry.text(), entry.send_cqes, entry.wqes.size()
               ));
         foreach (entry.receives[i]) begin
-          if (!entry.receives[i].completed && (entry.receives[i].matched || entry.state == QPS_ERR))
+          if (!entry.receives[i].completed && ((entry.receives[i].matched &&
+                                                !entry.receives[i].optional) ||
+                                               entry.state == QPS_ERR))
             fail($sformatf(
                  "%s: receive WQE %0d never completed", entry.text(), entry.receives[i].count));
         end
@@ -1704,6 +2077,21 @@ package rcz_tb_ref_pkg;
       return count;
     endfunction
 
+    function string rewind_causes_text(int side);
+      int unsigned totals[string];
+      rcz_ref_qp entries[$];
+      string text = "";
+      foreach (engines[side].qps[qpn]) entries.push_back(engines[side].qps[qpn]);
+      foreach (engines[side].retired[i]) entries.push_back(engines[side].retired[i]);
+      foreach (entries[e])
+      foreach (entries[e].rewinds_by_cause[cause]) begin
+        if (!totals.exists(cause)) totals[cause] = 0;
+        totals[cause] += entries[e].rewinds_by_cause[cause];
+      end
+      foreach (totals[cause]) text = {text, $sformatf(" %s %0d", cause, totals[cause])};
+      return text == "" ? " none" : text;
+    endfunction
+
     function void final_check(int side, rcz_tb_host_memory actual);
       foreach (engines[side].qps[qpn]) check_qp_final(engines[side].qps[qpn], 1'b0);
       foreach (engines[side].retired[i]) check_qp_final(engines[side].retired[i], 1'b1);
@@ -1751,6 +2139,7 @@ package rcz_tb_ref_pkg;
       foreach (statuses[key])
       tb_note($sformatf("scoreboard %s: send completions %s: %0d", engine.name, key, statuses[key]
               ));
+      tb_note($sformatf("scoreboard %s: rewinds by cause:%s", engine.name, rewind_causes_text(side)));
     endfunction
   endclass
 

@@ -200,7 +200,6 @@ include dv/top/top.mk
 # test must pass.
 TOP_KNOWN_FAIL := \
   perf_64b_1qp.1 \
-  pool_blocked.1 \
   host_err_wqe_fetch.1 \
   host_err_wqe_fetch.2 \
   retx_follower.1 \

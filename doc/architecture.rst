@@ -1204,7 +1204,7 @@ The figures below were recomputed from the rates above. All are measured at the 
        reserved for retransmission, because that would miss the figure. Payload bursts of 32
        beats keep a new burst from waiting for a whole 4 KiB of free space. The second burst of
        a read still often waits for space and returns after a gap, and the frame then starts
-       only once the gap is covered, which lengthens the hold. 239.9 bits per cycle are
+       only once the gap is covered, which lengthens the hold. 239.2 bits per cycle are
        measured, with no frame aborted
    * - 64-byte Writes, 256 QPs
      - 1 packet per 4 cycles per direction

@@ -408,7 +408,7 @@ Each performance test measures at the stream ports and fails below its target.
    * - 237 payload bits per cycle
      - perf_4k_64qp (perf_write4k_64qp)
      - 4 KiB Writes, PMTU 4,096, 64 QPs, 400-cycle read latency, 50,000 cycles
-     - measured 239.9 with no frame aborted, meets the target
+     - measured 239.2 with no frame aborted, meets the target
    * - 1 packet per 4 cycles per direction
      - perf_64b_256qp (perf_write64_256qp)
      - 64-byte inline Writes, 256 QPs, 16 WQEs per doorbell

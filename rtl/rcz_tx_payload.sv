@@ -46,7 +46,11 @@ module rcz_tx_payload
     logic add;
 
     // Buffer beats ahead of their frame, none while the builder starts up
-    assign build_dma_beat_ready[client] = push_ready[client] && !epoch_pay_busy;
+    // Nor while a frame of another client runs. The read DMA keeps its buffer read on the
+    // client that has taken beats the longest, and a fill that began just before the frame
+    // would hold it while the frame starts, against the ready count the frame started on.
+    assign build_dma_beat_ready[client] = push_ready[client] && !epoch_pay_busy &&
+        !(seq_pay_active != '0 && !seq_pay_active[client]);
 
     rcz_fifo #(
         .WIDTH(SkidW),
@@ -54,7 +58,7 @@ module rcz_tx_payload
     ) u_skid (
         .clk(clk),
         .rst_n(rst_n),
-        .push_valid(dma_build_beat_valid[client] && !epoch_pay_busy),
+        .push_valid(dma_build_beat_valid[client] && build_dma_beat_ready[client]),
         .push_ready(push_ready[client]),
         .push_data({
           dma_build_beat[client].data, dma_build_beat[client].error, dma_build_beat[client].last

@@ -599,11 +599,12 @@ builder ends the frame at once with tuser set, so the MAC sends it with a bad FC
 abort in CNT_TX_ABORTS and discards the rest of that payload as it arrives. The peer does not
 accept the aborted frame, and go-back-N recovers it like a lost packet.
 
-Discards of stale and aborted payloads wait while a frame of another client runs, and the discard
-beats already buffered drain before the next frame with host payload starts. The read DMA keeps
-its ROB read on the client that has taken beats the longest, so a discard that starts beside a
-frame slows only itself, but one that starts in the cycle the frame starts could break the
-ready count the frame started on.
+While a frame runs, no other client takes beats from the read DMA, neither into its two-beat
+buffer nor for a discard of stale and aborted payload. The read DMA keeps its ROB read on the
+client that has taken beats the longest, so a client that starts to take beats beside a running
+frame would slow only itself, but one that started just before the frame would keep the ROB
+read while the frame starts and break the ready count the frame started on. Discard beats
+already buffered drain before the next frame with host payload starts.
 
 After a frame aborted by an underrun the builder doubles its working start threshold, up to the
 whole payload. While the threshold is raised, a re-sent packet waits for its whole payload

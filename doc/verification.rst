@@ -693,7 +693,10 @@ catching test. It has 31 rows. One left it because it does not build, so 30 are 
 control logic and 15 in data. Two of them are waived as equivalent, each with its reason in the
 table. make mutants-equiv (dv/mutants/equiv.py) applies each waived row to a copy and compares
 it with the original in eqy, M29 in rcz_csr and M15 in the responder's modify stage over a
-serial row store. Neither run has finished yet, so both waivers still rest on their reasons. A
+serial row store. The M29 run proves every one of its 1,303 partitions equivalent, about 26
+minutes on 4 jobs. The M15 run leaves the write enable unmatched, because the mutant changes
+that net by design, and proves 3,949 of its 4,033 partitions. The other 84, bits of the stored
+rows, end undecided at the sat strategy's depth, so the M15 waiver still rests on its reason. A
 row leaves the table only if it does not build or its line is gone, and later draws only add
 rows. A survivor gets a new test or is proved equivalent with eqy or mcy. make ci runs every
 active row, because all 13 RTL unit testbenches are listed. The results of the runs are not

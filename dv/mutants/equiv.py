@@ -18,6 +18,12 @@ SCOPES = {
     "M29": ("rcz_csr", "rtl/rcz.f", "-G NUM_QP=64 "),
 }
 
+# Nets left unmatched, so that only the state and the outputs they drive are compared. M15
+# forces the write enable of an unchanged row, so the enable itself differs by design.
+MATCH = {
+    "M15": "[match *]\ngold-nomatch *write\ngate-nomatch *write\n\n",
+}
+
 EQY_TEMPLATE = """[gold]
 read_slang {options}-F {gold_list} --top {top}
 prep -top {top}
@@ -30,7 +36,7 @@ prep -top {top}
 memory_map
 opt_clean
 
-[strategy sat]
+{match}[strategy sat]
 use sat
 depth 1
 """
@@ -50,7 +56,7 @@ def prove(row, work, jobs):
     if line is None:
         return "line gone", "no line with the old text"
     config = folder / "equiv.eqy"
-    config.write_text(EQY_TEMPLATE.format(options=options, top=top,
+    config.write_text(EQY_TEMPLATE.format(options=options, top=top, match=MATCH.get(row["id"], ""),
                                           gold_list=ROOT / listing,
                                           gate_list=gate_root / listing))
     command = ["eqy", "-f", "-j", str(jobs), "-d", str(folder / "run"), str(config)]

@@ -396,7 +396,7 @@ their RAM when empty, which the one-QP 64-byte figure needs.
 
 A visit may issue one fetch of up to 16 consecutive WQEs into free pool slots. The fetch index
 advances when the fetch is issued, which lets several fetches of one QP be in flight. A QP holds at
-most POOL_SLOTS/2 fetched but unstarted WQEs and fetches only WQEs it could start under its
+most 3/4 of POOL_SLOTS fetched but unstarted WQEs and fetches only WQEs it could start under its
 current limits. The visit enters the visit FIFO only if the QP's next WQE is in the pool or on
 its way. Otherwise the QP leaves the list and waits for a free slot. A QP whose next WQE is
 still being fetched when the segmenter reaches it parks, and the landing of the fetch batch
@@ -459,6 +459,13 @@ opcode. A Read response that arrives while its entry has no slot is dropped, bec
 Read request brings it again. A dead peer therefore holds no pool slots while it waits, and
 software must leave a posted WQE unchanged until its CQE arrives.
 
+A host read error on a WQE fetch marks the WQE's slot, and the segmenter ends the QP with
+HOST_ERR when it reaches that slot. The mark alone would be lost when a release gives the slot
+back before the WQE starts, and a second read may succeed. The fetch unit therefore also reports
+the first WQE of each batch read in error with the batch's wake, and the scheduler keeps that
+index (fetch_err_wqe) in the QP's row, stamped with the QP generation. The segmenter treats a
+new WQE at that index as read in error, whatever its slot holds.
+
 The tracker decides each release. It marks the rewind (release_slots) on a timeout or RNR
 rewind and on a rewind into a WQE whose ring entry has no bound slot, and every WQE before the
 rewind point completes in the same op. Entering RNR wait releases too. Each release moves the
@@ -487,7 +494,13 @@ QP's SQ row once per visit, sends up to one packet per cycle from its own copy a
 row back once when the visit ends. The write-back changes only the fields the segmenter owns
 (send position, next and highest PSN, started WQEs, SSN and Reads started). A doorbell or
 tracker progress that the slice applies during the visit therefore stands. The segmenter acts
-on it from the next visit, which the write-back schedules if the QP has work. A rewind, entry
+on it from the next visit, which the write-back schedules if the QP has work. The exception is
+the ring and window limits: the scheduler passes every progress event it applies to the
+segmenter, which takes the oldest incomplete WQE and oldest unacknowledged PSN of its own QP
+from it. A visit that reaches a full ring waits for that progress, rather than ending, as long
+as no other visit waits in the loader and its quantum lasts. The periodic write-back is needed,
+because the slice frees the slots of completed WQEs only up to the written-back send position. A single busy QP thus sends the cycle after its ring
+opens, and a loaded visit of another QP ends the wait. A rewind, entry
 into RNR wait, and a change into ERR or RST bump the QP's send epoch and abort a visit in
 progress. The segmenter sends only from a FILLED slot. For each packet it assigns the PSN,
 updates the SQ slice, sends a descriptor to the builder and, for a payload that is not inline,
@@ -604,10 +617,12 @@ builder ends the frame at once with tuser set, so the MAC sends it with a bad FC
 abort in CNT_TX_ABORTS and discards the rest of that payload as it arrives. The peer does not
 accept the aborted frame, and go-back-N recovers it like a lost packet.
 
-Discards of stale and aborted payloads wait while a frame of another client runs, and the discard
-beats already buffered drain before the next frame with host payload starts. The read DMA's ROB
-read serves in turn the clients whose consumers took a beat in the previous cycle, so a discard
-beside a frame would halve the frame's beat rate and break the ready count it started on.
+While a frame runs, no other client takes beats from the read DMA, neither into its two-beat
+buffer nor for a discard of stale and aborted payload. The read DMA keeps its ROB read on the
+client that has taken beats the longest, so a client that starts to take beats beside a running
+frame would slow only itself, but one that started just before the frame would keep the ROB
+read while the frame starts and break the ready count the frame started on. Discard beats
+already buffered drain before the next frame with host payload starts.
 
 After a frame aborted by an underrun the builder doubles its working start threshold, up to the
 whole payload. While the threshold is raised, a re-sent packet waits for its whole payload
@@ -997,7 +1012,12 @@ an error and moves the QP to ERR, and a packet with bad payload is not sent or i
 Each payload client also gets a registered ready-beat count, the number of beats the read DMA
 will deliver on consecutive cycles, saturating at 127. The builder uses it to decide when a frame
 may start. To keep the count true, a client whose consumer took a beat in the previous cycle is
-served first by the ROB read.
+served first by the ROB read. Among such clients the one that has taken beats for the most
+consecutive cycles keeps the ROB read, and the others get only the picks it cannot use. A
+frame that started on its count therefore keeps one beat per cycle even when another client's
+consumer, such as the builder's buffer for a waiting re-sent packet, starts to take beats
+beside it. When two clients start to take beats in the same cycle, the first one picked keeps
+the ROB read, and the count of the other does not hold.
 
 The count must also promise that the rest of the payload follows at one beat per cycle once the
 host returns it at that rate, or the builder starts a frame at its threshold and aborts it. The
@@ -1203,7 +1223,7 @@ The figures below were recomputed from the rates above. All are measured at the 
        reserved for retransmission, because that would miss the figure. Payload bursts of 32
        beats keep a new burst from waiting for a whole 4 KiB of free space. The second burst of
        a read still often waits for space and returns after a gap, and the frame then starts
-       only once the gap is covered, which lengthens the hold. 239.9 bits per cycle are
+       only once the gap is covered, which lengthens the hold. 239.2 bits per cycle are
        measured, with no frame aborted
    * - 64-byte Writes, 256 QPs
      - 1 packet per 4 cycles per direction

@@ -129,7 +129,8 @@ output.
    * - rcz_dma_rd (dv/unit/dma_rd)
      - five clients at random, random latency, ID reordering, error responses, consumer stalls,
        reset under traffic, two-burst WQE reads, a payload read whose second burst waits for
-       buffer space, aligned and unaligned 4 KiB runs
+       buffer space, a second payload client taking beats beside a running frame, aligned and
+       unaligned 4 KiB runs
      - memory contents and error map as functions of the address, per-client order, burst
        rules, ROB accounting, ready-beat counts, payload rate
      - three seeds
@@ -275,7 +276,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - passes
    * - pool_blocked
      - QPs blocked on credits and in SQD beside QPs that keep sending, then released
-     - fails at seed 1 (known issue)
+     - passes
    * - lost_final_ack
      - the peer's ACKs come after the ACK timeout, one CQE per WQE, later Sends not held at LSN
      - passes
@@ -407,7 +408,7 @@ Each performance test measures at the stream ports and fails below its target.
    * - 237 payload bits per cycle
      - perf_4k_64qp (perf_write4k_64qp)
      - 4 KiB Writes, PMTU 4,096, 64 QPs, 400-cycle read latency, 50,000 cycles
-     - measured 239.9 with no frame aborted, meets the target
+     - measured 239.2 with no frame aborted, meets the target
    * - 1 packet per 4 cycles per direction
      - perf_64b_256qp (perf_write64_256qp)
      - 64-byte inline Writes, 256 QPs, 16 WQEs per doorbell
@@ -453,7 +454,8 @@ the whole design.
      - input controls, result timing
      - exists
    * - rcz_dma_rd_chk
-     - AXI address rules, burst table, ROB space, ready-beat counts
+     - AXI address rules, burst table, ROB space, ready-beat counts, the ROB read kept on the
+       longest-taking client
      - exists
    * - rcz_dma_wr_chk
      - input handshakes, request shapes, address and data channels, responses, error reports
@@ -481,7 +483,7 @@ the whole design.
      - exists
    * - rcz_sq_sched_chk
      - handshakes, sweep, whole-WQE reads, payload reads within one packet, each QP once on
-       its lists, one free per slot allocation, at most 128 unstarted WQEs per QP, slot states
+       its lists, one free per slot allocation, at most 192 unstarted WQEs per QP, slot states
        on walks and fetch returns, the segmenter sending only from FILLED slots of its QP
      - exists
    * - rcz_cq_chk
@@ -691,7 +693,10 @@ catching test. It has 31 rows. One left it because it does not build, so 30 are 
 control logic and 15 in data. Two of them are waived as equivalent, each with its reason in the
 table. make mutants-equiv (dv/mutants/equiv.py) applies each waived row to a copy and compares
 it with the original in eqy, M29 in rcz_csr and M15 in the responder's modify stage over a
-serial row store. Neither run has finished yet, so both waivers still rest on their reasons. A
+serial row store. The M29 run proves every one of its 1,303 partitions equivalent, about 26
+minutes on 4 jobs. The M15 run leaves the write enable unmatched, because the mutant changes
+that net by design, and proves 3,949 of its 4,033 partitions. The other 84, bits of the stored
+rows, end undecided at the sat strategy's depth, so the M15 waiver still rests on its reason. A
 row leaves the table only if it does not build or its line is gone, and later draws only add
 rows. A survivor gets a new test or is proved equivalent with eqy or mcy. make ci runs every
 active row, because all 13 RTL unit testbenches are listed. The results of the runs are not

@@ -15,6 +15,11 @@ module rcz_sq_emit
     input  logic                modify_emit_fetch_valid,
     input  qpn_t                modify_emit_fetch_qpn,
     input  wqe_idx_t            modify_emit_fetch_idx,
+    input  logic                sched_emit_progress_valid,
+    // Only the QPN, generation and the two limits of a progress event are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  progress_t           sched_emit_progress,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                emit_modify_load_free,
     output logic                emit_sched_loader_valid,
     output qpn_t                emit_sched_loader_qpn,
@@ -86,6 +91,13 @@ module rcz_sq_emit
   sq_row_t ctx_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic data_valid_q;
+  wqe_idx_t ld_ring_oldest_q;
+  wqe_idx_t ring_oldest_q;
+  psn_t ld_window_una_q;
+  psn_t window_una_q;
+  logic ring_wait_q;
+  logic ld_progress;
+  logic progress_hit;
   bytes_t bytes_q;
   logic any_sent_q;
   visit_end_e reason_q;
@@ -104,9 +116,12 @@ module rcz_sq_emit
   logic behind;
   psn_t gap;
   logic skip_whole;
+  logic fetch_error;
   logic bad;
   wc_status_e bad_status;
   logic ring_full;
+  logic ring_hold;
+  logic ring_wait;
   logic window_full;
   logic reads_full;
   logic lsn_block;
@@ -191,6 +206,36 @@ module rcz_sq_emit
     end
   end
 
+  // Follow the tracker's progress on the QP in the loader and in the visit, for the ring and
+  // window limits only. The other limits stay as loaded.
+  assign ld_progress = sched_emit_progress_valid && sched_emit_progress.qpn == ld_q.qpn &&
+      sched_emit_progress.gen == ld_q.row.gen;
+  assign progress_hit = sched_emit_progress_valid && sched_emit_progress.qpn == qpn_q &&
+      sched_emit_progress.gen == ctx_q.gen;
+
+  always_ff @(posedge clk) begin
+    if (modify_emit_load_valid) begin
+      ld_ring_oldest_q <= modify_emit_load.row.oldest_incomplete;
+      ld_window_una_q  <= modify_emit_load.row.una;
+    end else if (ld_progress) begin
+      ld_ring_oldest_q <= sched_emit_progress.oldest_incomplete;
+      ld_window_una_q  <= psn_t'(sched_emit_progress.oldest_unacked_psn);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && ld_progress) begin
+      ring_oldest_q <= sched_emit_progress.oldest_incomplete;
+      window_una_q  <= psn_t'(sched_emit_progress.oldest_unacked_psn);
+    end else if (take) begin
+      ring_oldest_q <= ld_ring_oldest_q;
+      window_una_q  <= ld_window_una_q;
+    end else if (progress_hit) begin
+      ring_oldest_q <= sched_emit_progress.oldest_incomplete;
+      window_una_q  <= psn_t'(sched_emit_progress.oldest_unacked_psn);
+    end
+  end
+
   // Classify the packet at the send position
   assign summary = pool_emit_summary;
   assign abort_now = abort_q || (sched_emit_abort_valid && sched_emit_abort_qpn == qpn_q) ||
@@ -205,13 +250,19 @@ module rcz_sq_emit
   assign behind = !new_start && psn_lt(ctx_q.next_psn, ctx_q.una);
   assign gap = psn_diff(ctx_q.una, ctx_q.next_psn);
   assign skip_whole = gap >= remaining;
-  assign bad = pool_emit_error ||
+  assign fetch_error = pool_emit_error ||
+      (new_start && ctx_q.fetch_err_valid && ctx_q.send_wqe == ctx_q.fetch_err_wqe);
+  assign bad = fetch_error ||
       (new_start && (summary.status != WC_SUCCESS || (is_read && ctx_q.max_rd_atomic == '0)));
-  assign bad_status = pool_emit_error ? WC_HOST_ERR :
+  assign bad_status = fetch_error ? WC_HOST_ERR :
       ((summary.status != WC_SUCCESS) ? summary.status : WC_LOC_QP_OP_ERR);
-  assign ring_full = wqe_idx_t'(ctx_q.started_end - ctx_q.oldest_incomplete) >=
-      wqe_idx_t'(WQE_INFLIGHT);
-  assign window_full = window_used(ctx_q.next_psn, ctx_q.una) >= psn_t'(WINDOW_PKTS);
+  assign ring_full = wqe_idx_t'(ctx_q.started_end - ring_oldest_q) >= wqe_idx_t'(WQE_INFLIGHT);
+
+  // Hold a full ring while no other visit waits in the loader and the quantum lasts, so the
+  // next progress event lets the QP send at once instead of after a write-back and a new visit.
+  // A spent quantum ends the visit at the ring, whose write-back lets the slice free slots.
+  assign ring_hold = !ld_valid_q;
+  assign window_full = window_used(ctx_q.next_psn, window_una_q) >= psn_t'(WINDOW_PKTS);
   assign reads_full = reads_t'(ctx_q.reads_started - ctx_q.reads_completed) >=
       reads_t'(ctx_q.max_rd_atomic);
   assign lsn_block = is_send && !lsn_allows(
@@ -247,6 +298,7 @@ module rcz_sq_emit
     action = ACT_IDLE;
     end_reason = END_BUDGET;
     end_status = WC_SUCCESS;
+    ring_wait = 1'b0;
     if (active_q && !ending_q) begin
       if (abort_now) begin
         action = ACT_END;
@@ -270,6 +322,9 @@ module rcz_sq_emit
       end else if (new_start && ctx_q.state != QPS_RTS) begin
         action = ACT_END;
         end_reason = END_SQD;
+      end else if (new_start && ring_full && ring_hold && !budget_over) begin
+        action = ACT_WAIT;
+        ring_wait = 1'b1;
       end else if (new_start && ring_full) begin
         action = ACT_END;
         end_reason = END_RING;
@@ -441,7 +496,7 @@ module rcz_sq_emit
   // A group that no WQE joined in the last cycle leaves at once, so the tracker knows a PSN
   // before the response to it can arrive, also in a long visit.
   assign acc_send = acc_valid_q && (acc_count_q == START_W'(WQE_PER_START) || ending_q ||
-      acc_switch_q || !acc_added_q);
+      acc_switch_q || ring_wait_q || !acc_added_q);
   assign acc_accepted = acc_send && flush_emit_start_ready;
   assign add_entry = (action == ACT_EMIT) && has_entry;
   assign emit_flush_start_valid = acc_send;
@@ -454,6 +509,7 @@ module rcz_sq_emit
       acc_valid_q  <= 1'b0;
       acc_switch_q <= 1'b0;
       acc_added_q  <= 1'b0;
+      ring_wait_q  <= 1'b0;
     end else begin
       acc_added_q <= add_entry;
       if (add_entry) begin
@@ -461,6 +517,7 @@ module rcz_sq_emit
       end else if (acc_accepted) begin
         acc_valid_q <= 1'b0;
       end
+      ring_wait_q <= ring_wait;
       if (acc_accepted) begin
         acc_switch_q <= 1'b0;
       end else if (action == ACT_WAIT && has_entry && acc_valid_q &&

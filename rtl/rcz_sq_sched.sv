@@ -192,6 +192,7 @@ module rcz_sq_sched
   logic wake_valid;
   logic wake_ready;
   qpn_t wake_qpn;
+  fetch_error_t wake_error;
   logic walk_push_valid;
   walk_pair_t walk_push;
   logic walk_pool_valid;
@@ -233,6 +234,7 @@ module rcz_sq_sched
   epoch_t epoch;
   logic cfg_done;
   logic stale;
+  logic progress_s2;
   logic refuse_direct;
 
 
@@ -376,7 +378,7 @@ module rcz_sq_sched
       SRC_WAKE: begin
         op.kind = OPK_WAKE;
         op.qpn  = wake_qpn;
-        op.data = OP_DATA_W'(WAKE_FETCH);
+        op.data = OP_DATA_W'(wake_op_t'{error: wake_error, reason: WAKE_FETCH});
       end
       SRC_SLOT_WAKE: begin
         op.kind = OPK_WAKE;
@@ -633,6 +635,7 @@ module rcz_sq_sched
       .fetch_sched_wake_valid   (wake_valid),
       .sched_fetch_wake_ready   (wake_ready),
       .fetch_sched_wake_qpn     (wake_qpn),
+      .fetch_sched_wake_error   (wake_error),
       .fetch_sched_idle         (fetch_idle)
   );
 
@@ -653,6 +656,9 @@ module rcz_sq_sched
       .walk_sched_idle       (walk_idle)
   );
 
+  // Pass each progress event at s2 to the segmenter
+  assign progress_s2 = stage_s2_q.valid && stage_s2_q.slice && stage_s2_q.op.kind == OPK_PROGRESS;
+
   rcz_sq_emit #(
       .WQE_INFLIGHT(WQE_INFLIGHT)
   ) u_emit (
@@ -662,6 +668,8 @@ module rcz_sq_sched
       .modify_emit_fetch_valid     (emit_fetch_valid),
       .modify_emit_fetch_qpn       (stage_s2_q.op.qpn),
       .modify_emit_fetch_idx       (load.row.fetch_idx),
+      .sched_emit_progress_valid   (progress_s2),
+      .sched_emit_progress         (progress_t'(stage_s2_q.op.data[$bits(progress_t)-1:0])),
       .modify_emit_load_valid      (load_valid),
       .modify_emit_load            (load),
       .emit_modify_load_free       (load_free),

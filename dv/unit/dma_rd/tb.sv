@@ -141,6 +141,7 @@ module tb
   // Memory model state
   burst_t              pending              [       Ids] [$];
   bit                  id_busy              [       Ids];
+  int                  id_error_beats       [       Ids];
   bit                  r_holding;
   int                  r_current;
   longint              cycle;
@@ -156,6 +157,8 @@ module tb
   longint              error_beats_done;
   longint              error_beats_sent;
   longint              error_pulses;
+  longint              error_bursts_sent;
+  longint              multi_error_bursts;
   longint              r_stalls;
   longint              race_hits;
   longint              last_progress;
@@ -602,10 +605,16 @@ module tb
   task automatic take_read_beat();
     int id;
     id = int'(m_axi_rid);
-    if (m_axi_rresp[1]) error_beats_sent++;
+    if (m_axi_rresp[1]) begin
+      error_beats_sent++;
+      id_error_beats[id]++;
+      if (id_error_beats[id] == 1) error_bursts_sent++;
+      if (id_error_beats[id] == 2) multi_error_bursts++;
+    end
     read_beats_taken++;
     pending[id][0].sent++;
     if (pending[id][0].sent == pending[id][0].beats) begin
+      id_error_beats[id] = 0;
       void'(pending[id].pop_front());
       id_busy[id] = 1'b0;
       inflight--;
@@ -621,6 +630,7 @@ module tb
     for (int id = 0; id < Ids; id++) begin
       pending[id].delete();
       id_busy[id] = 1'b0;
+      id_error_beats[id] = 0;
     end
     for (int index = 0; index < 3; index++) payload_exp[index].delete();
     for (int index = 0; index < WqeClients; index++) wqe_exp[index].delete();
@@ -1035,6 +1045,89 @@ module tb
     drain("split wait");
   endtask
 
+  // A frame keeps one beat per cycle, as its ready count promised, when a second client starts
+  // to take beats beside it one or more cycles after the frame began
+  task automatic run_stream_priority(input int rounds);
+    int frame;
+    frame   = int'(RD_CLIENT_REQ_PAY);
+    traffic = TRAFFIC_SPLIT_WAIT;
+    for (int client = 0; client < Clients; client++) begin
+      generate_on[client]  = 1'b0;
+      consume_mode[client] = CONSUME_NEVER;
+    end
+    ar_ready_percent = 100;
+    r_gap_percent = 0;
+    r_switch_percent = 0;
+    latency_min = 20;
+    latency_max = 20;
+    error_divisor = 0;
+    repeat (SettleCycles) @(posedge clk);
+    for (int round = 0; round < rounds; round++) begin
+      int     other;
+      int     offset;
+      int     promised;
+      int     taken;
+      int     other_taken;
+      bit     gap;
+      longint start;
+      other = (round % 2 == 0) ? int'(RD_CLIENT_RETX_PAY) : int'(RD_CLIENT_RSP_PAY);
+      start = addressed_beats;
+
+      // Fill the frame's 4 KiB read and a shorter one of the second client
+      request_one(frame);
+      request_one(other);
+      wait_addressed(start + 64 + ((other == int'(RD_CLIENT_RETX_PAY)) ? 16 : 64), "stream fill");
+      check_ready_exact("stream fill");
+      promised = int'(ready_beats[0]);
+
+      // Run the frame and start the second consumer a few cycles later
+      offset = $urandom_range(1, 20);
+      consume_percent = $urandom_range(30, 90);
+      taken = 0;
+      other_taken = 0;
+      gap = 1'b0;
+      consume_mode[frame] = CONSUME_ALWAYS;
+      for (int step = 0; taken < promised && !gap; step++) begin
+        if (step == offset) begin
+          consume_mode[other] = (round % 2 == 0) ? CONSUME_ALWAYS : CONSUME_RANDOM;
+        end
+        @(negedge clk);
+        if (client_dma_rd_beat_ready[frame]) begin
+          if (dma_rd_client_beat_valid[frame]) begin
+            taken++;
+          end else begin
+            fail($sformatf(
+                 "frame shows no beat after %0d of %0d promised, client %0d took %0d",
+                 taken,
+                 promised,
+                 other,
+                 other_taken
+                 ));
+            gap = 1'b1;
+          end
+        end
+        if (client_dma_rd_beat_ready[other] && dma_rd_client_beat_valid[other]) other_taken++;
+      end
+      $display("[%0d] stream round %0d: frame took %0d of %0d, client %0d took %0d from step %0d",
+               cycle, round, taken, promised, other, other_taken, offset);
+      if (other_taken == 0) fail("second client took no beat beside the frame");
+
+      // Take the rest
+      for (int client = 0; client < Clients; client++) consume_mode[client] = CONSUME_ALWAYS;
+      start = cycle;
+      while (remaining_total() != 0) begin
+        @(negedge clk);
+        if (cycle - start > longint'(WatchdogCycles)) begin
+          fail("stream: payload beats not delivered");
+          $fatal(1, "hang");
+        end
+      end
+      for (int client = 0; client < Clients; client++) consume_mode[client] = CONSUME_NEVER;
+      repeat (SettleCycles) @(posedge clk);
+    end
+    drain("stream");
+  endtask
+
   real payload_rate;
   real share;
   real payload_rate_unaligned;
@@ -1050,6 +1143,8 @@ module tb
     error_beats_done = 0;
     error_beats_sent = 0;
     error_pulses = 0;
+    error_bursts_sent = 0;
+    multi_error_bursts = 0;
     r_stalls = 0;
     race_hits = 0;
     addressed_beats = 0;
@@ -1146,6 +1241,10 @@ module tb
     $display("[%0d] phase split wait: a read whose second burst waits for buffer space", cycle);
     run_split_wait();
 
+    // A second client taking beats beside a running frame
+    $display("[%0d] phase stream: a second client takes beats beside a running frame", cycle);
+    run_stream_priority(8);
+
     // 4 KiB reads on one payload client and shorter ones on another share the buffer
     $display("[%0d] phase share: 4 KiB and shorter payload reads on two clients", cycle);
     set_fixed_phase(TRAFFIC_SHARE);
@@ -1207,9 +1306,12 @@ module tb
     drain("WQE");
 
     // Totals
-    if (error_pulses != error_beats_sent) begin
-      fail($sformatf("%0d error pulses for %0d error beats", error_pulses, error_beats_sent));
+    // Expect one counter strobe per burst with any error beat
+    if (error_pulses != error_bursts_sent) begin
+      fail($sformatf(
+           "%0d error pulses for %0d bursts with error beats", error_pulses, error_bursts_sent));
     end
+    if (multi_error_bursts == 0) fail("no burst had two error beats");
     if (error_beats_sent == 0 || error_beats_done == 0) fail("no error response was exercised");
     if (r_stalls == 0) fail("the read data channel was never held");
     if (ready_max_seen != ReadyBeatsMax) fail("no ready count reached saturation");
@@ -1217,6 +1319,8 @@ module tb
     $display("beats delivered %0d/%0d/%0d/%0d/%0d, error beats sent %0d, delivered with error %0d",
              beats_done[0], beats_done[1], beats_done[2], beats_done[3], beats_done[4],
              error_beats_sent, error_beats_done);
+    $display("error bursts sent %0d, %0d with two or more error beats, %0d counter strobes",
+             error_bursts_sent, multi_error_bursts, error_pulses);
     $display("read data held for %0d cycles", r_stalls);
     $display("ready count promises followed over %0d client cycles, %0d exact checks",
              promise_checks, exact_checks);

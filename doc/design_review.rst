@@ -191,8 +191,8 @@ Second review
      - dv/unit/tx_build phase order_retx_rule (a retransmit waiting for its payload lets other
        frames pass and starts soon after the payload arrives). The rcz_tx_build checker asserts
        per-QP PSN order within a send epoch. The full ROB itself: top-level test retx_rob_full,
-       passes. A late re-sent payload beside another QP's new Write: retx_follower, fails
-       (known issue)
+       passes. A late re-sent payload beside another QP's new Write: retx_follower,
+       passes, and dv/unit/dma_rd phase stream
    * - 15
      - An ACK arrives late, after a timeout has already rewound the WQE. The tracker completes
        the WQE, its slot is freed and refilled by another QP's fetch, and the segmenter still

@@ -321,7 +321,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - QP A is rewound and the re-read of its first re-sent payload is 400 cycles late, QP B's
        new Write is rung after the NAK and must leave with its own payload, and no frame may
        abort because the host returns every beat
-     - fails at seeds 1 and 2 (known issue)
+     - passes
    * - late_ack_rewind
      - every response to a QP after the first is held until an ACK timeout has rewound into a
        64-packet Write, then released, and later Reads, Writes and Sends complete

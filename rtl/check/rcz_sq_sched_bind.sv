@@ -62,6 +62,8 @@ bind rcz_sq_sched rcz_sq_sched_chk #(
     .walk_valid                  (u_pool.walk_pool_valid),
     .walk_ready                  (u_pool.pool_walk_ready),
     .walk_state                  (u_pool.walk_state),
+    .walk_slot                   (u_walk.walk_pool_slot),
+    .walk_qpn                    (u_walk.qpn_q),
     .beat_done                   (u_pool.beat_done),
     .beat_state                  (u_pool.beat_state),
     .take_valid                  (take_valid),

@@ -68,6 +68,8 @@ module rcz_sq_sched_chk
     input logic                          walk_valid,
     input logic                          walk_ready,
     input slot_state_e                   walk_state,
+    input slot_t                         walk_slot,
+    input qpn_t                          walk_qpn,
     input logic                          beat_done,
     input slot_state_e                   beat_state,
     input logic                          take_valid,
@@ -283,6 +285,12 @@ module rcz_sq_sched_chk
   walk_state_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     walk_valid && walk_ready |-> walk_state == SLOT_FILLED || walk_state == SLOT_FETCHING);
+
+  // A walk frees only slots of its own QP's chain
+  walk_owner_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    walk_valid && walk_ready |-> owner_q[walk_slot] == walk_qpn)
+  else $error("QP %0d freed slot %0d owned by QP %0d", walk_qpn, walk_slot, owner_q[walk_slot]);
 
   beat_state_a :
   assert property (@(posedge clk) disable iff (!rst_n)

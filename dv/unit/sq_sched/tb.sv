@@ -225,6 +225,7 @@ module tb
   bit sink_hold;
   bit ack_hold;
   int acks_allowed;
+  int ack_hold_qpn;
   bit rewind_hold;
 
   // A QP moved to ERR or RST sends nothing current from quiet_from on
@@ -912,6 +913,25 @@ module tb
     return floor_psn;
   endfunction
 
+  // Fail a host read of an SQ entry whose newest WQE has already completed
+  task automatic check_sq_read(input logic [63:0] addr, input int length);
+    int qpn;
+    int size;
+    qpn = int'(addr[24+:QPN_W]);
+    if (qpn >= NUM_QP || !qp_live[qpn] || reopening[qpn]) return;
+    size = 1 << qp_log_size[qpn];
+    for (int line = 0; line < length / 128; line++) begin
+      int position;
+      int idx;
+      position = int'(((longint'(addr) + longint'(line) * 128 - qp_sq_base[qpn]) >> 7) % size);
+      if (posted[qpn] <= position) continue;
+      idx = position + ((posted[qpn] - 1 - position) / size) * size;
+      if (comp_status.exists(key(qpn, idx))) begin
+        fail($sformatf("QP %0d SQ entry of WQE %0d read after its completion", qpn, idx));
+      end
+    end
+  endtask
+
   // Find the WQE and packet offset holding psn, searching from the oldest incomplete WQE
   task automatic locate(input int qpn, input int psn, output int idx, output int offset,
                         output bit found);
@@ -1334,10 +1354,26 @@ module tb
       while (link_queue.size() != 0 && link_queue[0].due <= cycle) begin
         peer_packet(link_queue.pop_front());
       end
-      while (ack_queue.size() != 0 && ack_queue[0].due <= cycle && (!ack_hold || acks_allowed > 0))
-      begin
-        if (ack_hold) acks_allowed--;
-        tracker_ack(ack_queue.pop_front());
+      if (ack_hold_qpn >= 0) begin
+        // Hold back one QP's acknowledgements only
+        for (int index = 0; index < ack_queue.size(); index++) begin
+          ack_t ack;
+          ack = ack_queue[index];
+          if (ack.due > cycle) break;
+          if (ack.qpn == ack_hold_qpn) begin
+            if (acks_allowed == 0) continue;
+            acks_allowed--;
+          end
+          ack_queue.delete(index);
+          index--;
+          tracker_ack(ack);
+        end
+      end else begin
+        while (ack_queue.size() != 0 && ack_queue[0].due <= cycle && (!ack_hold || acks_allowed > 0))
+        begin
+          if (ack_hold) acks_allowed--;
+          tracker_ack(ack_queue.pop_front());
+        end
       end
       tracker_timers();
       tracker_flush();
@@ -1358,6 +1394,8 @@ module tb
         p.gen = gen_t'(qp_gen[qpn]);
         p.oldest_unacked_psn = wire_psn_t'(una[qpn]);
         p.oldest_incomplete = wqe_idx_t'(completed[qpn]);
+        p.oldest_packet_offset = (ring[qpn].size() != 0) ?
+            24'(pdiff(una[qpn], ring[qpn][0].first_psn)) : '0;
         p.completed_reads = 7'(progress_reads[qpn]);
         p.lsn = msn_t'(lsn[qpn]);
         p.rnr_wait = rnr_wait[qpn];
@@ -1417,6 +1455,7 @@ module tb
         r.error_from = -1;
         r.due = cycle + $urandom_range(wqe_latency_min, wqe_latency_max);
         qp_wqe_reads[int'(sched_dma_wqe_req.addr[24+:QPN_W])]++;
+        check_sq_read(sched_dma_wqe_req.addr, int'(sched_dma_wqe_req.length));
         if (sched_dma_wqe_req.addr[6:0] != 7'd0 || sched_dma_wqe_req.length == '0 ||
             sched_dma_wqe_req.length > 13'd2048 || sched_dma_wqe_req.length[6:0] != 7'd0) begin
           fail($sformatf("bad WQE read %0h/%0d", sched_dma_wqe_req.addr, sched_dma_wqe_req.length));
@@ -1551,6 +1590,7 @@ module tb
     sink_hold = 1'b0;
     ack_hold = 1'b0;
     acks_allowed = 0;
+    ack_hold_qpn = -1;
     rewind_hold = 1'b0;
   endtask
 
@@ -2298,6 +2338,75 @@ module tb
     finish_phase(name);
   endtask
 
+  // A timeout rewind of WQE k and a late ACK that completes k cross: the ACK's progress frees
+  // k's slot and another QP refills it before the held rewind is taken. The rewind must free
+  // only the QP's own slots and must not fetch k again.
+  task automatic phase_late_complete(input string name);
+    int qpns[$];
+    int qpn;
+    int other;
+    int rewind_psn;
+    int unbound;
+    int first_packets;
+    longint start;
+    longint other_reads;
+    phase_name = name;
+    default_knobs();
+    reset_all();
+    pick_qpns(2, qpns);
+    qpn   = qpns[0];
+    other = qpns[1];
+    open_qp(qpn, 3, 4, 8);
+    open_qp(other, 3, 4, 8);
+    ack_hold_qpn = qpn;
+    acks_allowed = 0;
+    for (int k = 0; k < 4; k++) post_wqe(qpn, int'(WQE_OP_WRITE), 3 * 1024, 1'b0, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    first_packets = wqes[key(qpn, 0)].packets;
+
+    // Wait for both WQEs in flight and the ACKs of the first one held back
+    start = cycle;
+    while ((ring[qpn].size() < 2 || !ring[qpn][1].bound || hi_psn[qpn] == ring[qpn][1].first_psn ||
+            ack_queue.size() < first_packets) && cycle - start < 20000) begin
+      @(posedge clk);
+    end
+    if (ring[qpn].size() < 2) fail("fewer than two WQEs in flight before the rewind");
+
+    // Time out at WQE k's first PSN and hold the rewind while k completes
+    rewind_hold = 1'b1;
+    rewind_psn  = una[qpn];
+    rewind_to(qpn, rewind_psn, REWIND_TIMEOUT);
+    acks_allowed = first_packets;
+    start = cycle;
+    while ((completed[qpn] == 0 || progress_queue.size() != 0) && cycle - start < 5000) begin
+      @(posedge clk);
+    end
+    if (completed[qpn] == 0) fail("the late ACK did not complete the rewind's WQE");
+
+    // Another QP fetches into the freed slot meanwhile
+    other_reads = qp_wqe_reads[other];
+    fork
+      post_and_ring(qpns[1:1], 60, 8, 1);
+    join_none
+    start = cycle;
+    while (qp_wqe_reads[other] == other_reads && cycle - start < 5000) @(posedge clk);
+    repeat (30) @(posedge clk);
+    rewind_hold = 1'b0;
+
+    // Every entry left in the ring must be bound again
+    repeat (3000) @(posedge clk);
+    unbound = 0;
+    foreach (ring[qpn][index]) if (!ring[qpn][index].bound) unbound++;
+    $display("[%0d] %s: rewind to %0h after WQE 0 completed, una %0h, %0d of %0d entries unbound",
+             cycle, name, rewind_psn, una_sent[qpn], unbound, ring[qpn].size());
+    if (unbound != 0)
+      fail($sformatf("QP %0d keeps %0d entries unbound after the rewind", qpn, unbound));
+    acks_allowed = 1 << 20;
+    wait fork;
+    drain(400000);
+    finish_phase(name);
+  endtask
+
   // Modify to RST in mid-traffic, then the QP starts afresh
   task automatic phase_row_reset(input string name);
     int qpns[$];
@@ -2739,6 +2848,7 @@ module tb
       phase_late_release("late_release_in_wqe", 1);
       phase_late_release("late_release_past_wqe", 6);
     end
+    if (only == "all" || only == "late_complete") phase_late_complete("late_complete");
     if (only == "all" || only == "reset") phase_reset("unit_reset");
     if (only == "all" || only == "latency") phase_latency("latency_one_qp");
     if (only == "all" || only == "perf") begin

@@ -72,6 +72,8 @@ module rcz_sq_modify
   logic load_rewind;
   gen_t flushed_gen;
   logic rewind_applies;
+  logic rewind_passed;
+  wqe_idx_t rewind_base;
 
   sq_row_t row;
   row_walk_t rw;
@@ -99,12 +101,15 @@ module rcz_sq_modify
   assign flushed_gen = gen_t'(mod_op.data[GEN_W-1:0]);
 
   // Take a rewind that progress overtook only for its release, because the tracker has unbound
-  // its entries. The segmenter then skips what is acknowledged.
-  assign rewind_applies = !psn_lt(
-      psn_t'(rewind.psn), mod_row.una
-  ) || (rewind.release_slots && epoch_current(
+  // its entries
+  assign rewind_passed = psn_lt(psn_t'(rewind.psn), mod_row.una);
+  assign rewind_applies = !rewind_passed || (rewind.release_slots && epoch_current(
       rewind.bind_epoch, mod_row.bind_epoch
   ));
+
+  // Restart an overtaken release at the oldest unacknowledged PSN. Its own WQE may have
+  // completed and given back its slot, so it must not be fetched again.
+  assign rewind_base = rewind_passed ? mod_row.oldest_incomplete : rewind.wqe_idx;
 
   // The slot passed last, whose link leads to the send slot
   assign modify_pool_link_lookup = wb.prev_slot;
@@ -206,6 +211,7 @@ module rcz_sq_modify
               row.next_psn = psn_t'(qpc_sched_cfg.attr.sq_psn);
               row.psn_high = psn_t'(qpc_sched_cfg.attr.sq_psn);
               row.una = psn_t'(qpc_sched_cfg.attr.sq_psn);
+              row.una_offset = '0;
               row.started_end = '0;
               row.ssn = msn_t'(1);
               row.reads_started = '0;
@@ -275,6 +281,7 @@ module rcz_sq_modify
           end else begin
             mod_write = 1'b1;
             row.una = psn_t'(progress.oldest_unacked_psn);
+            row.una_offset = psn_t'(progress.oldest_packet_offset);
             row.oldest_incomplete = progress.oldest_incomplete;
             row.reads_completed = row.reads_completed + reads_t'(progress.completed_reads);
             row.lsn = progress.lsn;
@@ -323,7 +330,7 @@ module rcz_sq_modify
             // The tracker asks for a release on a timeout or RNR rewind and on one into a WQE
             // it has not bound again; the WQEs from there on are fetched anew
             if (rewind.release_slots) begin
-              rw = release_chain(row, mod_op.qpn, rewind.wqe_idx);
+              rw = release_chain(row, mod_op.qpn, rewind_base);
               row = rw.row;
               walk_first = rw.job;
               if (idx_before(
@@ -334,14 +341,20 @@ module rcz_sq_modify
                 row.rebind_end = row.started_end;
               end
               row.rebind_valid = 1'b1;
-              row.rebind_next  = rewind.wqe_idx;
+              row.rebind_next  = rewind_base;
             end else begin
               row.send_slot = rewind.slot;
               row.send_slot_valid = 1'b1;
             end
-            row.send_wqe = rewind.wqe_idx;
-            row.send_offset = psn_t'(rewind.packet_offset);
-            row.next_psn = psn_t'(rewind.psn);
+            if (rewind_passed) begin
+              row.send_wqe = mod_row.oldest_incomplete;
+              row.send_offset = mod_row.una_offset;
+              row.next_psn = mod_row.una;
+            end else begin
+              row.send_wqe = rewind.wqe_idx;
+              row.send_offset = psn_t'(rewind.packet_offset);
+              row.next_psn = psn_t'(rewind.psn);
+            end
             row.park = PARK_NONE;
             if (rewind.reason == REWIND_RNR) begin
               row.rnr_wait = 1'b0;

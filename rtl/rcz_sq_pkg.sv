@@ -84,6 +84,7 @@ package rcz_sq_pkg;
     wqe_idx_t rebind_next;
     wqe_idx_t rebind_end;
     psn_t una;
+    psn_t una_offset;
     wqe_idx_t oldest_incomplete;
     reads_t reads_completed;
     msn_t lsn;

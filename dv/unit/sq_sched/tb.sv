@@ -278,6 +278,8 @@ module tb
   int flushed_queue[$];
   int una_sent[NUM_QP];
   int oi_sent[NUM_QP];
+  int told_end[NUM_QP];
+  longint told_complete[longint];
   int lsn_sent[NUM_QP];
   int reads_done_sent[NUM_QP];
   int reads_started[NUM_QP];
@@ -330,6 +332,7 @@ module tb
   longint refused_strobes;
   longint err_events_seen;
   longint qp_descs[NUM_QP];
+  longint qp_current[NUM_QP];
   longint qp_wqe_reads[NUM_QP];
   int expected_events;
   qp_err_t err_reports[$];
@@ -484,6 +487,7 @@ module tb
     progress_reads[qpn] = 0;
     una_sent[qpn] = qp_sq_psn[qpn];
     oi_sent[qpn] = 0;
+    told_end[qpn] = 0;
     lsn_sent[qpn] = 0;
     reads_done_sent[qpn] = 0;
     reads_started[qpn] = 0;
@@ -913,7 +917,9 @@ module tb
     return floor_psn;
   endfunction
 
-  // Fail a host read of an SQ entry whose newest WQE has already completed
+  // Fail a host read of an SQ entry whose newest WQE completed, once the scheduler has known it
+  // for ReadGrace cycles. A fetch issued before the progress arrived may still leave its queue.
+  localparam int ReadGrace = 32;
   task automatic check_sq_read(input logic [63:0] addr, input int length);
     int qpn;
     int size;
@@ -926,8 +932,19 @@ module tb
       position = int'(((longint'(addr) + longint'(line) * 128 - qp_sq_base[qpn]) >> 7) % size);
       if (posted[qpn] <= position) continue;
       idx = position + ((posted[qpn] - 1 - position) / size) * size;
-      if (comp_status.exists(key(qpn, idx))) begin
-        fail($sformatf("QP %0d SQ entry of WQE %0d read after its completion", qpn, idx));
+      if (told_complete.exists(
+              key(qpn, idx)
+          ) && cycle - told_complete[key(
+              qpn, idx
+          )] > ReadGrace) begin
+        fail($sformatf(
+             "QP %0d SQ entry of WQE %0d read %0d cycles after its completion",
+             qpn,
+             idx,
+             cycle - told_complete[key(
+                 qpn, idx
+             )]
+             ));
       end
     end
   endtask
@@ -981,6 +998,7 @@ module tb
            "QP %0d PSN %0h sent with the current epoch in state %0d", qpn, psn, qp_state[qpn]));
     end
     packets_sent++;
+    qp_current[qpn]++;
     if (int'(desc.gen) != qp_gen[qpn]) begin
       fail($sformatf(
            "QP %0d PSN %0h sent with generation %0d, expected %0d", qpn, psn, desc.gen, qp_gen[qpn]
@@ -1293,6 +1311,10 @@ module tb
         end
         una_sent[qpn] = int'(retx_sched_progress.oldest_unacked_psn);
         oi_sent[qpn]  = int'(retx_sched_progress.oldest_incomplete);
+        while ((told_end[qpn] & 16'hFFFF) != oi_sent[qpn] && told_end[qpn] < next_start[qpn]) begin
+          told_complete[key(qpn, told_end[qpn])] = cycle;
+          told_end[qpn]++;
+        end
         lsn_sent[qpn] = int'(retx_sched_progress.lsn);
         reads_done_sent[qpn] += int'(retx_sched_progress.completed_reads);
       end
@@ -2390,7 +2412,7 @@ module tb
     join_none
     start = cycle;
     while (qp_wqe_reads[other] == other_reads && cycle - start < 5000) @(posedge clk);
-    repeat (30) @(posedge clk);
+    repeat (200) @(posedge clk);
     rewind_hold = 1'b0;
 
     // Every entry left in the ring must be bound again
@@ -2401,6 +2423,79 @@ module tb
              cycle, name, rewind_psn, una_sent[qpn], unbound, ring[qpn].size());
     if (unbound != 0)
       fail($sformatf("QP %0d keeps %0d entries unbound after the rewind", qpn, unbound));
+    acks_allowed = 1 << 20;
+    wait fork;
+    drain(400000);
+    finish_phase(name);
+  endtask
+
+  // A delayed RNR NAK at the PSN a held timeout rewind names: the RNR entry's progress, with a
+  // newer bind epoch, reaches the scheduler first. The QP must send nothing until the rewind
+  // after the RNR timer.
+  task automatic phase_rnr_overtake(input string name);
+    int qpns[$];
+    int qpn;
+    int rewind_psn;
+    longint sent_before;
+    longint stale_before;
+    longint start;
+    ack_t nak;
+    phase_name = name;
+    default_knobs();
+    rnr_wait_cycles = 1500;
+    reset_all();
+    pick_qpns(2, qpns);
+    qpn = qpns[0];
+    open_qp(qpn, 3, 4, 8);
+    open_qp(qpns[1], 3, 4, 8);
+    // The first ACK brings the LSN that lets the later Sends start
+    ack_hold_qpn = qpn;
+    acks_allowed = 1;
+    for (int k = 0; k < 6; k++) post_wqe(qpn, int'(WQE_OP_SEND), 64, 1'b0, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    fork
+      post_and_ring(qpns[1:1], 80, 8, 1);
+    join_none
+
+    // Wait for the Sends in flight with their ACKs held back
+    start = cycle;
+    while ((ring[qpn].size() < 3 || !ring[qpn][0].bound) && cycle - start < 20000) @(posedge clk);
+    if (ring[qpn].size() < 3) fail("fewer than three Sends in flight before the timeout");
+
+    // Time out at the oldest PSN and hold the rewind
+    rewind_hold = 1'b1;
+    rewind_psn  = una[qpn];
+    rewind_to(qpn, rewind_psn, REWIND_TIMEOUT);
+    repeat (3) @(posedge clk);
+
+    // The peer's RNR NAK for the same PSN arrives late and enters RNR wait
+    nak.qpn = qpn;
+    nak.gen = qp_gen[qpn];
+    nak.kind = AckRnrNak;
+    nak.psn = rewind_psn;
+    nak.msn = peer_msn[qpn];
+    nak.credits = peer_credits[qpn];
+    nak.due = cycle;
+    tracker_ack(nak);
+    if (!rnr_wait[qpn]) fail("the RNR NAK did not enter RNR wait");
+    start = cycle;
+    while (progress_pending[qpn] && cycle - start < 2000) @(posedge clk);
+    repeat (10) @(posedge clk);
+
+    // Now the old rewind; nothing of the QP may go out until the RNR timer
+    sent_before  = qp_current[qpn];
+    stale_before = stale_strobes;
+    rewind_hold  = 1'b0;
+    while (rnr_wait[qpn]) @(posedge clk);
+    $display("[%0d] %s: %0d packets of QP %0d in RNR wait after the old rewind, %0d stale events",
+             cycle, name, qp_current[qpn] - sent_before, qpn, stale_strobes - stale_before);
+    if (qp_current[qpn] != sent_before) begin
+      fail($sformatf(
+           "QP %0d sent %0d packets in RNR wait after an overtaken timeout rewind",
+           qpn,
+           qp_current[qpn] - sent_before
+           ));
+    end
     acks_allowed = 1 << 20;
     wait fork;
     drain(400000);
@@ -2849,6 +2944,7 @@ module tb
       phase_late_release("late_release_past_wqe", 6);
     end
     if (only == "all" || only == "late_complete") phase_late_complete("late_complete");
+    if (only == "all" || only == "rnr_overtake") phase_rnr_overtake("rnr_overtake");
     if (only == "all" || only == "reset") phase_reset("unit_reset");
     if (only == "all" || only == "latency") phase_latency("latency_one_qp");
     if (only == "all" || only == "perf") begin

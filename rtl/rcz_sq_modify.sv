@@ -301,7 +301,11 @@ module rcz_sq_modify
               modify_emit_abort_valid = 1'b1;
             end
             row.rnr_wait = progress.rnr_wait;
-            rw = free_completed(row, mod_op.qpn);
+            if (!sched_modify_in_emitter && skip_due(row)) begin
+              rw = skip_completed(row, mod_op.qpn);
+            end else begin
+              rw = free_completed(row, mod_op.qpn);
+            end
             row = rw.row;
             walk_second = rw.job;
             if (wakes(row, pool_modify_lookup_state, WQE_INFLIGHT)) begin
@@ -390,6 +394,8 @@ module rcz_sq_modify
             row.slot_wait = 1'b0;
             if (batch != '0 && may_send(
                     row
+                ) && !skip_due(
+                    row
                 ) && (!sched_modify_in_emitter || row.send_slot_valid)) begin
               fetch_go = 1'b1;
               row = with_chain(row, chain);
@@ -430,7 +436,11 @@ module rcz_sq_modify
             row.walk_busy = 1'b1;
             row.release_pending = 1'b0;
           end else begin
-            rw = free_completed(row, mod_op.qpn);
+            if (!sched_modify_in_emitter && skip_due(row)) begin
+              rw = skip_completed(row, mod_op.qpn);
+            end else begin
+              rw = free_completed(row, mod_op.qpn);
+            end
             row = rw.row;
             walk_first = rw.job;
           end
@@ -449,9 +459,15 @@ module rcz_sq_modify
           end else if (sched_modify_cfg_waiting ||
                        (sched_modify_in_emitter && !row.send_slot_valid)) begin
             modify_active_push = 1'b1;
+          end else if (!sched_modify_in_emitter && skip_due(row)) begin
+            // Skip what completed before fetching, and visit again
+            rw = skip_completed(row, mod_op.qpn);
+            row = rw.row;
+            walk_first = rw.job;
+            modify_active_push = 1'b1;
           end else begin
             // Fetch the next batch into the prefetch ring's slots
-            if (batch != '0) begin
+            if (batch != '0 && !skip_due(row)) begin
               fetch_go = 1'b1;
               row = with_chain(row, chain);
             end
@@ -583,7 +599,11 @@ module rcz_sq_modify
                 end
               end
             end
-            rw = free_completed(row, mod_op.qpn);
+            if (!sched_modify_in_emitter && !walk_second.valid && skip_due(row)) begin
+              rw = skip_completed(row, mod_op.qpn);
+            end else begin
+              rw = free_completed(row, mod_op.qpn);
+            end
             row = rw.row;
             walk_first = rw.job;
           end

@@ -400,6 +400,23 @@ package rcz_sq_pkg;
     return result;
   endfunction
 
+  // Progress passed the fetch index, which only a release leaves behind: the WQEs up to the
+  // oldest incomplete one completed and their SQ entries must not be read again
+  function automatic logic skip_due(input sq_row_t r);
+    return (r.state == QPS_RTS || r.state == QPS_SQD) && !r.release_pending &&
+        idx_before(r.fetch_idx, r.oldest_incomplete);
+  endfunction
+
+  // Give back the completed chain and resume at the oldest unacknowledged PSN
+  function automatic row_walk_t skip_completed(input sq_row_t r, input qpn_t qpn);
+    row_walk_t result;
+    result = release_chain(r, qpn, r.oldest_incomplete);
+    result.row.send_wqe = r.oldest_incomplete;
+    result.row.send_offset = r.una_offset;
+    result.row.next_psn = r.una;
+    return result;
+  endfunction
+
   // Free the completed WQEs behind the send position, oldest first
   function automatic row_walk_t free_completed(input sq_row_t r, input qpn_t qpn);
     row_walk_t result;

@@ -95,6 +95,48 @@ module rcz_retx_chk
     end
   end
 
+  // Bind epoch of each QP as the tracker last wrote it
+  localparam int EpochLagMax = 8;
+  epoch_t epoch_seen_q[2**QPN_W];
+  gen_t epoch_gen_q[2**QPN_W];
+  logic [2**QPN_W-1:0] epoch_known_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_known_q <= '0;
+    end else if (result_valid_s4) begin
+      epoch_known_q[result_s4.qpn] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_valid_s4) begin
+      epoch_seen_q[result_s4.qpn] <= result_s4.bind_epoch;
+      epoch_gen_q[result_s4.qpn]  <= result_s4.gen;
+    end
+  end
+
+  // A waiting start trails the tracker by fewer than half the bind epoch range, so a stale
+  // one can never look current after the 4-bit epoch wraps. The ops still in the pipeline
+  // add at most three releases.
+  start_epoch_lag_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_valid && epoch_known_q[start.qpn] && start.gen == epoch_gen_q[start.qpn] |->
+      epoch_t'(epoch_seen_q[start.qpn] - start.bind_epoch) < epoch_t'(EpochLagMax))
+  else
+    $error(
+        "QP %0d start of bind epoch %0d waits at tracker epoch %0d",
+        $sampled(
+            start.qpn
+        ),
+        $sampled(
+            start.bind_epoch
+        ),
+        $sampled(
+            epoch_seen_q[start.qpn]
+        )
+    );
+
   // Producer rules on the inputs
   cfg_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)

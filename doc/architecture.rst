@@ -191,8 +191,8 @@ attributes its owner needs. A datapath operation is then one row read and one ro
      - 1,170 bits at WQE_INFLIGHT 16
    * - timer table
      - rcz_retx
-     - NUM_QP entries per 1,024 cycles plus updates
-     - 36 bits per QP
+     - NUM_QP entries per 512 cycles at most, plus updates
+     - 42 bits per QP
    * - responder slice
      - rcz_resp
      - 0.5 op per cycle
@@ -467,12 +467,30 @@ epoch and takes only rebinds of the current bind epoch. A start or rebind that t
 sent before it saw a release carries slots given back since, so its entries stay unbound until
 the rebinds of the new epoch arrive. The check does not depend on which WQE a rebind names, so
 a WQE completed by a late ACK after the rewind, or a second timeout while a rebind is on its
-way, leaves no entry waiting.
+way, leaves no entry waiting. A timeout or sequence rewind that reaches the scheduler after a
+later RNR entry moves the send epoch and the send position but leaves the RNR wait in place.
+Only the rewind after the RNR timer ends it, so the QP sends nothing until then.
 
 A rewind whose PSN tracker progress has already passed changes only the scheduler's bind epoch,
 unless it asks for a release of the current bind epoch. Such a rewind is applied in full, because
-the tracker has already unbound its entries. The chain is released and fetched again, and the
-segmenter skips the acknowledged packets and rebinds every WQE it reaches.
+the tracker has already unbound its entries, but from the oldest incomplete WQE at the packet
+offset of the oldest unacknowledged PSN (both from the last progress), never from the WQE it
+names. That WQE may have completed, had its slot freed and refilled by another QP, and had its
+CQE written. The release walk always starts at the head of the QP's own chain, and the bound
+checker asserts that a walk frees only slots of its own QP.
+
+Progress can also pass the fetch index after a release was applied, when ACKs that were already
+on their way complete WQEs the scheduler has not fetched again yet. The next progress, walk
+report, write-back or visit of the QP then gives back what is left of the chain and moves the
+fetch index and the send position to the oldest incomplete WQE and the oldest unacknowledged
+PSN, so the SQ entry of a completed WQE is never read again.
+
+Starts and rebinds are matched to the 4-bit bind epoch by equality, so a start that waits while
+16 releases of its QP pass it would look current again. Each release after the first needs a
+new NAK or a timer expiry of the QP, and a NAK at a new PSN needs re-sent packets that the
+scheduler sends only after it took the previous release, while a waiting start reaches the
+tracker within a few ops. The tracker's bound checker asserts that a start at the tracker's port
+trails its QP's bind epoch by fewer than 8 releases.
 
 Segmenter
 ~~~~~~~~~
@@ -1214,7 +1232,8 @@ The figures below were recomputed from the rates above. All are measured at the 
        started events included
    * - timer scan
      - every QP each 1,024 cycles
-     - NUM_QP / 1,024 entries per cycle (4 at 4,096 QPs) on half of the read port
+     - one row every other cycle on half of the read port, which is NUM_QP / 512 entries per
+       cycle from 1,024 QPs up (8 at 4,096 QPs) and a pass of at most 512 cycles
    * - clock
      - 400 MHz in ASAP7
      - A 32-bit add takes about 1.1 ns of the 2.5 ns period. Byte rotators, the 512-bit CRC, the

@@ -335,3 +335,59 @@ of the eight were faults and were fixed. The others were already handled, and th
        progress. The segmenter skips the acknowledged packets and rebinds the WQEs it reaches.
      - dv/unit/sq_sched phase late_release (the rewind is held while one ACK passes its PSN,
        and every entry left in the tracker model's ring is bound again without a timeout)
+
+Second review of the scheduler and tracker as built
+---------------------------------------------------
+
+A second review of the same units, with only the requirements and "Rochlitz-RDMA architecture",
+reported four cases. Each got a directed unit test or a check. One was a fault and was fixed, one
+was already handled, one is bounded by an assertion and one was a document error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A timeout rewind of a 3-packet Write k is held while a late ACK completes k. Progress
+       frees k's slot, another QP refills it and k's CQE is written. The release, applied in
+       full behind progress, fetched SQ entry k again and sent a rebind of the completed WQE.
+       Progress that passed the fetch index after a release also let later visits read the
+       entries of completed WQEs.
+     - high
+     - A release behind progress restarts at the oldest incomplete WQE and the packet offset of
+       the oldest unacknowledged PSN. Once progress passes the fetch index, the QP gives back
+       what is left of its chain and skips the completed WQEs. The release walk already started
+       at the QP's own chain head, and the bound checker now asserts that a walk frees only
+       slots of its own QP.
+     - dv/unit/sq_sched phase late_complete (another QP fetches while the rewind is held), and
+       in every phase the host model fails a read of an SQ entry whose WQE the scheduler has
+       known complete for more than 32 cycles
+   * - 2
+     - A timeout rewind at a Send Only is held, and the peer's late RNR NAK for the same PSN
+       enters RNR wait, whose progress (a newer bind epoch) reaches the scheduler first.
+     - none
+     - No fault. The overtaken rewind frees nothing more, and only a rewind after the RNR timer
+       lifts the RNR wait, so the QP sends nothing until then.
+     - dv/unit/sq_sched phase rnr_overtake (no current request descriptor between the RNR entry
+       and the RNR timer)
+   * - 3
+     - A start stamped with bind epoch e waits while 16 releases of its QP bring the 4-bit
+       epoch back to e, then binds slots given back since.
+     - low
+     - Not widened. Each release after the first needs a new NAK or timer expiry, and a NAK at
+       a new PSN needs packets re-sent after the scheduler took the previous release. The
+       tracker's bound checker asserts that a start at its port trails the QP's bind epoch by
+       fewer than 8 releases.
+     - assertion start_epoch_lag_a in every unit and top-level run
+   * - 4
+     - The timer budget lines gave NUM_QP / 1,024 entries per cycle and 36 bits per entry.
+     - low
+     - The scan reads one row every other cycle, NUM_QP / 512 entries per cycle from 1,024 QPs
+       up, and an entry holds 42 bits. The architecture's tables were corrected. The interface
+       specification already gave two checks per tick.
+     - document change

@@ -165,10 +165,11 @@ output.
      - doorbells on 1 to 256 QPs, every limit, credits, drops with RNR waits and timeouts, SQD,
        ERR flush and slot release in ERR, bad WQEs and host read errors, refused doorbells and
        RTS after them, a doorbell in mid-visit, stale rewinds, starts and rebinds of an old bind
-       epoch, a releasing rewind that progress overtook, row reset, reset in mid-traffic,
+       epoch, a releasing rewind that progress overtook, also after a late ACK completed its
+       WQE, a timeout rewind overtaken by an RNR entry, row reset, reset in mid-traffic,
        latency and rate phases
-     - independent segmentation of each WQE, a tracker and peer model in the testbench, rate and
-       latency targets
+     - independent segmentation of each WQE, a tracker and peer model in the testbench, no read
+       of the SQ entry of a completed WQE, rate and latency targets
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_qpc, rcz_csr (dv/unit/qpc)
      - every register, doorbells, every command and transition, SQD drain, flush wait on the
@@ -421,7 +422,8 @@ the whole design.
      - exists
    * - rcz_retx_chk
      - producer rules, sweep, handshakes, failed completions without opcode or length, op
-       record aligned with both slices, exactly one disposition per response, ring invariants
+       record aligned with both slices, exactly one disposition per response, ring invariants,
+       a waiting start fewer than 8 releases behind its QP's bind epoch
      - exists
    * - rcz_rresp_chk
      - handshakes, reads within what the read DMA takes, no job past the fence before its
@@ -430,7 +432,8 @@ the whole design.
    * - rcz_sq_sched_chk
      - handshakes, sweep, whole-WQE reads, payload reads within one packet, each QP once on
        its lists, one free per slot allocation, at most 128 unstarted WQEs per QP, slot states
-       on walks and fetch returns, the segmenter sending only from FILLED slots of its QP
+       on walks and fetch returns, walks freeing only slots of their own QP, the segmenter
+       sending only from FILLED slots of its QP
      - exists
    * - rcz_cq_chk
      - held completions, row reset only with no CQE on its way, slice latency, CQE writes

@@ -339,6 +339,13 @@ package rcz_sq_pkg;
     return (r.send_wqe != r.pi) || (r.send_offset != '0);
   endfunction
 
+  // Progress passed the fetch index, which only a release leaves behind: the WQEs up to the
+  // oldest incomplete one completed and their SQ entries must not be read again
+  function automatic logic skip_due(input sq_row_t r);
+    return (r.state == QPS_RTS || r.state == QPS_SQD) && !r.release_pending &&
+        idx_before(r.fetch_idx, r.oldest_incomplete);
+  endfunction
+
   // The limit a parked QP waits for still holds
   function automatic logic park_holds(input sq_row_t r, input slot_state_e send_state,
                                       input int inflight);
@@ -398,13 +405,6 @@ package rcz_sq_pkg;
     result.row.head_known = 1'b1;
     result.row.send_slot_valid = 1'b0;
     return result;
-  endfunction
-
-  // Progress passed the fetch index, which only a release leaves behind: the WQEs up to the
-  // oldest incomplete one completed and their SQ entries must not be read again
-  function automatic logic skip_due(input sq_row_t r);
-    return (r.state == QPS_RTS || r.state == QPS_SQD) && !r.release_pending &&
-        idx_before(r.fetch_idx, r.oldest_incomplete);
   endfunction
 
   // Give back the completed chain and resume at the oldest unacknowledged PSN

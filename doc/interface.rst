@@ -2692,7 +2692,10 @@ rewind that have not left are discarded and counted in ``TX_STALE_DROPS``.
 
 After an ACK timeout or an RNR wait, the WQEs from the rewind PSN onward are read again from
 the host SQ, with their SSNs and PSNs unchanged. A Read response that arrives for a Read
-whose WQE is being read again is dropped, and the re-sent Read Request brings it again.
+whose WQE is being read again is dropped, and the re-sent Read Request brings it again. A WQE
+that an ACK completes before it is read again is not read again, and sending resumes at the
+oldest unacknowledged PSN. A read already issued when the completion reaches the requester
+still returns, but no packet is sent from it.
 
 RNR wait
 ~~~~~~~~

@@ -226,6 +226,7 @@ module tb
   bit sink_hold;
   bit ack_hold;
   int acks_allowed;
+  int ack_hold_qpn;
   bit rewind_hold;
 
   // A QP moved to ERR or RST sends nothing current from quiet_from on
@@ -280,6 +281,8 @@ module tb
   int flushed_queue[$];
   int una_sent[NUM_QP];
   int oi_sent[NUM_QP];
+  int told_end[NUM_QP];
+  longint told_complete[longint];
   int lsn_sent[NUM_QP];
   int reads_done_sent[NUM_QP];
   int reads_started[NUM_QP];
@@ -332,6 +335,7 @@ module tb
   longint refused_strobes;
   longint err_events_seen;
   longint qp_descs[NUM_QP];
+  longint qp_current[NUM_QP];
   longint qp_wqe_reads[NUM_QP];
   int expected_events;
   qp_err_t err_reports[$];
@@ -486,6 +490,7 @@ module tb
     progress_reads[qpn] = 0;
     una_sent[qpn] = qp_sq_psn[qpn];
     oi_sent[qpn] = 0;
+    told_end[qpn] = 0;
     lsn_sent[qpn] = 0;
     reads_done_sent[qpn] = 0;
     reads_started[qpn] = 0;
@@ -916,6 +921,38 @@ module tb
     return floor_psn;
   endfunction
 
+  // Fail a host read of an SQ entry whose newest WQE completed, once the scheduler has known it
+  // for ReadGrace cycles. A fetch issued before the progress arrived may still leave its queue.
+  localparam int ReadGrace = 32;
+  task automatic check_sq_read(input logic [63:0] addr, input int length);
+    int qpn;
+    int size;
+    qpn = int'(addr[24+:QPN_W]);
+    if (qpn >= NUM_QP || !qp_live[qpn] || reopening[qpn]) return;
+    size = 1 << qp_log_size[qpn];
+    for (int line = 0; line < length / 128; line++) begin
+      int position;
+      int idx;
+      position = int'(((longint'(addr) + longint'(line) * 128 - qp_sq_base[qpn]) >> 7) % size);
+      if (posted[qpn] <= position) continue;
+      idx = position + ((posted[qpn] - 1 - position) / size) * size;
+      if (told_complete.exists(
+              key(qpn, idx)
+          ) && cycle - told_complete[key(
+              qpn, idx
+          )] > ReadGrace) begin
+        fail($sformatf(
+             "QP %0d SQ entry of WQE %0d read %0d cycles after its completion",
+             qpn,
+             idx,
+             cycle - told_complete[key(
+                 qpn, idx
+             )]
+             ));
+      end
+    end
+  endtask
+
   // Find the WQE and packet offset holding psn, searching from the oldest incomplete WQE
   task automatic locate(input int qpn, input int psn, output int idx, output int offset,
                         output bit found);
@@ -965,6 +1002,7 @@ module tb
            "QP %0d PSN %0h sent with the current epoch in state %0d", qpn, psn, qp_state[qpn]));
     end
     packets_sent++;
+    qp_current[qpn]++;
     if (int'(desc.gen) != qp_gen[qpn]) begin
       fail($sformatf(
            "QP %0d PSN %0h sent with generation %0d, expected %0d", qpn, psn, desc.gen, qp_gen[qpn]
@@ -1277,6 +1315,10 @@ module tb
         end
         una_sent[qpn] = int'(retx_sched_progress.oldest_unacked_psn);
         oi_sent[qpn]  = int'(retx_sched_progress.oldest_incomplete);
+        while ((told_end[qpn] & 16'hFFFF) != oi_sent[qpn] && told_end[qpn] < next_start[qpn]) begin
+          told_complete[key(qpn, told_end[qpn])] = cycle;
+          told_end[qpn]++;
+        end
         lsn_sent[qpn] = int'(retx_sched_progress.lsn);
         reads_done_sent[qpn] += int'(retx_sched_progress.completed_reads);
       end
@@ -1338,10 +1380,26 @@ module tb
       while (link_queue.size() != 0 && link_queue[0].due <= cycle) begin
         peer_packet(link_queue.pop_front());
       end
-      while (ack_queue.size() != 0 && ack_queue[0].due <= cycle && (!ack_hold || acks_allowed > 0))
-      begin
-        if (ack_hold) acks_allowed--;
-        tracker_ack(ack_queue.pop_front());
+      if (ack_hold_qpn >= 0) begin
+        // Hold back one QP's acknowledgements only
+        for (int index = 0; index < ack_queue.size(); index++) begin
+          ack_t ack;
+          ack = ack_queue[index];
+          if (ack.due > cycle) break;
+          if (ack.qpn == ack_hold_qpn) begin
+            if (acks_allowed == 0) continue;
+            acks_allowed--;
+          end
+          ack_queue.delete(index);
+          index--;
+          tracker_ack(ack);
+        end
+      end else begin
+        while (ack_queue.size() != 0 && ack_queue[0].due <= cycle && (!ack_hold || acks_allowed > 0))
+        begin
+          if (ack_hold) acks_allowed--;
+          tracker_ack(ack_queue.pop_front());
+        end
       end
       tracker_timers();
       tracker_flush();
@@ -1362,6 +1420,8 @@ module tb
         p.gen = gen_t'(qp_gen[qpn]);
         p.oldest_unacked_psn = wire_psn_t'(una[qpn]);
         p.oldest_incomplete = wqe_idx_t'(completed[qpn]);
+        p.oldest_packet_offset = (ring[qpn].size() != 0) ?
+            24'(pdiff(una[qpn], ring[qpn][0].first_psn)) : '0;
         p.completed_reads = 7'(progress_reads[qpn]);
         p.lsn = msn_t'(lsn[qpn]);
         p.rnr_wait = rnr_wait[qpn];
@@ -1421,6 +1481,7 @@ module tb
         r.error_from = -1;
         r.due = cycle + $urandom_range(wqe_latency_min, wqe_latency_max);
         qp_wqe_reads[int'(sched_dma_wqe_req.addr[24+:QPN_W])]++;
+        check_sq_read(sched_dma_wqe_req.addr, int'(sched_dma_wqe_req.length));
         if (sched_dma_wqe_req.addr[6:0] != 7'd0 || sched_dma_wqe_req.length == '0 ||
             sched_dma_wqe_req.length > 13'd2048 || sched_dma_wqe_req.length[6:0] != 7'd0) begin
           fail($sformatf("bad WQE read %0h/%0d", sched_dma_wqe_req.addr, sched_dma_wqe_req.length));
@@ -1566,6 +1627,7 @@ module tb
     sink_hold = 1'b0;
     ack_hold = 1'b0;
     acks_allowed = 0;
+    ack_hold_qpn = -1;
     rewind_hold = 1'b0;
   endtask
 
@@ -2343,6 +2405,148 @@ module tb
     finish_phase(name);
   endtask
 
+  // A timeout rewind of WQE k and a late ACK that completes k cross: the ACK's progress frees
+  // k's slot and another QP refills it before the held rewind is taken. The rewind must free
+  // only the QP's own slots and must not fetch k again.
+  task automatic phase_late_complete(input string name);
+    int qpns[$];
+    int qpn;
+    int other;
+    int rewind_psn;
+    int unbound;
+    int first_packets;
+    longint start;
+    longint other_reads;
+    phase_name = name;
+    default_knobs();
+    reset_all();
+    pick_qpns(2, qpns);
+    qpn   = qpns[0];
+    other = qpns[1];
+    open_qp(qpn, 3, 4, 8);
+    open_qp(other, 3, 4, 8);
+    ack_hold_qpn = qpn;
+    acks_allowed = 0;
+    for (int k = 0; k < 4; k++) post_wqe(qpn, int'(WQE_OP_WRITE), 3 * 1024, 1'b0, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    first_packets = wqes[key(qpn, 0)].packets;
+
+    // Wait for both WQEs in flight and the ACKs of the first one held back
+    start = cycle;
+    while ((ring[qpn].size() < 2 || !ring[qpn][1].bound || hi_psn[qpn] == ring[qpn][1].first_psn ||
+            ack_queue.size() < first_packets) && cycle - start < 20000) begin
+      @(posedge clk);
+    end
+    if (ring[qpn].size() < 2) fail("fewer than two WQEs in flight before the rewind");
+
+    // Time out at WQE k's first PSN and hold the rewind while k completes
+    rewind_hold = 1'b1;
+    rewind_psn  = una[qpn];
+    rewind_to(qpn, rewind_psn, REWIND_TIMEOUT);
+    acks_allowed = first_packets;
+    start = cycle;
+    while ((completed[qpn] == 0 || progress_queue.size() != 0) && cycle - start < 5000) begin
+      @(posedge clk);
+    end
+    if (completed[qpn] == 0) fail("the late ACK did not complete the rewind's WQE");
+
+    // Another QP fetches into the freed slot meanwhile
+    other_reads = qp_wqe_reads[other];
+    fork
+      post_and_ring(qpns[1:1], 60, 8, 1);
+    join_none
+    start = cycle;
+    while (qp_wqe_reads[other] == other_reads && cycle - start < 5000) @(posedge clk);
+    repeat (200) @(posedge clk);
+    rewind_hold = 1'b0;
+
+    // Every entry left in the ring must be bound again
+    repeat (3000) @(posedge clk);
+    unbound = 0;
+    foreach (ring[qpn][index]) if (!ring[qpn][index].bound) unbound++;
+    $display("[%0d] %s: rewind to %0h after WQE 0 completed, una %0h, %0d of %0d entries unbound",
+             cycle, name, rewind_psn, una_sent[qpn], unbound, ring[qpn].size());
+    if (unbound != 0)
+      fail($sformatf("QP %0d keeps %0d entries unbound after the rewind", qpn, unbound));
+    acks_allowed = 1 << 20;
+    wait fork;
+    drain(400000);
+    finish_phase(name);
+  endtask
+
+  // A delayed RNR NAK at the PSN a held timeout rewind names: the RNR entry's progress, with a
+  // newer bind epoch, reaches the scheduler first. The QP must send nothing until the rewind
+  // after the RNR timer.
+  task automatic phase_rnr_overtake(input string name);
+    int qpns[$];
+    int qpn;
+    int rewind_psn;
+    longint sent_before;
+    longint stale_before;
+    longint start;
+    ack_t nak;
+    phase_name = name;
+    default_knobs();
+    rnr_wait_cycles = 1500;
+    reset_all();
+    pick_qpns(2, qpns);
+    qpn = qpns[0];
+    open_qp(qpn, 3, 4, 8);
+    open_qp(qpns[1], 3, 4, 8);
+    // The first ACK brings the LSN that lets the later Sends start
+    ack_hold_qpn = qpn;
+    acks_allowed = 1;
+    for (int k = 0; k < 6; k++) post_wqe(qpn, int'(WQE_OP_SEND), 64, 1'b0, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    fork
+      post_and_ring(qpns[1:1], 80, 8, 1);
+    join_none
+
+    // Wait for the Sends in flight with their ACKs held back
+    start = cycle;
+    while ((ring[qpn].size() < 3 || !ring[qpn][0].bound) && cycle - start < 20000) @(posedge clk);
+    if (ring[qpn].size() < 3) fail("fewer than three Sends in flight before the timeout");
+
+    // Time out at the oldest PSN and hold the rewind
+    rewind_hold = 1'b1;
+    rewind_psn  = una[qpn];
+    rewind_to(qpn, rewind_psn, REWIND_TIMEOUT);
+    repeat (3) @(posedge clk);
+
+    // The peer's RNR NAK for the same PSN arrives late and enters RNR wait
+    nak.qpn = qpn;
+    nak.gen = qp_gen[qpn];
+    nak.kind = AckRnrNak;
+    nak.psn = rewind_psn;
+    nak.msn = peer_msn[qpn];
+    nak.credits = peer_credits[qpn];
+    nak.due = cycle;
+    tracker_ack(nak);
+    if (!rnr_wait[qpn]) fail("the RNR NAK did not enter RNR wait");
+    start = cycle;
+    while (progress_pending[qpn] && cycle - start < 2000) @(posedge clk);
+    repeat (10) @(posedge clk);
+
+    // Now the old rewind; nothing of the QP may go out until the RNR timer
+    sent_before  = qp_current[qpn];
+    stale_before = stale_strobes;
+    rewind_hold  = 1'b0;
+    while (rnr_wait[qpn]) @(posedge clk);
+    $display("[%0d] %s: %0d packets of QP %0d in RNR wait after the old rewind, %0d stale events",
+             cycle, name, qp_current[qpn] - sent_before, qpn, stale_strobes - stale_before);
+    if (qp_current[qpn] != sent_before) begin
+      fail($sformatf(
+           "QP %0d sent %0d packets in RNR wait after an overtaken timeout rewind",
+           qpn,
+           qp_current[qpn] - sent_before
+           ));
+    end
+    acks_allowed = 1 << 20;
+    wait fork;
+    drain(400000);
+    finish_phase(name);
+  endtask
+
   // Modify to RST in mid-traffic, then the QP starts afresh
   task automatic phase_row_reset(input string name);
     int qpns[$];
@@ -2785,6 +2989,8 @@ module tb
       phase_late_release("late_release_in_wqe", 1);
       phase_late_release("late_release_past_wqe", 6);
     end
+    if (only == "all" || only == "late_complete") phase_late_complete("late_complete");
+    if (only == "all" || only == "rnr_overtake") phase_rnr_overtake("rnr_overtake");
     if (only == "all" || only == "reset") phase_reset("unit_reset");
     if (only == "all" || only == "latency") phase_latency("latency_one_qp");
     if (only == "all" || only == "perf") begin

@@ -275,7 +275,7 @@ module rcz_sq_sched_chk
   ring_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) ring_count <= (RING_PTR_W + 1)'(RING_SLOTS));
 
-  // A QP holds at most POOL_SLOTS/2 fetched WQEs it has not started
+  // A QP holds at most UNSTARTED_MAX fetched WQEs it has not started
   fetch_cap_a :
   assert property (@(posedge clk) disable iff (!rst_n) take_valid && idx_before(
       plan_started, plan_fetch_after

@@ -556,6 +556,12 @@ issue, and on an exclusion that no longer matches anything. dv/coverage_exclude.
 exclusion with its reason. The report is written to build/coverage/report.txt, with every line
 and branch that did not run.
 
+Verilator inlines a module task at each of its calls, functions and nested tasks included. A
+testbench whose register or command tasks call one another from many tests therefore keeps them
+as methods of a class declared inside the testbench module, where each is compiled once. The
+command engine testbench does this, and its steps run in the same order, with the same random
+draws, as they did as module tasks.
+
 The cover points are cover properties in dv/cover, one file per unit, each bound into its unit.
 A unit build takes the files of the units it contains, and the top-level build takes them all.
 The cover properties of the checker modules count as well.

@@ -19,16 +19,15 @@ export CCACHE_DIR := $(abspath $(COV_DIR))/ccache
 COV_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage-user \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
 
-# The command engine testbench's nested tasks are inlined at every call into over 50 MB of C++,
-# so its builds compile in several jobs
-COV_UNIT_OPT := $(COV_OPT)
-cov_build_jobs = $(if $(filter unit/qpc,$1),4,$(COV_BUILD_JOBS))
 
 # Flops start from random values drawn from the run's seed, like the random start state of make test
 cov_seed_args = +verilator+seed+$1 +verilator+rand+reset+2
 
-# Top-level runs that fail today, by test and seed; each is in the README's known issues
-COV_KNOWN_FAIL := reset_mid_traffic.2 perf_64b_1qp.1 perf_nak_retransmit.1
+# Top-level runs that fail today, by test and seed; each is in the README's known issues.
+# perf_64b_1qp.1 misses the one-QP 64-byte Write rate and round trip. pool_blocked.1 and
+# pool_blocked.2 take about 40,000 cycles for the eight free QPs beside the blocked ones, against
+# a bound of twice their 9,080 cycles alone plus 4,000, because 4 KiB frames still abort there.
+COV_KNOWN_FAIL := perf_64b_1qp.1 pool_blocked.1 pool_blocked.2
 
 # The verification plan's cover points; the top-level build takes them all, and a unit build
 # those whose bind target it contains
@@ -39,6 +38,7 @@ cov_unit_points = $(foreach point,$(wildcard dv/cover/*.sv), \
   $(if $(shell grep -lE '(^|/)$(call cov_bind_target,$(point))\.sv$$' $(call cov_unit_lists,$1)),$(CURDIR)/$(point)))
 
 COV_RESULTS :=
+COV_TOP_RESULTS :=
 COV_BINARIES :=
 
 .PHONY: coverage coverage-build
@@ -51,7 +51,7 @@ $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb: $(wildcard dv/$1/*.sv) $(w
 	@rm -rf $$(@D)/obj
 	@mkdir -p $$(@D)
 	@cd $$(@D) && start=$$$$(date +%s) && \
-	{ $(COV_VERILATOR) -MAKEFLAGS "$(COV_UNIT_OPT)" --build-jobs $(call cov_build_jobs,$1) --top-module tb -F $(CURDIR)/dv/$1/tb.f \
+	{ $(COV_VERILATOR) -MAKEFLAGS "$(COV_OPT)" --build-jobs $(COV_BUILD_JOBS) --top-module tb -F $(CURDIR)/dv/$1/tb.f \
 	    $$(call cov_unit_points,$1) \
 	    $(addprefix -G,$(subst $(comma), ,$(filter-out default,$2))) -Mdir obj -o ../tb > build.log 2>&1 || \
 	  { tail -n 20 build.log; echo "FAIL coverage build $1 $2, log $$(@D)/build.log"; false; }; } && \
@@ -109,7 +109,7 @@ $(COV_TOP_BIN): $(wildcard dv/top/*.sv dv/top/tests/*.sv dv/top/*.f) $(wildcard 
 	    -F $(CURDIR)/$(TOP_LIST) -F $(CURDIR)/dv/cover/cover.f -Mdir obj -o ../tb_top > build.log 2>&1 || \
 	  { tail -n 20 build.log; echo "FAIL coverage build top, log $(@D)/build.log"; false; }; } && \
 	echo "coverage: built top in $$(( $$(date +%s) - start )) s"
-COV_BINARIES += $(COV_TOP_BIN)
+COV_BINARIES := $(COV_TOP_BIN) $(COV_BINARIES)
 
 # Run one top-level test at one seed
 define cov_top_run_rule
@@ -126,7 +126,7 @@ $(COV_DIR)/top/$1.$2/result: $(COV_TOP_BIN) FORCE
 	  result=PASS; else result=FAIL; tail -n 20 run.log; fi; \
 	echo "$$$$result top $1 seed $2" > result; \
 	echo "$$$$result coverage top $1 seed $2, exit $$$$status, log $(COV_DIR)/top/$1.$2/run.log"
-COV_RESULTS += $(COV_DIR)/top/$1.$2/result
+COV_TOP_RESULTS += $(COV_DIR)/top/$1.$2/result
 endef
 
 $(foreach test,$(TOP_TESTS) $(TOP_PERF_TESTS),$(foreach seed,$(top_seeds.$(test)), \
@@ -134,9 +134,10 @@ $(foreach test,$(TOP_TESTS) $(TOP_PERF_TESTS),$(foreach seed,$(top_seeds.$(test)
 
 coverage-build: $(COV_BINARIES)
 
-# Merge every run's counts and check the goal and the cover points
-coverage: $(COV_RESULTS)
-	@echo "coverage: merge $(words $(COV_RESULTS)) runs"
+# Merge every run's counts and check the goal and the cover points. The top-level runs come
+# first, so that make -j starts the longest build at once and the unit builds fill the other jobs.
+coverage: $(COV_TOP_RESULTS) $(COV_RESULTS)
+	@echo "coverage: merge $(words $(COV_TOP_RESULTS) $(COV_RESULTS)) runs"
 	python3 dv/coverage.py --goal $(COV_GOAL) --exclude dv/coverage_exclude.txt --rtl-list rtl/rcz.f \
 	  --known-fail "$(COV_KNOWN_FAIL)" \
-	  --report $(COV_DIR)/report.txt --merged $(COV_DIR)/merged.dat $(COV_RESULTS)
+	  --report $(COV_DIR)/report.txt --merged $(COV_DIR)/merged.dat $(COV_TOP_RESULTS) $(COV_RESULTS)

@@ -1,5 +1,6 @@
 rcz_tb_cover_builder.sv
 rcz_tb_cover_commands.sv
+rcz_tb_cover_csr.sv
 rcz_tb_cover_dma_rd.sv
 rcz_tb_cover_fence.sv
 rcz_tb_cover_pool.sv

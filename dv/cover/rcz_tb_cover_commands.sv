@@ -8,11 +8,9 @@ module rcz_tb_cover_commands
     input logic     clk,
     input logic     rst_n,
     input logic     cmd_fire,
-    input logic     cmd_valid,
     input cmd_req_t cmd,
     input logic     rsp_valid,
-    input cmd_rsp_t rsp,
-    input logic     init_busy
+    input cmd_rsp_t rsp
 );
 
   cmd_req_t          cmd_q;
@@ -90,10 +88,6 @@ module rcz_tb_cover_commands
   cover_cmd_no_qpn :
   cover property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp.status == CMD_ERR_NO_QPN);
 
-  // Issue a command during the init sweep
-  cover_cmd_during_init_sweep :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_valid && init_busy);
-
   // Destroy a QP and hand its QPN out again
   cover_cmd_qpn_reused :
   cover property (@(posedge clk) disable iff (!rst_n) reused);
@@ -106,9 +100,7 @@ bind rcz_qpc rcz_tb_cover_commands #(
     .clk      (clk),
     .rst_n    (rst_n),
     .cmd_fire (csr_qpc_cmd_valid && qpc_csr_cmd_ready),
-    .cmd_valid(csr_qpc_cmd_valid),
     .cmd      (csr_qpc_cmd),
     .rsp_valid(qpc_csr_rsp_valid),
-    .rsp      (qpc_csr_rsp),
-    .init_busy(qpc_csr_init_busy)
+    .rsp      (qpc_csr_rsp)
 );

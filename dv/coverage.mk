@@ -23,11 +23,8 @@ COV_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage
 # Flops start from random values drawn from the run's seed, like the random start state of make test
 cov_seed_args = +verilator+seed+$1 +verilator+rand+reset+2
 
-# Top-level runs that fail today, by test and seed; each is in the README's known issues.
-# perf_64b_1qp.1 misses the one-QP 64-byte Write rate and round trip. pool_blocked.1 and
-# pool_blocked.2 take about 40,000 cycles for the eight free QPs beside the blocked ones, against
-# a bound of twice their 9,080 cycles alone plus 4,000, because 4 KiB frames still abort there.
-COV_KNOWN_FAIL := perf_64b_1qp.1 pool_blocked.1 pool_blocked.2
+# Runs that fail today are make test's known failures, each in the README's known issues
+COV_KNOWN_FAIL = $(TOP_KNOWN_FAIL)
 
 # The verification plan's cover points; the top-level build takes them all, and a unit build
 # those whose bind target it contains

@@ -98,8 +98,8 @@ First review
        completions and the command's own completion wait until the drain has passed it.
      - dv/unit/cq (CQEs held behind a frozen drain) and dv/unit/qpc (Modify into ERR and RST
        completes only once the drain has passed the recorded tag). Top-level test
-       modify_err_16_inflight (err_flush_16), in progress, with Read response payloads held
-       behind stalled host writes
+       modify_err_16_inflight, passes, with Read response payloads held behind stalled host
+       writes
    * - 8
      - A Write's payload is queued, the ACK leaves and the requester writes a success CQE. About
        400 cycles later the host answers the payload write with SLVERR. A remote operational NAK
@@ -109,8 +109,9 @@ First review
        write error sets STATUS.FATAL.
      - dv/unit/dma_wr (a payload write error becomes a QP error with cause HOST_WRITE, a CQE
        write error sets the fatal status and raises DEVICE_FATAL) and dv/unit/qpc (each cause
-       moves the QP to ERR with its event, fatal status and irq). Top-level test host_errors,
-       planned
+       moves the QP to ERR with its event, fatal status and irq). Top-level test
+       host_err_write (also run as host_errors), passes, and host_err_payload,
+       host_err_responder and host_err_wqe_fetch for the read side, pass
    * - 9
      - An 8 KiB Send sent as a credit probe. PSN 20 draws an RNR NAK and PSN 21 then draws a
        sequence NAK for PSN 20. The sequence NAK ends the RNR wait and costs a retry, every
@@ -144,7 +145,7 @@ First review
        is reserved.
      - each unit's line of the budget in dv/unit/sq_sched (phases latency_one_qp and
        perf_one_qp), dv/unit/tx_build, dv/unit/rx, dv/unit/resp and dv/unit/retx. The loop
-       itself: top-level test perf_64b_1qp (perf_write64_one_qp), in progress
+       itself: top-level test perf_64b_1qp (make perf-write64-one-qp), passes
    * - 12
      - The tracker needs about 0.75 ops per cycle (ACKs at one per 2 cycles and WQE started
        events at one per 4), but the plan issued one op per 2 cycles.
@@ -154,7 +155,7 @@ First review
        holding a follower. A started event carries up to four WQEs.
      - dv/unit/retx scenario rate (at least 0.75 ops per cycle with started events
        interleaved, at least one ACK per two cycles on 12 QPs and on one QP). The 64-byte
-       top-level performance tests, in progress
+       top-level performance tests perf_64b_1qp and perf_64b_256qp, pass
    * - 13
      - 64-byte Writes over 256 QPs with a 400-cycle read latency. Non-inline Writes need one
        payload read per packet, six times what 16 read IDs allow, and inline WQEs fetched fewer
@@ -163,8 +164,8 @@ First review
      - The figure is specified with inline WQEs, at least 16 posted per QP per doorbell and a
        400-cycle latency, and the specification states the non-inline bound.
      - dv/unit/sq_sched phase perf_many_qps (one packet per 4 cycles on 256 QPs, inline WQEs,
-       400-cycle WQE read latency). Top-level test perf_64b_256qp (perf_write64_256qp), in
-       progress
+       400-cycle WQE read latency). Top-level test perf_64b_256qp (make perf-write64-256qp),
+       passes
 
 Second review
 -------------
@@ -241,7 +242,7 @@ Second review
        counters of the read-response engine.
      - dv/unit/qpc flush wait (Modify into RST and into ERR stays busy until the write
        responses reach the count issued when the drain passed the tag). Top-level test
-       rst_write_fence, planned
+       rst_write_fence, passes
    * - 19
      - The host delivers read data slower than one beat per cycle. Every frame longer than the
        start threshold underruns and aborts, and its retransmission starts at the same
@@ -254,12 +255,13 @@ Second review
        waits for its whole payload while it is raised, and the threshold steps back after clean
        frames). Top-level test slow_host, passes
 
-Review of the scheduler and tracker as built
---------------------------------------------
+Review of the scheduler, tracker and builder as built
+-----------------------------------------------------
 
-A later review worked cases through the send scheduler and the retransmission tracker as
-"Rochlitz-RDMA architecture" described them. Each case got a directed unit test or check. Four
-of the eight were faults and were fixed. The others were already handled, and their tests stay.
+A later review worked cases through the send scheduler, the retransmission tracker and the
+builder's retransmit queue as "Rochlitz-RDMA architecture" described them. Each case got a
+directed unit test or check. Five of the nine were faults and were fixed. The others were
+already handled, and their tests stay.
 
 .. list-table::
    :header-rows: 1
@@ -320,7 +322,7 @@ of the eight were faults and were fixed. The others were already handled, and th
      - The builder reports the QPN, generation and PSN of the cut request frame to the
        tracker, which fails the WQE holding that PSN with HOST_ERR and moves the QP to ERR.
      - dv/unit/tx_build (request error reports) and dv/unit/retx scenario host_error. Top-level
-       test of a payload read error, planned
+       test host_err_payload (first beat, mid-frame and a later packet), passes
    * - 7
      - The scheduler's unit test never moved a QP whose doorbell was refused on to RTS, so it
        would not see a refused doorbell that still moved the producer index.
@@ -338,6 +340,19 @@ of the eight were faults and were fixed. The others were already handled, and th
        progress. The segmenter skips the acknowledged packets and rebinds the WQEs it reaches.
      - dv/unit/sq_sched phase late_release (the rewind is held while one ACK passes its PSN,
        and every entry left in the tracker model's ring is bound again without a timeout)
+   * - 9
+     - QP A is rewound to PSN p. Packets p to h - 1 and then A's new packet h go to the
+       retransmit queue, QP B's new packet N follows on the request client, and p waits 400
+       cycles for its payload. If h read its payload on the request client, N could start and
+       leave with h's beats and a valid ICRC.
+     - high
+     - Every packet in the retransmit queue already reads through the retransmit client. The
+       builder now also takes a retransmit descriptor only in the cycle its frame starts, so
+       no new packet of a QP starts while an earlier re-sent one waits for its payload.
+     - dv/unit/tx_build phase followers (N leaves first with its own payload, each re-sent
+       descriptor is taken as its frame starts). Top-level test retx_follower checks N's
+       payload and the ICRC, and fails at seeds 1 and 2 because a later re-sent packet is
+       aborted although its payload had arrived (known issue)
 
 Review of the responder and command periphery as built
 ------------------------------------------------------
@@ -439,3 +454,30 @@ assertion and one was a document error.
        up, and an entry holds 42 bits. The architecture's tables were corrected. The interface
        specification already gave two checks per tick.
      - document change
+
+Open findings of the same review
+--------------------------------
+
+The same review also reported the case below. It has no test yet and is in the known issues of
+the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A request frame of WQE k starts and aborts on an underrun at beat 20, and the builder
+       discards the rest of its payload. Beat 40 returns SLVERR. The frame was not cut by the
+       read error, so no report reaches the tracker. HOST_RD_ERRS counts the error, but k
+       completes with SUCCESS once go-back-N reads the payload again. A stale request payload
+       and a response frame already aborted by an underrun behave the same way.
+     - medium
+     - Suggested: report an error beat found in any discarded payload with the QPN,
+       generation and PSN of its descriptor, and let the tracker's and the read-response
+       engine's checks filter the reports. Not done.
+     - none yet

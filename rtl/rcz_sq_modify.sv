@@ -73,6 +73,8 @@ module rcz_sq_modify
   logic load_rewind;
   gen_t flushed_gen;
   logic rewind_applies;
+  logic rewind_passed;
+  wqe_idx_t rewind_base;
 
   sq_row_t row;
   row_walk_t rw;
@@ -101,12 +103,15 @@ module rcz_sq_modify
   assign flushed_gen = gen_t'(mod_op.data[GEN_W-1:0]);
 
   // Take a rewind that progress overtook only for its release, because the tracker has unbound
-  // its entries. The segmenter then skips what is acknowledged.
-  assign rewind_applies = !psn_lt(
-      psn_t'(rewind.psn), mod_row.una
-  ) || (rewind.release_slots && epoch_current(
+  // its entries
+  assign rewind_passed = psn_lt(psn_t'(rewind.psn), mod_row.una);
+  assign rewind_applies = !rewind_passed || (rewind.release_slots && epoch_current(
       rewind.bind_epoch, mod_row.bind_epoch
   ));
+
+  // Restart an overtaken release at the oldest unacknowledged PSN. Its own WQE may have
+  // completed and given back its slot, so it must not be fetched again.
+  assign rewind_base = rewind_passed ? mod_row.oldest_incomplete : rewind.wqe_idx;
 
   // The slot passed last, whose link leads to the send slot
   assign modify_pool_link_lookup = wb.prev_slot;
@@ -208,6 +213,7 @@ module rcz_sq_modify
               row.next_psn = psn_t'(qpc_sched_cfg.attr.sq_psn);
               row.psn_high = psn_t'(qpc_sched_cfg.attr.sq_psn);
               row.una = psn_t'(qpc_sched_cfg.attr.sq_psn);
+              row.una_offset = '0;
               row.started_end = '0;
               row.ssn = msn_t'(1);
               row.reads_started = '0;
@@ -278,6 +284,7 @@ module rcz_sq_modify
           end else begin
             mod_write = 1'b1;
             row.una = psn_t'(progress.oldest_unacked_psn);
+            row.una_offset = psn_t'(progress.oldest_packet_offset);
             row.oldest_incomplete = progress.oldest_incomplete;
             row.reads_completed = row.reads_completed + reads_t'(progress.completed_reads);
             row.lsn = progress.lsn;
@@ -297,7 +304,11 @@ module rcz_sq_modify
               modify_emit_abort_valid = 1'b1;
             end
             row.rnr_wait = progress.rnr_wait;
-            rw = free_completed(row, mod_op.qpn);
+            if (!sched_modify_in_emitter && skip_due(row)) begin
+              rw = skip_completed(row, mod_op.qpn);
+            end else begin
+              rw = free_completed(row, mod_op.qpn);
+            end
             row = rw.row;
             walk_second = rw.job;
             if (wakes(row, pool_modify_lookup_state, WQE_INFLIGHT)) begin
@@ -326,7 +337,7 @@ module rcz_sq_modify
             // The tracker asks for a release on a timeout or RNR rewind and on one into a WQE
             // it has not bound again; the WQEs from there on are fetched anew
             if (rewind.release_slots) begin
-              rw = release_chain(row, mod_op.qpn, rewind.wqe_idx);
+              rw = release_chain(row, mod_op.qpn, rewind_base);
               row = rw.row;
               walk_first = rw.job;
               if (idx_before(
@@ -337,14 +348,20 @@ module rcz_sq_modify
                 row.rebind_end = row.started_end;
               end
               row.rebind_valid = 1'b1;
-              row.rebind_next  = rewind.wqe_idx;
+              row.rebind_next  = rewind_base;
             end else begin
               row.send_slot = rewind.slot;
               row.send_slot_valid = 1'b1;
             end
-            row.send_wqe = rewind.wqe_idx;
-            row.send_offset = psn_t'(rewind.packet_offset);
-            row.next_psn = psn_t'(rewind.psn);
+            if (rewind_passed) begin
+              row.send_wqe = mod_row.oldest_incomplete;
+              row.send_offset = mod_row.una_offset;
+              row.next_psn = mod_row.una;
+            end else begin
+              row.send_wqe = rewind.wqe_idx;
+              row.send_offset = psn_t'(rewind.packet_offset);
+              row.next_psn = psn_t'(rewind.psn);
+            end
             row.park = PARK_NONE;
             if (rewind.reason == REWIND_RNR) begin
               row.rnr_wait = 1'b0;
@@ -388,6 +405,8 @@ module rcz_sq_modify
             row.slot_wait = 1'b0;
             if (batch != '0 && may_send(
                     row
+                ) && !skip_due(
+                    row
                 ) && (!sched_modify_in_emitter || row.send_slot_valid)) begin
               fetch_go = 1'b1;
               row = with_chain(row, chain);
@@ -428,7 +447,11 @@ module rcz_sq_modify
             row.walk_busy = 1'b1;
             row.release_pending = 1'b0;
           end else begin
-            rw = free_completed(row, mod_op.qpn);
+            if (!sched_modify_in_emitter && skip_due(row)) begin
+              rw = skip_completed(row, mod_op.qpn);
+            end else begin
+              rw = free_completed(row, mod_op.qpn);
+            end
             row = rw.row;
             walk_first = rw.job;
           end
@@ -447,9 +470,15 @@ module rcz_sq_modify
           end else if (sched_modify_cfg_waiting ||
                        (sched_modify_in_emitter && !row.send_slot_valid)) begin
             modify_active_push = 1'b1;
+          end else if (!sched_modify_in_emitter && skip_due(row)) begin
+            // Skip what completed before fetching, and visit again
+            rw = skip_completed(row, mod_op.qpn);
+            row = rw.row;
+            walk_first = rw.job;
+            modify_active_push = 1'b1;
           end else begin
             // Fetch the next batch into the prefetch ring's slots
-            if (batch != '0) begin
+            if (batch != '0 && !skip_due(row)) begin
               fetch_go = 1'b1;
               row = with_chain(row, chain);
             end
@@ -581,7 +610,11 @@ module rcz_sq_modify
                 end
               end
             end
-            rw = free_completed(row, mod_op.qpn);
+            if (!sched_modify_in_emitter && !walk_second.valid && skip_due(row)) begin
+              rw = skip_completed(row, mod_op.qpn);
+            end else begin
+              rw = free_completed(row, mod_op.qpn);
+            end
             row = rw.row;
             walk_first = rw.job;
           end

@@ -84,6 +84,7 @@ package rcz_sq_pkg;
     wqe_idx_t rebind_next;
     wqe_idx_t rebind_end;
     psn_t una;
+    psn_t una_offset;
     wqe_idx_t oldest_incomplete;
     reads_t reads_completed;
     msn_t lsn;
@@ -355,6 +356,13 @@ package rcz_sq_pkg;
     return (r.send_wqe != r.pi) || (r.send_offset != '0);
   endfunction
 
+  // Progress passed the fetch index, which only a release leaves behind: the WQEs up to the
+  // oldest incomplete one completed and their SQ entries must not be read again
+  function automatic logic skip_due(input sq_row_t r);
+    return (r.state == QPS_RTS || r.state == QPS_SQD) && !r.release_pending &&
+        idx_before(r.fetch_idx, r.oldest_incomplete);
+  endfunction
+
   // The limit a parked QP waits for still holds
   function automatic logic park_holds(input sq_row_t r, input slot_state_e send_state,
                                       input int inflight);
@@ -413,6 +421,16 @@ package rcz_sq_pkg;
     result.row.fetch_idx = base;
     result.row.head_known = 1'b1;
     result.row.send_slot_valid = 1'b0;
+    return result;
+  endfunction
+
+  // Give back the completed chain and resume at the oldest unacknowledged PSN
+  function automatic row_walk_t skip_completed(input sq_row_t r, input qpn_t qpn);
+    row_walk_t result;
+    result = release_chain(r, qpn, r.oldest_incomplete);
+    result.row.send_wqe = r.oldest_incomplete;
+    result.row.send_offset = r.una_offset;
+    result.row.next_psn = r.una;
     return result;
   endfunction
 

@@ -30,9 +30,10 @@ The table says what has been run and what has not.
    * - Check
      - State
    * - unit testbenches
-     - 14 exist under dv/unit. make test runs each at its seeds and parameter sets, and make ci
-       runs make test. All 13 RTL unit testbenches are listed for make mutants, which a unit
-       joins when its own tests first pass.
+     - 15 exist under dv/unit, the 15th checking the PSN functions with the PSN proof's
+       properties as concurrent assertions. make test runs each at its seeds and parameter
+       sets, and make ci runs make test. All 13 RTL unit testbenches are listed for make
+       mutants.
    * - bound checkers
      - 15 exist in rtl/check, one per unit and wrapper that has a testbench or sits in one, and
        a second one for the tracker's completion order. Each unit testbench binds the checkers
@@ -46,8 +47,10 @@ The table says what has been run and what has not.
    * - mutants
      - The table exists with 30 active rows, and make ci runs make mutants.
    * - top-level testbench
-     - The components exist. The reference model and the tests are written and being brought up
-       against the engine. make test does not run them yet.
+     - The reference model, the models of the host, link and MAC, and the tests listed below
+       exist. make test runs every test of dv/top/top.mk at its seeds, and three of them at
+       each parameter end. The runs that fail today are listed by test and seed in the
+       Makefile and in the README's known issues.
    * - coverage
      - make coverage exists and make ci runs it. The README gives the measured figures.
    * - synthesis and layout

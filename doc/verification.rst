@@ -511,8 +511,9 @@ make formal runs every .sby file in formal/. A proof that ends undecided fails, 
 proof or cover search states its depth. The slice, responder, scheduler and completion
 properties are also concurrent assertions in rcz_qpc_slice_chk, rcz_resp_chk, rcz_sq_sched_chk
 and rcz_retx_compl_chk, so every simulation of those units, and every top-level test, checks
-them. The PSN comparison has no simulation assertion of its own, because its functions have no
-state and the proof covers every input.
+them. The PSN comparison properties are concurrent assertions in dv/unit/psn_cmp, which drives
+the package's PSN functions at the full 24-bit width with random unwrapped counts, often near
+zero, half the space and the whole space.
 
 .. list-table::
    :header-rows: 1

@@ -176,6 +176,8 @@ package rcz_tb_ref_pkg;
     bit [23:0] rewind_lo[$];
     bit [23:0] rewind_hi[$];
     string rewind_cause[$];
+    // The cause came while hi was unacknowledged, so later progress may move the landing point
+    bit rewind_open[$];
     rcz_ref_wqe open_reads[$];
     bit rewound_valid;
     bit [23:0] rewound_psn;
@@ -1429,10 +1431,12 @@ package rcz_tb_ref_pkg;
         void'(entry.rewind_lo.pop_front());
         void'(entry.rewind_hi.pop_front());
         void'(entry.rewind_cause.pop_front());
+        void'(entry.rewind_open.pop_front());
       end
       entry.rewind_lo.push_back(lo);
       entry.rewind_hi.push_back(hi);
       entry.rewind_cause.push_back(cause);
+      entry.rewind_open.push_back(!acknowledged(entry, hi));
     endfunction
 
     // Responses reaching a requester that make it rewind (interface, "Acknowledgement and completion")
@@ -1507,15 +1511,24 @@ package rcz_tb_ref_pkg;
     function void check_rewind(rcz_ref_qp entry, bit [23:0] psn, int unsigned cycle, string where);
       longint unsigned run_min;
       bit [23:0] floor_psn;
+      bit [23:0] reach_psn;
+      bit [23:0] una_psn;
       rcz_ref_wqe read;
       int last;
       int unsigned span_end;
       if (!check_wire) return;
       entry.rewound_valid = 1'b1;
       entry.rewound_psn   = psn;
+      // A response that acknowledges PSNs while the rewind is under way moves its landing point
+      // up to the oldest unacknowledged PSN (interface, "Go-back-N")
+      una_psn = psn_add(entry.acked_psn, 1);
       foreach (entry.rewind_lo[i]) begin
+        reach_psn = entry.rewind_hi[i];
+        if (entry.rewind_open[i] && entry.acked_valid && psn_before(reach_psn, una_psn) &&
+            psn_before(una_psn, entry.wire_next))
+          reach_psn = una_psn;
         if (psn_distance(entry.rewind_lo[i], psn) <= psn_distance(
-                entry.rewind_lo[i], entry.rewind_hi[i]
+                entry.rewind_lo[i], reach_psn
             )) begin
           if (!entry.rewinds_by_cause.exists(entry.rewind_cause[i]))
             entry.rewinds_by_cause[entry.rewind_cause[i]] = 0;
@@ -1523,6 +1536,7 @@ package rcz_tb_ref_pkg;
           entry.rewind_lo.delete(i);
           entry.rewind_hi.delete(i);
           entry.rewind_cause.delete(i);
+          entry.rewind_open.delete(i);
           return;
         end
       end

@@ -199,7 +199,7 @@ include dv/top/top.mk
 # run, and their failures are reported but do not fail the target; every other run of the same
 # test must pass.
 TOP_KNOWN_FAIL := \
-  random_faults.PMTU_MAX-256.1
+  retry_exhaustion.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

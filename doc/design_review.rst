@@ -446,7 +446,10 @@ assertion and one was a document error.
        a new PSN needs packets re-sent after the scheduler took the previous release. The
        tracker's bound checker asserts that a start at its port trails the QP's bind epoch by
        fewer than 8 releases.
-     - assertion start_epoch_lag_a in every unit and top-level run
+     - assertion start_epoch_lag_a in every unit and top-level run. It fires in the top-level
+       run retry_exhaustion seed 2 (a start of bind epoch 0 reaches the tracker at epoch 12
+       after the QP's RNR waits and retries), so the bound does not hold and the case is still open (known
+       issue)
    * - 4
      - The timer budget lines gave NUM_QP / 1,024 entries per cycle and 36 bits per entry.
      - low

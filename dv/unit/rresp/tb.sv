@@ -176,14 +176,14 @@ module tb
     forever #1 clk = ~clk;
   end
 
-  task automatic fail(input string message);
+  function automatic void fail(input string message);
     errors++;
     $display("ERROR at cycle %0d: %s", cycle, message);
     if (errors >= MaxErrors) begin
       $display("FAIL rresp: stopped after %0d errors", errors);
       $fatal(1, "too many errors");
     end
-  endtask
+  endfunction
 
   // -------------------------------------------------------------------------
   // Expected packets of a job

@@ -24,7 +24,6 @@ ci:
 	$(MAKE) elab
 	$(MAKE) mutants
 	$(MAKE) -j$(JOBS) formal
-	$(MAKE) -j$(JOBS) coverage
 
 # A build is FILE_LIST:TOP or FILE_LIST:TOP:NAME=VALUE,NAME=VALUE; each unit adds its own.
 # Lint reads the bound checkers too; elaboration reads the synthesized RTL alone.

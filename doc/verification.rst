@@ -52,7 +52,8 @@ The table says what has been run and what has not.
        each parameter end. The runs that fail today are listed by test and seed in the
        Makefile and in the README's known issues.
    * - coverage
-     - make coverage exists and make ci runs it. The README gives the measured figures.
+     - make coverage exists. make ci does not run it yet, because no full run of it has finished
+       on the current design. The README gives the partial figures.
    * - synthesis and layout
      - make synth synthesizes the whole default build at the slow corner with the RAM macros and
        times it against syn/rcz_top.sdc. make pnr is not written and has not been run.

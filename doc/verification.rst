@@ -733,9 +733,9 @@ Make targets
      - make ci
      - exists
    * - test
-     - every unit testbench at its seeds and parameter sets
+     - every unit testbench at its seeds and parameter sets, and every top-level test
      - make ci
-     - exists, unit tests only
+     - exists
    * - elab
      - synthesis elaboration of the whole design, refusing latches, loops, undriven and multiply
        driven nets
@@ -748,10 +748,10 @@ Make targets
    * - mutants-equiv
      - eqy equivalence of the waived mutant rows
      - by hand, outside CI
-     - exists, not run to completion
+     - exists. M29 proved, M15 not decided
    * - formal
      - every proof and cover search in formal/
-     - by hand, CI once every unit runs at the top level
+     - make ci
      - exists
    * - model
      - the Murphi models
@@ -760,7 +760,7 @@ Make targets
    * - coverage
      - the unit and top-level tests under Verilator against the coverage goal, and the cover
        points
-     - make ci
+     - by hand, outside CI until a full run has finished
      - exists
    * - synth
      - synthesis and timing of the full-size design

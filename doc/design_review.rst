@@ -350,9 +350,8 @@ already handled, and their tests stay.
        builder now also takes a retransmit descriptor only in the cycle its frame starts, so
        no new packet of a QP starts while an earlier re-sent one waits for its payload.
      - dv/unit/tx_build phase followers (N leaves first with its own payload, each re-sent
-       descriptor is taken as its frame starts). Top-level test retx_follower checks N's
-       payload and the ICRC, and fails at seeds 1 and 2 because a later re-sent packet is
-       aborted although its payload had arrived (known issue)
+       descriptor is taken as its frame starts). Top-level test retx_follower (N's payload and
+       the ICRC, and no aborted frame), passes
 
 Review of the responder and command periphery as built
 ------------------------------------------------------

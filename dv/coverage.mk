@@ -1,24 +1,34 @@
 # Line and branch coverage under Verilator
 #
-# Every unit testbench is built once per parameter set and run at the seeds of make test; the
-# two-engine testbench is built once and each top-level test picks its test and seed by plusargs.
+# Every unit testbench is built once per parameter set and run at the seeds of make test. The
+# two-engine testbench is built once at the default parameters and once at each parameter end of
+# dv/top/top.mk, and each top-level run picks its test and seed by plusargs.
 # dv/coverage.py merges the counts, applies dv/coverage_exclude.txt and checks the goal.
 
 COV_DIR ?= $(BUILD_DIR)/coverage
 COV_GOAL ?= 90
 COV_TIMEOUT ?= 1800
 COV_TOP_TIMEOUT ?= 3600
-COV_BUILD_JOBS ?= 1
-COV_TOP_BUILD_JOBS ?= 4
 
-# Compile the generated C++ at a low optimization level, because the build, not the run, is the
-# long part. Builds share the compiled Verilator runtime through ccache where it is installed.
-COV_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(shell command -v ccache)
+# Split the generated C++ into many small files and compile them through this make's own job
+# slots, so a large build spreads over every job and make -jN bounds all compilers at once.
+# Verilator would otherwise group the files into as many units as it has build jobs.
+COV_SPLIT ?= 20000
+COV_SPLIT_FUNCS ?= 5000
+
+# Compile at a low optimization level, because the build, not the run, is the long part. Builds
+# share the compiled Verilator runtime through ccache where it is installed.
+COV_OPT = OPT_FAST=$(or $(cov_opt_fast.$1),-O1) OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(shell command -v ccache)
+
+# The responder testbench becomes one process function of about half a million lines, because
+# Verilator inlines its checking functions at every call and cannot split a process that waits.
+# Optimizing that function takes gcc far longer than the runs it would shorten.
+cov_opt_fast.unit/resp := -O0
 export CCACHE_DIR := $(abspath $(COV_DIR))/ccache
 
-COV_VERILATOR := verilator --binary --timing --assert --coverage-line --coverage-user \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
-
+COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --output-split $(COV_SPLIT) --output-split-cfuncs $(COV_SPLIT_FUNCS)
 
 # Flops start from random values drawn from the run's seed, like the random start state of make test
 cov_seed_args = +verilator+seed+$1 +verilator+rand+reset+2
@@ -34,6 +44,21 @@ cov_unit_lists = dv/$1/tb.f $(if $(shell grep -l common.f dv/$1/tb.f),rtl/common
 cov_unit_points = $(foreach point,$(wildcard dv/cover/*.sv), \
   $(if $(shell grep -lE '(^|/)$(call cov_bind_target,$(point))\.sv$$' $(call cov_unit_lists,$1)),$(CURDIR)/$(point)))
 
+# Build one binary: folder, label, Verilator arguments, test. Verilation writes obj, then this make's
+# own job slots compile it, and the binary is tb beside obj.
+define cov_compile
+	@echo "coverage: build $2"
+	@rm -rf $1/obj $1/tb
+	@mkdir -p $1
+	@cd $1 && start=$$$$(date +%s) && \
+	{ $(COV_VERILATOR) $3 -Mdir obj --prefix Vtb -o ../tb > build.log 2>&1 && \
+	  verilated=$$$$(date +%s) && \
+	  $$(MAKE) --no-print-directory -C obj -f Vtb.mk $(call COV_OPT,$4) >> build.log 2>&1 || \
+	  { tail -n 20 build.log; echo "FAIL coverage build $2, log $1/build.log"; false; }; } && \
+	end=$$$$(date +%s) && \
+	echo "coverage: built $2 in $$$$(( end - start )) s, verilation $$$$(( verilated - start )) s, C++ $$$$(( end - verilated )) s"
+endef
+
 COV_RESULTS :=
 COV_TOP_RESULTS :=
 COV_BINARIES :=
@@ -44,15 +69,8 @@ COV_BINARIES :=
 define cov_build_rule
 $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb: $(wildcard dv/$1/*.sv) $(wildcard rtl/*.sv rtl/check/*.sv) \
     dv/$1/tb.f $(COV_POINTS) dv/coverage.mk
-	@echo "coverage: build $1 $2"
-	@rm -rf $$(@D)/obj
-	@mkdir -p $$(@D)
-	@cd $$(@D) && start=$$$$(date +%s) && \
-	{ $(COV_VERILATOR) -MAKEFLAGS "$(COV_OPT)" --build-jobs $(COV_BUILD_JOBS) --top-module tb -F $(CURDIR)/dv/$1/tb.f \
-	    $$(call cov_unit_points,$1) \
-	    $(addprefix -G,$(subst $(comma), ,$(filter-out default,$2))) -Mdir obj -o ../tb > build.log 2>&1 || \
-	  { tail -n 20 build.log; echo "FAIL coverage build $1 $2, log $$(@D)/build.log"; false; }; } && \
-	echo "coverage: built $1 $2 in $$$$(( $$$$(date +%s) - start )) s"
+$(call cov_compile,$(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2)),$1 $2,--top-module tb -F $(CURDIR)/dv/$1/tb.f \
+  $$(call cov_unit_points,$1) $(addprefix -G,$(subst $(comma), ,$(filter-out default,$2))),$1)
 COV_BINARIES += $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb
 endef
 
@@ -94,40 +112,41 @@ $(foreach test,$(TESTS),$(eval $(call cov_prepare_rule,$(test))))
 $(foreach test,$(TESTS),$(foreach set,$($(test).params),$(foreach seed,$($(test).seeds), \
   $(eval $(call cov_run_rule,$(test),$(set),$(seed))))))
 
-# Build the two-engine testbench once; every top-level run shares the binary
-COV_TOP_BIN := $(COV_DIR)/top/tb_top
-$(COV_TOP_BIN): $(wildcard dv/top/*.sv dv/top/tests/*.sv dv/top/*.f) $(wildcard rtl/*.sv rtl/check/*.sv rtl/*.f) \
+# Build the two-engine testbench once at the default parameters and once at each parameter end;
+# every top-level run of that build shares its binary
+cov_top_bin = $(COV_DIR)/top/build/$(subst =,-,$1)/tb
+define cov_top_build_rule
+$(call cov_top_bin,$1): $(wildcard dv/top/*.sv dv/top/tests/*.sv dv/top/*.f) $(wildcard rtl/*.sv rtl/check/*.sv rtl/*.f) \
     $(COV_POINTS) dv/coverage.mk
-	@echo "coverage: build top"
-	@rm -rf $(@D)/obj
-	@mkdir -p $(@D)
-	@cd $(@D) && start=$$(date +%s) && \
-	{ $(COV_VERILATOR) -MAKEFLAGS "$(COV_OPT)" --build-jobs $(COV_TOP_BUILD_JOBS) --top-module $(TOP_MODULE) \
-	    -F $(CURDIR)/$(TOP_LIST) -F $(CURDIR)/dv/cover/cover.f -Mdir obj -o ../tb_top > build.log 2>&1 || \
-	  { tail -n 20 build.log; echo "FAIL coverage build top, log $(@D)/build.log"; false; }; } && \
-	echo "coverage: built top in $$(( $$(date +%s) - start )) s"
-COV_BINARIES := $(COV_TOP_BIN) $(COV_BINARIES)
+$(call cov_compile,$(COV_DIR)/top/build/$(subst =,-,$1),top $1,--top-module $(TOP_MODULE) -F $(CURDIR)/$(TOP_LIST) \
+  -F $(CURDIR)/dv/cover/cover.f $(addprefix -G,$(filter-out default,$1)),top)
+COV_BINARIES += $(call cov_top_bin,$1)
+endef
 
-# Run one top-level test at one seed
+# Run one top-level test with one build at one seed, in the folder make test names the run by
+cov_top_run = $(COV_DIR)/top/$1$(if $(filter-out default,$2),.$(subst =,-,$2)).$3
 define cov_top_run_rule
-$(COV_DIR)/top/$1.$2/result: $(COV_TOP_BIN) FORCE
-	@echo "coverage: run top $1 seed $2"
-	@rm -rf $(COV_DIR)/top/$1.$2
-	@mkdir -p $(COV_DIR)/top/$1.$2
-	@cd $(COV_DIR)/top/$1.$2 && \
-	timeout $(COV_TOP_TIMEOUT) $(abspath $(COV_TOP_BIN)) $(call cov_seed_args,$2) +test=$1 +tb_seed=$2 $(TOP_ARGS) \
-	  +verilator+coverage+file+coverage.dat > run.log 2>&1; \
+$(call cov_top_run,$1,$2,$3)/result: $(call cov_top_bin,$2) FORCE
+	@echo "coverage: run top $1 $2 seed $3"
+	@rm -rf $(call cov_top_run,$1,$2,$3)
+	@mkdir -p $(call cov_top_run,$1,$2,$3)
+	@cd $(call cov_top_run,$1,$2,$3) && \
+	timeout $(COV_TOP_TIMEOUT) $(abspath $(call cov_top_bin,$2)) $(call cov_seed_args,$3) +test=$1 +tb_seed=$3 \
+	  $(TOP_ARGS) +verilator+coverage+file+coverage.dat > run.log 2>&1; \
 	status=$$$$?; \
 	if [ $$$$status -eq 124 ]; then echo "timed out after $(COV_TOP_TIMEOUT) s" >> run.log; fi; \
 	if [ $$$$status -eq 0 ] && [ -s coverage.dat ] && grep -qw PASS run.log && ! grep -qw FAIL run.log; then \
 	  result=PASS; else result=FAIL; tail -n 20 run.log; fi; \
-	echo "$$$$result top $1 seed $2" > result; \
-	echo "$$$$result coverage top $1 seed $2, exit $$$$status, log $(COV_DIR)/top/$1.$2/run.log"
-COV_TOP_RESULTS += $(COV_DIR)/top/$1.$2/result
+	echo "$$$$result top $1 $2 seed $3" > result; \
+	echo "$$$$result coverage top $1 $2 seed $3, exit $$$$status, log $(call cov_top_run,$1,$2,$3)/run.log"
+COV_TOP_RESULTS += $(call cov_top_run,$1,$2,$3)/result
 endef
 
+$(foreach set,default $(TOP_PARAM_ENDS),$(eval $(call cov_top_build_rule,$(set))))
 $(foreach test,$(TOP_TESTS) $(TOP_PERF_TESTS),$(foreach seed,$(top_seeds.$(test)), \
-  $(eval $(call cov_top_run_rule,$(test),$(seed)))))
+  $(eval $(call cov_top_run_rule,$(test),default,$(seed)))))
+$(foreach test,$(TOP_PARAM_TESTS),$(foreach set,$(TOP_PARAM_ENDS),$(foreach seed,$(TOP_SEEDS), \
+  $(eval $(call cov_top_run_rule,$(test),$(set),$(seed))))))
 
 coverage-build: $(COV_BINARIES)
 
@@ -136,5 +155,5 @@ coverage-build: $(COV_BINARIES)
 coverage: $(COV_TOP_RESULTS) $(COV_RESULTS)
 	@echo "coverage: merge $(words $(COV_TOP_RESULTS) $(COV_RESULTS)) runs"
 	python3 dv/coverage.py --goal $(COV_GOAL) --exclude dv/coverage_exclude.txt --rtl-list rtl/rcz.f \
-	  --known-fail "$(COV_KNOWN_FAIL)" \
+	  --runs $(COV_DIR) --known-fail "$(COV_KNOWN_FAIL)" \
 	  --report $(COV_DIR)/report.txt --merged $(COV_DIR)/merged.dat $(COV_TOP_RESULTS) $(COV_RESULTS)

@@ -18,7 +18,15 @@ def fail(message):
     return 1
 
 
-def read_results(paths, known_fail):
+def run_name(path, runs):
+    """Name a run as make test does: TEST.SEED for a top-level run, unit/NAME/SET.SEED for a unit run."""
+    name = os.path.relpath(path, runs)
+    if name.startswith("top/"):
+        return os.path.dirname(name)[len("top/"):]
+    return name[: -len(".result")]
+
+
+def read_results(paths, runs, known_fail):
     """Read the run results; return the runs that failed unexpectedly and the known ones."""
     failed = []
     known = []
@@ -32,7 +40,7 @@ def read_results(paths, known_fail):
             failed.append(f"{path} (empty result)")
             continue
         name = " ".join(words[1:])
-        is_known = words[1] == "top" and len(words) == 5 and f"{words[2]}.{words[4]}" in known_fail
+        is_known = run_name(path, runs) in known_fail
         if words[0] == "PASS":
             passed += 1
             if is_known:
@@ -135,14 +143,15 @@ def main():
     parser.add_argument("--rtl-list", required=True)
     parser.add_argument("--report", required=True)
     parser.add_argument("--merged", required=True)
-    parser.add_argument("--known-fail", default="", help="top-level runs that fail today, as TEST.SEED")
+    parser.add_argument("--runs", required=True, help="the folder that holds the runs")
+    parser.add_argument("--known-fail", default="", help="runs that fail today, named as in make test")
     parser.add_argument("results", nargs="+")
     args = parser.parse_args()
     root = os.getcwd()
     status = 0
 
     # Check the runs
-    passed, failed, known = read_results(args.results, set(args.known_fail.split()))
+    passed, failed, known = read_results(args.results, args.runs, set(args.known_fail.split()))
     print(f"coverage: {passed} runs passed, {len(failed)} failed, {len(known)} known issues")
     for name in known:
         print(f"coverage: known issue, still failing: {name}")

@@ -61,6 +61,7 @@ endef
 
 COV_RESULTS :=
 COV_TOP_RESULTS :=
+COV_END_RESULTS :=
 COV_BINARIES :=
 
 .PHONY: coverage coverage-build
@@ -139,7 +140,7 @@ $(call cov_top_run,$1,$2,$3)/result: $(call cov_top_bin,$2) FORCE
 	  result=PASS; else result=FAIL; tail -n 20 run.log; fi; \
 	echo "$$$$result top $1 $2 seed $3" > result; \
 	echo "$$$$result coverage top $1 $2 seed $3, exit $$$$status, log $(call cov_top_run,$1,$2,$3)/run.log"
-COV_TOP_RESULTS += $(call cov_top_run,$1,$2,$3)/result
+$(if $(filter default,$2),COV_TOP_RESULTS,COV_END_RESULTS) += $(call cov_top_run,$1,$2,$3)/result
 endef
 
 $(foreach set,default $(TOP_PARAM_ENDS),$(eval $(call cov_top_build_rule,$(set))))
@@ -150,10 +151,12 @@ $(foreach test,$(TOP_PARAM_TESTS),$(foreach set,$(TOP_PARAM_ENDS),$(foreach seed
 
 coverage-build: $(COV_BINARIES)
 
-# Merge every run's counts and check the goal and the cover points. The top-level runs come
-# first, so that make -j starts the longest build at once and the unit builds fill the other jobs.
-coverage: $(COV_TOP_RESULTS) $(COV_RESULTS)
-	@echo "coverage: merge $(words $(COV_TOP_RESULTS) $(COV_RESULTS)) runs"
+# Merge every run's counts and check the goal and the cover points. The default top-level runs
+# come first, so that make -j starts their build at once, the unit builds fill the other jobs,
+# and the parameter ends follow.
+COV_ALL_RESULTS = $(COV_TOP_RESULTS) $(COV_RESULTS) $(COV_END_RESULTS)
+coverage: $(COV_ALL_RESULTS)
+	@echo "coverage: merge $(words $(COV_ALL_RESULTS)) runs"
 	python3 dv/coverage.py --goal $(COV_GOAL) --exclude dv/coverage_exclude.txt --rtl-list rtl/rcz.f \
 	  --runs $(COV_DIR) --known-fail "$(COV_KNOWN_FAIL)" \
-	  --report $(COV_DIR)/report.txt --merged $(COV_DIR)/merged.dat $(COV_TOP_RESULTS) $(COV_RESULTS)
+	  --report $(COV_DIR)/report.txt --merged $(COV_DIR)/merged.dat $(COV_ALL_RESULTS)

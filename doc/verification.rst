@@ -602,11 +602,20 @@ Coverage
 --------
 
 make coverage builds every unit testbench, once per parameter set, and the two-engine testbench
-under Verilator with line coverage and the cover points on. It runs each unit test at the seeds
-and parameter sets of make test, and each top-level test at the seeds of dv/top/top.mk, from one
-shared binary that takes the test and seed as plusargs. Flops start from random values drawn from
-the run's seed, as under make test. Verilator draws its own random numbers, so a seed does not
-give the same stimulus as on the simulator.
+under Verilator with line coverage and the cover points on. The two-engine testbench is built
+once at the default parameters and once at each parameter end of dv/top/top.mk. make coverage
+runs each unit test at the seeds and parameter sets of make test, and each top-level test at the
+seeds and parameter ends of make test, every run of one build sharing its binary and taking the
+test and seed as plusargs. Flops start from random values drawn from the run's seed, as under
+make test. Verilator draws its own random numbers, so a seed does not give the same stimulus as
+on the simulator.
+
+Verilator splits each build into C++ files of at most 20,000 statements and functions of at most
+5,000, and the files are compiled by make's own job slots, so make -j bounds every compiler of
+every build at once. Generated code is compiled at -O1 and code that runs once at -O0. The
+responder testbench is the exception. Verilator inlines its checking functions at every call into
+one process of about half a million lines, which it cannot split because the process waits on
+the clock, so that build is compiled at -O0 throughout.
 
 dv/coverage.py merges the counts with verilator_coverage and reports, for every RTL file of
 rtl/rcz.f and in total, the lines and branches that ran. The bound checkers and the testbench are

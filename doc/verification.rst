@@ -623,7 +623,7 @@ not counted. A line counts when any coverage point that spans it ran. A branch i
 if, a case or a conditional operator, the implied else of an if included, as Verilator's line
 coverage marks them. A point counts when it ran in any instance of its module. make coverage
 fails below 90% of lines or of branches, on any run that fails (other than a known issue listed
-by test and seed in dv/coverage.mk), on a cover point that never ran and is not a listed known
+by test and seed in the Makefile's TOP_KNOWN_FAIL, as for make test), on a cover point that never ran and is not a listed known
 issue, and on an exclusion that no longer matches anything. dv/coverage_exclude.txt holds every
 exclusion with its reason. The report is written to build/coverage/report.txt, with every line
 and branch that did not run.

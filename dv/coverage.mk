@@ -66,9 +66,11 @@ COV_BINARIES :=
 
 .PHONY: coverage coverage-build
 
-# Build one unit testbench with one parameter set
+# Build one unit testbench with one parameter set; its sources are the files its list names,
+# which may sit in another test's folder
+cov_unit_sources = $(abspath $(addprefix dv/$1/,$(filter %.sv,$(file < dv/$1/tb.f))))
 define cov_build_rule
-$(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb: $(wildcard dv/$1/*.sv) $(wildcard rtl/*.sv rtl/check/*.sv) \
+$(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb: $(call cov_unit_sources,$1) $(wildcard rtl/*.sv rtl/check/*.sv) \
     dv/$1/tb.f $(COV_POINTS) dv/coverage.mk
 $(call cov_compile,$(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2)),$1 $2,--top-module tb -F $(CURDIR)/dv/$1/tb.f \
   $$(call cov_unit_points,$1) $(addprefix -G,$(subst $(comma), ,$(filter-out default,$2))),$1)

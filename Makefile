@@ -18,12 +18,14 @@ comma := ,
 .PHONY: ci lint test elab formal model synth clean FORCE
 .DELETE_ON_ERROR:
 
+# Lint, elaboration, the tests and the proofs share one make's job slots, so the serial checks
+# run beside the simulations. The mutants follow, because they schedule their own jobs. Every
+# check runs even after another has failed, and any failure fails the target.
 ci:
-	$(MAKE) lint
-	$(MAKE) -j$(JOBS) test
-	$(MAKE) elab
-	$(MAKE) mutants
-	$(MAKE) -j$(JOBS) formal
+	@status=0; \
+	$(MAKE) -k -j$(JOBS) lint elab test formal || status=1; \
+	$(MAKE) mutants || status=1; \
+	exit $$status
 
 # A build is FILE_LIST:TOP or FILE_LIST:TOP:NAME=VALUE,NAME=VALUE; each unit adds its own.
 # Lint reads the bound checkers too; elaboration reads the synthesized RTL alone.

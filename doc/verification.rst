@@ -613,9 +613,9 @@ on the simulator.
 Verilator splits each build into C++ files of at most 20,000 statements and functions of at most
 5,000, and the files are compiled by make's own job slots, so make -j bounds every compiler of
 every build at once. Generated code is compiled at -O1 and code that runs once at -O0. The
-responder testbench is the exception. Verilator inlines its checking functions at every call into
-one process of about half a million lines, which it cannot split because the process waits on
-the clock, so that build is compiled at -O0 throughout.
+responder and scheduler testbenches are the exception. Verilator inlines their checking functions
+at every call into one process of 140,000 to 490,000 lines, which it cannot split because the
+process waits on the clock, so those builds are compiled at -O0 throughout.
 
 dv/coverage.py merges the counts with verilator_coverage and reports, for every RTL file of
 rtl/rcz.f and in total, the lines and branches that ran. The bound checkers and the testbench are

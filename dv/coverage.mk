@@ -20,10 +20,12 @@ COV_SPLIT_FUNCS ?= 5000
 # share the compiled Verilator runtime through ccache where it is installed.
 COV_OPT = OPT_FAST=$(or $(cov_opt_fast.$1),-O1) OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(shell command -v ccache)
 
-# The responder testbench becomes one process function of about half a million lines, because
-# Verilator inlines its checking functions at every call and cannot split a process that waits.
-# Optimizing that function takes gcc far longer than the runs it would shorten.
+# The responder and scheduler testbenches each become one process function of 140,000 to
+# 490,000 lines, because Verilator inlines their checking functions at every call and cannot
+# split a process that waits. Optimizing that function takes gcc far longer than the runs it
+# would shorten.
 cov_opt_fast.unit/resp := -O0
+cov_opt_fast.unit/sq_sched := -O0
 export CCACHE_DIR := $(abspath $(COV_DIR))/ccache
 
 COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \

@@ -548,6 +548,7 @@ package rcz_pkg;
 
   // Row reset: new generation, dynamic fields cleared, attributes and state written.
   // State change into ERR or RST carries the arrival tag that flushes wait for.
+  // by_command tells a software command's change from one an error event made.
   typedef struct packed {
     cfg_kind_e kind;
     qpn_t qpn;
@@ -556,6 +557,7 @@ package rcz_pkg;
     qp_attr_t attr;
     qp_queues_t queues;
     tag_t flush_tag;
+    logic by_command;
   } qp_cfg_t;
 
   // Per-QP state as seen by the receive classifier

@@ -728,7 +728,8 @@ module rcz_qpc_engine
           state: state_q == ST_ATTR_BCAST ? row_q.state : row_new_q.state,
           attr: row_new_q.attr,
           queues: row_new_q.queues,
-          flush_tag: flush_tag_q
+          flush_tag: flush_tag_q,
+          by_command: job_q == JOB_CMD
       };
 
   // Event, MR write and response

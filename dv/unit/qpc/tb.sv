@@ -672,12 +672,12 @@ module tb;
           check(
               seen.kind == item.cfg.kind && seen.qpn == item.cfg.qpn &&
                     seen.gen == item.cfg.gen && seen.attr == item.cfg.attr &&
-                    seen.queues == item.cfg.queues &&
+                    seen.queues == item.cfg.queues && seen.by_command == item.cfg.by_command &&
                     (!item.check_state || seen.state == item.cfg.state),
               $sformatf(
               {
-                "%s: owner %0d broadcast %0d is kind %0d QP %0d gen %0d state %0d, ",
-                "expected kind %0d QP %0d gen %0d state %0d (attributes %s)"
+                "%s: owner %0d broadcast %0d is kind %0d QP %0d gen %0d state %0d command %0d, ",
+                "expected kind %0d QP %0d gen %0d state %0d command %0d (attributes %s)"
               },
               what,
               port,
@@ -686,10 +686,12 @@ module tb;
               seen.qpn,
               seen.gen,
               seen.state,
+              seen.by_command,
               item.cfg.kind,
               item.cfg.qpn,
               item.cfg.gen,
               item.cfg.state,
+              item.cfg.by_command,
               seen.attr == item.cfg.attr && seen.queues == item.cfg.queues ? "equal" : "differ"
               ));
           if (item.check_flush && port == 0 && index < cfg_arrival_log.size()) begin

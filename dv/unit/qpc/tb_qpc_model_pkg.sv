@@ -330,6 +330,7 @@ package tb_qpc_model_pkg;
       item.cfg.state = qp_state_e'(state[qpn]);
       item.cfg.attr = attr[qpn];
       item.cfg.queues = queues[qpn];
+      item.cfg.by_command = 1'b1;
       item.check_state = check_state;
       item.check_flush = check_flush;
       expected_cfgs.push_back(item);
@@ -504,6 +505,7 @@ package tb_qpc_model_pkg;
       state[qpn]   = StateErr;
       drained[qpn] = 1'b0;
       expect_cfg(CFG_STATE, qpn, 1'b1, 1'b1);
+      expected_cfgs[$].cfg.by_command = 1'b0;
       push_event(cause_to_event(cause), qpn);
     endfunction
 

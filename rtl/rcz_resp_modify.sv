@@ -505,9 +505,9 @@ module rcz_resp_modify
               modify_row_new.epsn = psn_t'(modify_cfg.attr.rq_psn);
               modify_row_new.msn  = '0;
             end
-            // Cancel every response still owed when software stops a QP already in ERR
-            // Only an error NAK outlives the change into ERR, and never a Modify after it.
-            if ((row.state == QPS_ERR && modify_cfg.state == QPS_ERR) ||
+            // Cancel every response still owed when software stops the QP
+            // Only an error NAK outlives a change into ERR, and only one an error event made.
+            if ((modify_cfg.state == QPS_ERR && (row.state == QPS_ERR || modify_cfg.by_command)) ||
                 modify_cfg.state == QPS_RST) begin
               modify_row_new.ack_pending = 1'b0;
               modify_row_new.nak = PEND_NONE;

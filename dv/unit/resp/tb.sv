@@ -825,7 +825,7 @@ module tb
   endfunction
 
   // Record what a QP may still send once the builder may take a change into ERR or RST, which
-  // is when the responder's hold after the handshake has ended. A change from a
+  // is when the responder's hold after the handshake has ended. An error event's change from a
   // serving state may be the engine's reaction to an error NAK that has yet to leave, and
   // every other change into ERR or RST silences the QP at once.
   function automatic void note_stop(input qp_cfg_t cfg, input qp_state_e prev);
@@ -833,7 +833,7 @@ module tb
     slot = slot_of(cfg.qpn);
     if (slot < 0) return;
     if (cfg.kind == CFG_ROW_RESET || cfg.state == QPS_RST ||
-        (cfg.state == QPS_ERR && prev inside {QPS_ERR, QPS_RST})) begin
+        (cfg.state == QPS_ERR && (cfg.by_command || prev inside {QPS_ERR, QPS_RST}))) begin
       stop_level[slot] = 2;
     end else if (cfg.state == QPS_ERR) begin
       stop_level[slot] = stop_level[slot] > 1 ? stop_level[slot] : 1;
@@ -1033,7 +1033,8 @@ module tb
       end
       if (!(ack || nak != NakNone)) settled = 1;
       if (!serving(slot) && nak != NakInvalid && nak != NakAccess) settled = 1;
-      // A change into RST, or from ERR into ERR, cancels an error NAK as well
+      // A change into RST, a command's change into ERR, or one from ERR into ERR, cancels an
+      // error NAK as well
       if (stop_level[slot] == 2) settled = 1;
     end
     if (!settled) begin
@@ -1905,11 +1906,17 @@ module tb
     wait_cycles(4);
   endtask
 
-  // Move a QP to ERR the way the command engine does
+  // Move a QP to ERR the way the command engine does for an error event
   task automatic error_qp(input int slot);
+    change_to_err(slot, 1'b0);
+  endtask
+
+  // Move a QP to ERR for an error event or for a Modify command
+  task automatic change_to_err(input int slot, input logic by_command);
     qp_cfg_t cfg;
     cfg = '0;
     cfg.kind = CFG_STATE;
+    cfg.by_command = by_command;
     cfg.qpn = qpn_t'(slot_qpn[slot]);
     cfg.gen = m_gen[slot];
     cfg.state = QPS_ERR;
@@ -2800,6 +2807,55 @@ module tb
              cycle, late_responses - late_before);
   endtask
 
+  // A Modify into ERR from a serving state meets an error NAK still owed, a few cycles after
+  // the bad request. The NAK either reaches the builder before the change is taken or never.
+  task automatic phase_nak_command();
+    int slot;
+    int late_before;
+    int sent;
+    int cancelled;
+    phase = "error NAK and command";
+    finish_messages();
+    settle("error NAK and command start");
+    late_before = late_responses;
+    $display("[%0d] phase error NAK and command: a Modify into ERR 0 to 23 cycles after a bad Write",
+             cycle);
+    slot = 1;
+    sent = 0;
+    cancelled = 0;
+    for (int trial = 0; trial < 24; trial++) begin
+      pkt_t bad_pkt;
+      int naks_before;
+      bad_pkt = '{
+          psn: m_epsn[slot],
+          opcode: OP_WRITE_ONLY,
+          payload: 100,
+          va: va_base[slot],
+          rkey: slot_rkey[slot],
+          reth_length: 101
+      };
+      naks_before = nak_log[slot].size();
+      queue_request(slot, bad_pkt, m_gen[slot]);
+      while (req_q.size() > 0) @(negedge clk);
+      wait_cycles(trial);
+      change_to_err(slot, 1'b1);
+      settle("error NAK and command flush");
+      if (!m_fatal[slot]) fail($sformatf("trial %0d: the bad Write did not count as an error", trial));
+      if (nak_log[slot].size() > naks_before) sent++;
+      else cancelled++;
+      open_qp(slot, slot_qpn[slot], m_pmtu[slot], $urandom_range(1000, 0), m_rq_log[slot],
+              m_max_rd[slot]);
+      post_wqes(slot, 2, wqe_length[slot], -1);
+      while (db_q.size() > 0) @(negedge clk);
+      settle("error NAK and command reopened");
+    end
+    $display("[%0d] phase error NAK and command: %0d NAKs sent before the change, %0d cancelled, %0d responses handed over after their QP stopped",
+             cycle, sent, cancelled, late_responses - late_before);
+    if (sent == 0 || cancelled == 0) begin
+      fail("the Modify never met the NAK on both sides of its hand-over");
+    end
+  endtask
+
   // Request and ACK rates with always-ready neighbours
   task automatic phase_rate();
     longint start;
@@ -3065,6 +3121,7 @@ module tb
     phase_stale();
     phase_ack_stop();
     phase_nak_cancel();
+    phase_nak_command();
     phase_rate();
     phase_random("random again", 10000, 30, 20, 20, 10);
 

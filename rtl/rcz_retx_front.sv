@@ -10,7 +10,10 @@ module rcz_retx_front
     input  logic         drain_issue_open,
     input  logic         qpc_retx_cfg_valid,
     output logic         retx_qpc_cfg_ready,
+    // The tracker handles a change into ERR alike, whatever made it
+    /* verilator lint_off UNUSEDSIGNAL */
     input  qp_cfg_t      qpc_retx_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic         sched_retx_start_valid,
     output logic         retx_sched_start_ready,
     input  wqe_start_t   sched_retx_start,

@@ -77,6 +77,15 @@ module rcz_tx_build
   logic                               seq_pay_discard_valid;
   pay_client_e                        seq_pay_discard_client;
   logic        [SRC_BEATS_W-1:0]      seq_pay_discard_beats;
+  logic                               seq_pay_discard_arm;
+  host_error_t                        seq_pay_discard_fault;
+  logic                               seq_pay_fault_valid;
+  pay_client_e                        seq_pay_fault_client;
+  host_error_t                        seq_pay_fault;
+  logic        [PAY_CLIENTS-1:0]      seq_pay_fault_hold;
+  logic        [PAY_CLIENTS-1:0]      pay_out_report_valid;
+  host_error_t [PAY_CLIENTS-1:0]      pay_out_report;
+  logic        [PAY_CLIENTS-1:0]      out_pay_report_take;
 
   // Sequencer to former
   logic                               epoch_stale;
@@ -188,6 +197,15 @@ module rcz_tx_build
       .seq_pay_discard_valid (seq_pay_discard_valid),
       .seq_pay_discard_client(seq_pay_discard_client),
       .seq_pay_discard_beats (seq_pay_discard_beats),
+      .seq_pay_discard_arm   (seq_pay_discard_arm),
+      .seq_pay_discard_fault (seq_pay_discard_fault),
+      .seq_pay_fault_valid   (seq_pay_fault_valid),
+      .seq_pay_fault_client  (seq_pay_fault_client),
+      .seq_pay_fault         (seq_pay_fault),
+      .seq_pay_fault_hold    (seq_pay_fault_hold),
+      .out_pay_report_take   (out_pay_report_take),
+      .pay_out_report_valid  (pay_out_report_valid),
+      .pay_out_report        (pay_out_report),
       .pay_seq_valid         (pay_seq_valid),
       .pay_seq_data          (pay_seq_data),
       .pay_seq_error         (pay_seq_error),
@@ -215,6 +233,12 @@ module rcz_tx_build
       .seq_pay_discard_valid (seq_pay_discard_valid),
       .seq_pay_discard_client(seq_pay_discard_client),
       .seq_pay_discard_beats (seq_pay_discard_beats),
+      .seq_pay_discard_arm   (seq_pay_discard_arm),
+      .seq_pay_discard_fault (seq_pay_discard_fault),
+      .seq_pay_fault_valid   (seq_pay_fault_valid),
+      .seq_pay_fault_client  (seq_pay_fault_client),
+      .seq_pay_fault         (seq_pay_fault),
+      .seq_pay_fault_hold    (seq_pay_fault_hold),
       .epoch_seq_stale       (epoch_stale),
       .seq_arb_underrun      (seq_arb_underrun),
       .seq_former_valid      (seq_former_valid),
@@ -253,6 +277,9 @@ module rcz_tx_build
       .former_inflight        (former_inflight),
       .former_out_icrc_valid  (former_out_icrc_valid),
       .former_out_icrc        (former_out_icrc),
+      .pay_out_report_valid   (pay_out_report_valid),
+      .pay_out_report         (pay_out_report),
+      .out_pay_report_take    (out_pay_report_take),
       .out_credit             (out_credit),
       .mac_tx_tvalid          (mac_tx_tvalid),
       .mac_tx_tready          (mac_tx_tready),

@@ -7,34 +7,40 @@ module rcz_tx_output
 #(
     parameter int OUT_DEPTH = 16
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      former_out_valid,
-    input  tx_beat_t                  former_out_beat,
-    input  data_t                     former_out_data,
-    input  logic        [        2:0] former_inflight,
-    input  logic                      former_out_icrc_valid,
-    input  logic        [CRC32_W-1:0] former_out_icrc,
-    output logic                      out_credit,
-    output logic                      mac_tx_tvalid,
-    input  logic                      mac_tx_tready,
-    output data_t                     mac_tx_tdata,
-    output keep_t                     mac_tx_tkeep,
-    output logic                      mac_tx_tlast,
-    output logic                      mac_tx_tuser,
-    output tx_beat_t                  out_head,
-    output logic                      out_icrc_ready,
-    output logic                      build_csr_tx_frame,
-    output logic                      build_csr_tx_abort,
-    output logic                      build_rresp_done_valid,
-    output qpn_t                      build_rresp_done_qpn,
-    output gen_t                      build_rresp_done_gen,
-    output job_t                      build_rresp_done_job,
-    output logic                      build_rresp_error_valid,
-    output qpn_t                      build_rresp_error_qpn,
-    output gen_t                      build_rresp_error_gen,
-    output logic                      build_retx_error_valid,
-    output host_error_t               build_retx_error
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          former_out_valid,
+    input  tx_beat_t                      former_out_beat,
+    input  data_t                         former_out_data,
+    input  logic        [            2:0] former_inflight,
+    input  logic                          former_out_icrc_valid,
+    input  logic        [    CRC32_W-1:0] former_out_icrc,
+    // The response client never holds a report
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [PAY_CLIENTS-1:0] pay_out_report_valid,
+    input  host_error_t [PAY_CLIENTS-1:0] pay_out_report,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        [PAY_CLIENTS-1:0] out_pay_report_take,
+    output logic                          out_credit,
+    output logic                          mac_tx_tvalid,
+    input  logic                          mac_tx_tready,
+    output data_t                         mac_tx_tdata,
+    output keep_t                         mac_tx_tkeep,
+    output logic                          mac_tx_tlast,
+    output logic                          mac_tx_tuser,
+    output tx_beat_t                      out_head,
+    output logic                          out_icrc_ready,
+    output logic                          build_csr_tx_frame,
+    output logic                          build_csr_tx_abort,
+    output logic                          build_rresp_done_valid,
+    output qpn_t                          build_rresp_done_qpn,
+    output gen_t                          build_rresp_done_gen,
+    output job_t                          build_rresp_done_job,
+    output logic                          build_rresp_error_valid,
+    output qpn_t                          build_rresp_error_qpn,
+    output gen_t                          build_rresp_error_gen,
+    output logic                          build_retx_error_valid,
+    output host_error_t                   build_retx_error
 );
 
   localparam int BeatW = $bits(tx_beat_t);
@@ -46,31 +52,33 @@ module rcz_tx_output
     $error("OUT_DEPTH below 8 cannot cover the beats in flight at one beat per cycle");
   end
 
-  logic  [             CountW-1:0] out_count;
-  data_t                           head_data;
-  logic                            transfer;
-  logic                            result_push;
-  logic                            result_pop;
-  logic                            result_valid;
-  logic  [            CRC32_W-1:0] result_value;
-  logic  [            CRC32_W-1:0] icrc;
+  logic        [             CountW-1:0] out_count;
+  data_t                                 head_data;
+  logic                                  transfer;
+  logic                                  result_push;
+  logic                                  result_pop;
+  logic                                  result_valid;
+  logic        [            CRC32_W-1:0] result_value;
+  logic        [            CRC32_W-1:0] icrc;
   // The shifted ICRC holds spare bytes below lane 0 and above lane 63
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [            InsertW-1:0] inserted;
+  logic        [            InsertW-1:0] inserted;
   /* verilator lint_on UNUSEDSIGNAL */
-  data_t                           icrc_lanes;
-  logic                            error_end;
-  logic                            request_error_end;
+  data_t                                 icrc_lanes;
+  logic                                  error_end;
+  logic                                  request_error_end;
+  logic                                  report_take;
+  host_error_t                           report_held;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            push_ready;
-  logic                            result_ready;
+  logic                                  push_ready;
+  logic                                  result_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The credit check keeps the result queue from filling, so its count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [$clog2(OUT_DEPTH+1)-1:0] result_count;
+  logic        [$clog2(OUT_DEPTH+1)-1:0] result_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue beats so that MAC backpressure never starves a frame
@@ -130,6 +138,22 @@ module rcz_tx_output
   assign error_end = transfer && out_head.last && out_head.fault && !out_head.request;
   assign request_error_end = transfer && out_head.last && out_head.fault && out_head.request;
 
+  // Hand on a request read error that the payload found off the frames, in a cycle that reports
+  // no frame. Response reports are not held there.
+  always_comb begin
+    out_pay_report_take = '0;
+    report_held = pay_out_report[PAY_REQ];
+    if (!request_error_end) begin
+      if (pay_out_report_valid[PAY_RETX]) begin
+        out_pay_report_take[PAY_RETX] = 1'b1;
+        report_held = pay_out_report[PAY_RETX];
+      end else begin
+        out_pay_report_take[PAY_REQ] = pay_out_report_valid[PAY_REQ];
+      end
+    end
+  end
+  assign report_take = out_pay_report_take != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       build_csr_tx_frame <= 1'b0;
@@ -142,7 +166,7 @@ module rcz_tx_output
       build_csr_tx_abort <= transfer && out_head.last && out_head.aborted;
       build_rresp_done_valid <= transfer && out_head.report;
       build_rresp_error_valid <= error_end;
-      build_retx_error_valid <= request_error_end;
+      build_retx_error_valid <= request_error_end || report_take;
     end
   end
 
@@ -164,6 +188,8 @@ module rcz_tx_output
   always_ff @(posedge clk) begin
     if (request_error_end) begin
       build_retx_error <= '{qpn: out_head.qpn, gen: out_head.gen, psn: out_head.psn};
+    end else if (report_take) begin
+      build_retx_error <= report_held;
     end
   end
 

@@ -17,6 +17,15 @@ module rcz_tx_payload
     input  logic                                seq_pay_discard_valid,
     input  pay_client_e                         seq_pay_discard_client,
     input  logic         [SRC_BEATS_W-1:0]      seq_pay_discard_beats,
+    input  logic                                seq_pay_discard_arm,
+    input  host_error_t                         seq_pay_discard_fault,
+    input  logic                                seq_pay_fault_valid,
+    input  pay_client_e                         seq_pay_fault_client,
+    input  host_error_t                         seq_pay_fault,
+    input  logic         [PAY_CLIENTS-1:0]      seq_pay_fault_hold,
+    input  logic         [PAY_CLIENTS-1:0]      out_pay_report_take,
+    output logic         [PAY_CLIENTS-1:0]      pay_out_report_valid,
+    output host_error_t  [PAY_CLIENTS-1:0]      pay_out_report,
     output logic         [PAY_CLIENTS-1:0]      pay_seq_valid,
     output data_t        [PAY_CLIENTS-1:0]      pay_seq_data,
     output logic         [PAY_CLIENTS-1:0]      pay_seq_error,
@@ -41,6 +50,10 @@ module rcz_tx_payload
   logic [PAY_CLIENTS-1:0] pop;
   logic [PAY_CLIENTS-1:0] draining;
   logic [PAY_CLIENTS-1:0] push_ready;
+  logic [PAY_CLIENTS-1:0] armed_q;
+  logic [PAY_CLIENTS-1:0] found;
+  logic [PAY_CLIENTS-1:0] direct;
+  host_error_t [PAY_CLIENTS-1:0] discard_fault_q;
 
   for (genvar client = 0; client < PAY_CLIENTS; client++) begin : g_client
     logic add;
@@ -87,8 +100,44 @@ module rcz_tx_payload
       end
     end
 
+    // Keep the frame a discard belongs to, and whether a read error in it is still unreported
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        armed_q[client] <= 1'b0;
+      end else if (add || found[client]) begin
+        armed_q[client] <= add && seq_pay_discard_arm;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (add) begin
+        discard_fault_q[client] <= seq_pay_discard_fault;
+      end
+    end
+
+    // Hold one read error report until the output has a free report cycle
+    assign found[client]  = pay_discard_pop[client] && pay_seq_error[client] && armed_q[client];
+    assign direct[client] = seq_pay_fault_valid && seq_pay_fault_client == pay_client_e'(client);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pay_out_report_valid[client] <= 1'b0;
+      end else if (found[client] || direct[client] || out_pay_report_take[client]) begin
+        pay_out_report_valid[client] <= found[client] || direct[client];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (found[client] || direct[client]) begin
+        pay_out_report[client] <= direct[client] ? seq_pay_fault : discard_fault_q[client];
+      end
+    end
+
+    // A client with a report held, or one that may come this cycle, starts no frame, so a
+    // second report cannot arrive before the first has gone
     assign draining[client] = discard_q[client] != '0 && pay_seq_valid[client];
-    assign pay_arb_idle[client] = discard_q[client] == '0;
+    assign pay_arb_idle[client] = discard_q[client] == '0 && !pay_out_report_valid[client] &&
+        !seq_pay_fault_hold[client];
     assign pay_arb_held[client] = (skid_count[client] >= CountW'(2)) ? 2'd2 :
         2'(skid_count[client]);
   end

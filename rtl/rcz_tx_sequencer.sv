@@ -19,6 +19,12 @@ module rcz_tx_sequencer
     output logic                          seq_pay_discard_valid,
     output pay_client_e                   seq_pay_discard_client,
     output logic        [SRC_BEATS_W-1:0] seq_pay_discard_beats,
+    output logic                          seq_pay_discard_arm,
+    output host_error_t                   seq_pay_discard_fault,
+    output logic                          seq_pay_fault_valid,
+    output pay_client_e                   seq_pay_fault_client,
+    output host_error_t                   seq_pay_fault,
+    output logic        [PAY_CLIENTS-1:0] seq_pay_fault_hold,
     input  logic                          epoch_seq_stale,
     output logic                          seq_arb_underrun,
     output logic                          seq_former_valid,
@@ -39,6 +45,7 @@ module rcz_tx_sequencer
   pos_t                       frame_rel_q;
   logic                       kill_q;
   logic                       pre_fault_q;
+  logic                       start_fault_q;
 
   // This cycle's step
   logic                       start;
@@ -152,12 +159,30 @@ module rcz_tx_sequencer
     seq_pay_discard_valid  = 1'b0;
     seq_pay_discard_client = job_q.client;
     seq_pay_discard_beats  = pops_left_q;
+    seq_pay_discard_arm    = job_q.check_epoch && !pre_fault_q;
     if (terminate) begin
       seq_pay_discard_valid = job_q.host && pops_left_q != '0;
     end else if (beat_step && aborted) begin
       seq_pay_discard_client = job.client;
       seq_pay_discard_beats  = pops_left - SRC_BEATS_W'(taken);
       seq_pay_discard_valid  = seq_pay_discard_beats != '0;
+      seq_pay_discard_arm    = job.check_epoch && !source_fault;
+    end
+  end
+
+  // A request whose frame reports no read error lets the discard report the first one it drops
+  assign seq_pay_discard_fault = '{qpn: job.qpn, gen: job.gen, psn: job.psn};
+
+  // Report a read error taken by a request frame that is found stale, which never leaves
+  assign seq_pay_fault_valid = epoch_seq_stale &&
+      (start_fault_q || (active_q && taken && source_error));
+  assign seq_pay_fault_client = job_q.client;
+  assign seq_pay_fault = '{qpn: job_q.qpn, gen: job_q.gen, psn: job_q.psn};
+
+  // Start no frame of the client in the cycle such a report may come, before it is held
+  always_comb begin
+    for (int client = 0; client < PAY_CLIENTS; client++) begin
+      seq_pay_fault_hold[client] = start_fault_q && job_q.client == pay_client_e'(client);
     end
   end
 
@@ -219,12 +244,14 @@ module rcz_tx_sequencer
   // Advance the frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q    <= 1'b0;
-      kill_q      <= 1'b0;
-      pre_fault_q <= 1'b0;
+      active_q      <= 1'b0;
+      kill_q        <= 1'b0;
+      pre_fault_q   <= 1'b0;
+      start_fault_q <= 1'b0;
     end else begin
       active_q <= active_next;
-      kill_q   <= epoch_seq_stale && active_q && active_next;
+      kill_q <= epoch_seq_stale && active_q && active_next;
+      start_fault_q <= start && job.host && source_error && (pre_step || taken);
       if (pre_step || beat_step || terminate) begin
         pre_fault_q <= pre_step && source_error;
       end

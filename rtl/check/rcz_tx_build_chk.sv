@@ -58,6 +58,10 @@ module rcz_tx_build_chk
     input logic                                              discard_add,
     input pay_client_e                                       discard_client,
     input logic         [SRC_BEATS_W-1:0]                    pops_left,
+    input logic         [PAY_CLIENTS-1:0]                    report_found,
+    input logic         [PAY_CLIENTS-1:0]                    report_direct,
+    input logic         [PAY_CLIENTS-1:0]                    report_valid,
+    input logic         [PAY_CLIENTS-1:0]                    report_take,
     input logic                                              pre_step,
     input logic                                              checksum_valid,
     input logic                                              checksum_stage_valid,
@@ -261,6 +265,11 @@ module rcz_tx_build_chk
   else $error("IPv4 checksum arrived without the first beat of its frame");
 
   // Check payload beats against the frame lengths
+  // Read errors of discarded response payload are not reported
+  assert_report_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !report_valid[PAY_RSP])
+  else $error("the response payload client holds a read error report");
+
   for (genvar client = 0; client < PAY_CLIENTS; client++) begin : g_client
     assert_pop_valid :
     assert property (@(posedge clk) disable iff (!rst_n) seq_pop[client] |-> skid_valid[client])
@@ -281,6 +290,17 @@ module rcz_tx_build_chk
                      discard_add && discard_client == pay_client_e'(client) |->
                      discard_beats[client] == '0)
     else $error("payload client %0d got a second discard", client);
+
+    assert_report_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     report_found[client] || report_direct[client] |->
+                     !report_valid[client] || report_take[client])
+    else $error("payload client %0d overwrote a read error report not yet handed on", client);
+
+    assert_report_single :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !(report_found[client] && report_direct[client]))
+    else $error("payload client %0d found two read error reports at once", client);
 
     assert_ready_beats_known :
     assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -326,9 +326,14 @@ class Generator:
             return
         need = self.threshold.need(desc)
         outcome = "complete"
-        if desc["fault_beat"] is not None:
+        stalled = desc["stall"] != 255 and need <= desc["stall"]
+        if stalled and desc["stall"] <= desc["error_beat"]:
+            # The underrun comes first, and the error beats arrive with the discarded rest
             outcome = "abort"
-        elif desc["stall"] != 255 and need <= desc["stall"]:
+            self.threshold.underrun()
+        elif desc["fault_beat"] is not None:
+            outcome = "abort"
+        elif stalled:
             outcome = "abort"
             self.threshold.underrun()
         elif desc["host"]:
@@ -590,6 +595,38 @@ class Generator:
                           job_last=1))
         run(self.response(self.fresh_qpn(), READ_LAST, 700, job_last=1))
 
+    def discard_error_phase(self):
+        """Error beats that no frame takes: the discarded rest of a request cut by an underrun,
+        and the payload of a stale request, each reported once to the tracker. Every beat from
+        the error beat on carries the error, so a request cut by its own error beat, whose rest
+        also carries errors, is reported once as well."""
+        self.phase("discard_errors", "discard_errors", start_beats=8)
+
+        def run(desc):
+            self.predict_alone(desc)
+            self.wait_idle()
+
+        run(self.request(PORT_RETX, self.fresh_qpn(), SEND_MIDDLE, 2500, offset=30, stall=30,
+                         error_beat=30))
+        run(self.request(PORT_REQ, self.fresh_qpn(), WRITE_MIDDLE, MAX_PAYLOAD, offset=0,
+                         stall=10, error_beat=20))
+        run(self.request(PORT_REQ, self.fresh_qpn(), WRITE_FIRST, 3000, offset=2, stall=31,
+                         error_beat=45))
+        run(self.request(PORT_REQ, self.fresh_qpn(), WRITE_MIDDLE, 1500, offset=0, error_beat=4))
+        for port, error_beat, offset in ((PORT_REQ, 0, 62), (PORT_RETX, 0, 0), (PORT_REQ, 3, 0),
+                                         (PORT_RETX, 9, 17)):
+            qpn = self.fresh_qpn()
+            self.update_epoch(qpn)
+            self.request(port, qpn, WRITE_MIDDLE, 900, offset=offset, stale_epoch=True,
+                         error_beat=error_beat)
+            self.wait_idle()
+        run(self.request(PORT_REQ, self.fresh_qpn(), WRITE_MIDDLE, 700, offset=0))
+        while self.threshold.raise_level:
+            for index in range(CLEAN_FRAMES):
+                self.predict_alone(self.request(PORT_REQ, self.fresh_qpn(), SEND_MIDDLE,
+                                                70 + index))
+            self.wait_idle()
+
     def followers_phase(self):
         """QP A is rewound to PSN p. Packets p to h-1 and the new packet h that follows them go
         to the retransmit port and read through the retransmit client; QP B's new packet N
@@ -669,6 +706,7 @@ class Generator:
         self.random_phase("random_zero_start", 200, 90, 0, 20, 0, 0.1, 0.1)
         self.reset_phase()
         self.read_error_phase()
+        self.discard_error_phase()
         self.followers_phase()
         self.fence_phase()
         self.fence_ack_phase()
@@ -1153,29 +1191,61 @@ class Checker:
                                 f"aborted response frame, none for {underruns} response frames "
                                 f"cut by an underrun")
 
-        # A request frame aborted by an error beat is reported to the tracker with its PSN
+        # A request frame aborted by an error beat is reported to the tracker with its PSN one
+        # cycle after the frame. An error beat that no frame takes, in the rest of a request cut
+        # by an underrun or in a stale request, is reported once, at any time after the
+        # descriptor was accepted.
         expected = []
+        late = []
         underruns = 0
         for desc in self.descs:
-            if desc["port"] not in (PORT_REQ, PORT_RETX) or desc["id"] not in matched:
+            if desc["port"] not in (PORT_REQ, PORT_RETX):
+                continue
+            host, beats, _, _ = placement(desc)
+            if desc["drop"]:
+                if host and desc["error_beat"] < beats:
+                    late.append(desc)
+                continue
+            if desc["id"] not in matched:
                 continue
             frame = matched[desc["id"]]
-            if desc["fault_beat"] is not None:
+            if frame["aborted"] and desc["stall"] != 255 and \
+                    frame["beats"] - 1 == desc["stall_beat"] and \
+                    desc["stall"] <= desc["error_beat"] < beats:
+                late.append(desc)
+            elif desc["fault_beat"] is not None:
                 expected.append((frame["end"] + 1, desc["qpn"], desc["gen"], desc["psn"]))
             elif frame["aborted"]:
                 underruns += 1
         expected.sort()
-        if sorted(self.request_errors) != expected:
-            missing = set(expected) - set(self.request_errors)
-            extra = set(self.request_errors) - set(expected)
-            self.error(f"request error reports differ: {len(missing)} missing, {len(extra)} "
-                       f"unexpected, for example {sorted(missing)[:2]} {sorted(extra)[:2]}")
-        elif not expected:
-            self.error("request error reports not exercised: no request frame cut by an error")
+        reports = sorted(self.request_errors)
+        missing = [item for item in expected if item not in reports]
+        for item in expected:
+            if item in reports:
+                reports.remove(item)
+        late_missing = []
+        for desc in late:
+            accepted = self.accepts.get(desc["id"], 0)
+            found = [item for item in reports
+                     if item[1:] == (desc["qpn"], desc["gen"], desc["psn"]) and item[0] > accepted]
+            if found:
+                reports.remove(found[0])
+            else:
+                late_missing.append(desc["id"])
+        if missing or late_missing or reports:
+            self.error(f"request error reports differ: {len(missing)} frame reports missing, "
+                       f"for example {missing[:2]}, off-frame reports missing for descriptors "
+                       f"{late_missing[:4]}, {len(reports)} unexpected, for example {reports[:2]}")
+        elif not expected or not any(desc["drop"] for desc in late) or \
+                all(desc["drop"] for desc in late):
+            self.error(f"request error reports not exercised: {len(expected)} frames cut by an "
+                       f"error, {len(late)} off-frame errors")
         else:
+            stale = sum(1 for desc in late if desc["drop"])
             self.results.append(f"request error reports: {len(expected)}, each one cycle after "
-                                f"its aborted request frame, none for {underruns} request frames "
-                                f"cut by an underrun")
+                                f"its aborted request frame, {len(late) - stale} for error beats "
+                                f"discarded after an underrun, {stale} for stale requests, none "
+                                f"for {underruns} other request frames cut by an underrun")
 
     def check_counters(self):
         windows, resets = self.phase_windows()

@@ -377,7 +377,7 @@ module tb
         beat[client].tag   <= RD_TAG_W'(id);
         beat[client].beat  <= 6'(stream_beat[client]);
         beat[client].last  <= stream_beat[client] == descs[id].beats - 1;
-        beat[client].error <= stream_beat[client] == descs[id].error_beat;
+        beat[client].error <= stream_beat[client] >= descs[id].error_beat;
       end else begin
         beat[client] <= dma_rd_beat_t'({junk(), 24'(int'($urandom))});
       end

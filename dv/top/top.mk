@@ -51,7 +51,9 @@ TOP_TESTS := \
   reset_during_fetch \
   rnr_multi_packet_send \
   long_visit_doorbell \
-  err_pool_release
+  err_pool_release \
+  host_err_discard \
+  modify_err_nak_race
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

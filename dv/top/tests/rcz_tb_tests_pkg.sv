@@ -10,6 +10,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_errors_pkg::*;
   import rcz_tb_tests_modes_pkg::*;
   import rcz_tb_tests_recovery_pkg::*;
+  import rcz_tb_tests_fix_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -72,6 +73,14 @@ package rcz_tb_tests_pkg;
       end
       "random_faults": begin
         test_random_faults test = new();
+        return test;
+      end
+      "host_err_discard": begin
+        test_host_err_discard test = new();
+        return test;
+      end
+      "modify_err_nak_race": begin
+        test_modify_err_nak_race test = new();
         return test;
       end
       "perf_4k_64qp", "perf_write4k_64qp": begin

@@ -297,7 +297,9 @@ invalidate writes an all-zero entry into the MR table.
 
 Datapath units do not write the state field. They send an error event (QPN, generation, cause)
 to the command engine, which moves the QP to ERR, broadcasts the new state and pushes one async
-event chosen by the cause.
+event chosen by the cause. The broadcast's ``by_command`` flag is set when a command made the
+change and clear when an error event did, so the responder can tell whether a Modify waits on
+the change (see `Responder`_).
 
 .. list-table::
    :header-rows: 1
@@ -660,6 +662,15 @@ read-response frame the builder reports the abort to rcz_rresp, which moves the 
 cause HOST_READ. For a request frame it reports the abort to the tracker (see `Host read errors
 of requests`_).
 
+A read error can also come on a beat that no frame takes: in the rest of a payload that the
+builder discards after an underrun, or in the payload of a request frame found stale as it
+starts. For a request the builder reports the first such error to the tracker in the same form,
+with the QPN, generation and PSN of the frame the beat belongs to. A frame that ended on a read
+error of its own gets no second report. The report waits in a register of its payload client
+until a cycle in which no frame is reported, and the client starts no frame while it waits, so
+a second report of the client cannot overwrite it. Such errors in the payload of a Read
+response are counted in CNT_HOST_RD_ERRS but not reported.
+
 For each frame the builder reads the TX header table (destination MAC, IPv4 address, UDP source
 port, destination QPN), builds the headers, computes the IPv4 checksum, shifts the payload behind
 the headers with one byte rotator that also removes the host address offset, pads to four bytes
@@ -797,13 +808,16 @@ After a responder error, or a read error on an RQ WQE, the responder drops the Q
 requests until the broadcast of its ERR state arrives. An error NAK is still sent, after the
 QP's outstanding read jobs.
 
-A broadcast runs through the responder's pipeline as an op. An ACK op that follows it finds
-the QP out of RTR, RTS and SQD and sends only an error NAK, and a change into RST, or from ERR
-into ERR, clears that NAK as well. The responder holds the broadcast back from the builder
-until the op has passed the modify stage and every ACK and NAK made before it has gone to the
-builder. The ACK or NAK of a frame classified just before a change into ERR or RST therefore
-either leaves before the command completes or is never sent. Receive completions carry the RQ ring index of their WQE, as send
-completions carry the SQ ring index.
+A broadcast runs through the responder's pipeline as an op. An ACK op that follows it finds the QP
+out of RTR, RTS and SQD and sends only an error NAK. A change into RST, a command's change into ERR
+and a change from ERR into ERR clear that NAK as well. Only a change into ERR made by an error event
+keeps it, because no command waits on that change, and the NAK is how the peer learns of the error.
+A command's change into ERR that meets a responder error a few cycles earlier would otherwise let
+the NAK leave after ``DONE``. The responder holds the broadcast back from the builder until the op
+has passed the modify stage and every ACK and NAK made before it has gone to the builder. The ACK or
+NAK of a frame classified just before a change into ERR or RST therefore either leaves before the
+command completes or is never sent. Receive completions carry the RQ ring index of their WQE, as
+send completions carry the SQ ring index.
 
 .. list-table::
    :header-rows: 1
@@ -935,7 +949,9 @@ Host read errors of requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When a payload read of a request frame returns an error, the builder ends the frame with abort
-and reports the QPN, generation and PSN of the frame (host_error_t) to the tracker. The report
+and reports the QPN, generation and PSN of the frame (host_error_t) to the tracker. An error on a
+beat that the builder discards, or on the payload of a stale frame, is reported the same way
+(see `Transmit builder`_). The report
 has no backpressure, so the tracker queues it (8 entries) and takes it ahead of timers,
 responses and starts. If the PSN is still unacknowledged, the WQE that holds it fails with
 HOST_ERR and the tracker sends the command engine a QP error with cause HOST_READ. The flush

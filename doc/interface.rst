@@ -2857,8 +2857,8 @@ Responder errors
 From a request that draws an error NAK or meets a host error on, the QP's later requests are
 dropped without a response, also before the QP has reached ERR. The error NAK leaves after the
 responses of the QP's outstanding read jobs. A read job stays outstanding until its last
-response frame has been sent. If a Modify into RST, or from ERR into ERR, completes first, the
-error NAK is not sent. A receive WQE that a failing Send had consumed, other than for a length
+response frame has been sent. If a Modify into ERR or RST completes first, the error NAK is not
+sent. A receive WQE that a failing Send had consumed, other than for a length
 error, completes with ``WR_FLUSH_ERR``.
 
 
@@ -2947,7 +2947,9 @@ unanswered and runs out of retries.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of the payload of send WQE k, first send or re-send
      - The packet is not sent, or its frame is aborted if it has started. k completes with
-       ``HOST_ERR`` and the QP goes to ERR.
+       ``HOST_ERR`` and the QP goes to ERR. This holds also for a beat that returns after its
+       frame was aborted for a missing beat, and for a packet that a rewind dropped before it
+       was sent.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of a receive WQE
      - That receive WQE completes with ``HOST_ERR`` and the others not yet completed flush.

@@ -140,8 +140,9 @@ output.
      - three seeds
    * - rcz_tx_build (dv/unit/tx_build)
      - descriptors of every queue and opcode, queue order, underruns, stale epochs, read errors,
-       random traffic with backpressure, reset, a new packet passing re-sent ones of another QP,
-       a change into ERR while a frame of the QP is on the MAC port
+       read errors on discarded and stale request payload, random traffic with backpressure,
+       reset, a new packet passing re-sent ones of another QP, a change into ERR while a frame
+       of the QP is on the MAC port
      - frames predicted with scapy by the testbench's model and checked in the capture, latency,
        frame rates, queue order, abort reports
      - one seed
@@ -153,7 +154,8 @@ output.
      - NUM_QP 64 and 1,024, two seeds
    * - rcz_resp (dv/unit/resp)
      - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch
-       returns at 17 offsets around a Send, WQE read errors, stale events, rates
+       returns at 17 offsets around a Send, WQE read errors, stale events, a command's change
+       into ERR 0 to 23 cycles after a request that draws an error NAK, rates
      - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
        credits, read jobs, completions, dispositions, counters). Each directed error case is
        also held to the specification's AETH syndrome byte, error cause and receive completion
@@ -353,6 +355,15 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
    * - err_pool_release
      - two busy QPs go to ERR while a third recovers from an ACK timeout after its final ACK
        was lost
+     - passes
+   * - host_err_discard
+     - a Write's second packet is cut by an 800-cycle read stall, and a beat of its discarded
+       rest returns a read error. The WQE completes with HOST_ERR and the QP goes to ERR
+     - passes
+   * - modify_err_nak_race
+     - 48 Writes with a bad rkey, each met by a Modify of the responder's QP into ERR started
+       one cycle later than the one before, across the Write's arrival. No error NAK leaves
+       after DONE, and the sweep sees NAKs both sent and not sent
      - passes
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to

@@ -38,11 +38,12 @@ module rcz_rresp
     /* verilator lint_on UNUSEDSIGNAL */
     input  job_t                               build_rresp_done_job,
     input  logic                               build_rresp_error_valid,
-    // An error comes with its frame's report, whose job names the QP; the checker compares these
+    // An error names its frame's job, which names the QP; the checker compares these
     /* verilator lint_off UNUSEDSIGNAL */
     input  qpn_t                               build_rresp_error_qpn,
     input  gen_t                               build_rresp_error_gen,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                               build_rresp_error_hold,
     output logic                               rresp_resp_done_valid,
     input  logic                               resp_rresp_done_ready,
     output read_job_done_t                     rresp_resp_done,
@@ -157,6 +158,7 @@ module rcz_rresp
   gen_t                                   slot_gen_q      [Slots];
   job_t                                   retire_slot;
   logic                                   retire_fire;
+  logic                                   done_offered_q;
 
   // Error reports
   logic         [              Slots-1:0] slot_error_q;
@@ -488,7 +490,18 @@ module rcz_rresp
     end
   end
 
-  assign rresp_resp_done_valid = slot_done[retire_slot] && !slot_error_q[retire_slot];
+  // Offer no job while the builder may still report a read error on discarded response payload,
+  // because the error names the job of a frame already reported
+  assign rresp_resp_done_valid = slot_done[retire_slot] && !slot_error_q[retire_slot] &&
+      (!build_rresp_error_hold || done_offered_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_offered_q <= 1'b0;
+    end else begin
+      done_offered_q <= rresp_resp_done_valid && !resp_rresp_done_ready;
+    end
+  end
   assign rresp_resp_done = '{qpn: slot_qpn_q[retire_slot], gen: slot_gen_q[retire_slot]};
   assign retire_fire = rresp_resp_done_valid && resp_rresp_done_ready;
 

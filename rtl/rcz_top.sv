@@ -246,6 +246,7 @@ module rcz_top
   logic                                                    build_rresp_error_valid;
   qpn_t                                                    build_rresp_error_qpn;
   gen_t                                                    build_rresp_error_gen;
+  logic                                                    build_rresp_error_hold;
   logic                                                    build_retx_error_valid;
   host_error_t                                             build_retx_error;
   logic                                                    build_csr_tx_frame;
@@ -561,6 +562,7 @@ module rcz_top
       .build_rresp_error_valid(build_rresp_error_valid),
       .build_rresp_error_qpn  (build_rresp_error_qpn),
       .build_rresp_error_gen  (build_rresp_error_gen),
+      .build_rresp_error_hold (build_rresp_error_hold),
       .build_retx_error_valid (build_retx_error_valid),
       .build_retx_error       (build_retx_error),
       .build_csr_tx_frame     (build_csr_tx_frame),
@@ -722,6 +724,7 @@ module rcz_top
       .build_rresp_error_valid(build_rresp_error_valid),
       .build_rresp_error_qpn  (build_rresp_error_qpn),
       .build_rresp_error_gen  (build_rresp_error_gen),
+      .build_rresp_error_hold (build_rresp_error_hold),
       .rresp_resp_done_valid  (rresp_resp_done_valid),
       .resp_rresp_done_ready  (resp_rresp_done_ready),
       .rresp_resp_done        (rresp_resp_done),

@@ -47,6 +47,7 @@ module rcz_tx_build
     output logic                                               build_rresp_error_valid,
     output qpn_t                                               build_rresp_error_qpn,
     output gen_t                                               build_rresp_error_gen,
+    output logic                                               build_rresp_error_hold,
     output logic                                               build_retx_error_valid,
     output host_error_t                                        build_retx_error,
     output logic                                               build_csr_tx_frame,
@@ -79,12 +80,14 @@ module rcz_tx_build
   logic        [SRC_BEATS_W-1:0]      seq_pay_discard_beats;
   logic                               seq_pay_discard_arm;
   host_error_t                        seq_pay_discard_fault;
+  job_t                               seq_pay_discard_job;
   logic                               seq_pay_fault_valid;
   pay_client_e                        seq_pay_fault_client;
   host_error_t                        seq_pay_fault;
   logic        [PAY_CLIENTS-1:0]      seq_pay_fault_hold;
   logic        [PAY_CLIENTS-1:0]      pay_out_report_valid;
   host_error_t [PAY_CLIENTS-1:0]      pay_out_report;
+  job_t        [PAY_CLIENTS-1:0]      pay_out_report_job;
   logic        [PAY_CLIENTS-1:0]      out_pay_report_take;
 
   // Sequencer to former
@@ -199,6 +202,7 @@ module rcz_tx_build
       .seq_pay_discard_beats (seq_pay_discard_beats),
       .seq_pay_discard_arm   (seq_pay_discard_arm),
       .seq_pay_discard_fault (seq_pay_discard_fault),
+      .seq_pay_discard_job   (seq_pay_discard_job),
       .seq_pay_fault_valid   (seq_pay_fault_valid),
       .seq_pay_fault_client  (seq_pay_fault_client),
       .seq_pay_fault         (seq_pay_fault),
@@ -206,6 +210,8 @@ module rcz_tx_build
       .out_pay_report_take   (out_pay_report_take),
       .pay_out_report_valid  (pay_out_report_valid),
       .pay_out_report        (pay_out_report),
+      .pay_out_report_job    (pay_out_report_job),
+      .build_rresp_error_hold(build_rresp_error_hold),
       .pay_seq_valid         (pay_seq_valid),
       .pay_seq_data          (pay_seq_data),
       .pay_seq_error         (pay_seq_error),
@@ -235,6 +241,7 @@ module rcz_tx_build
       .seq_pay_discard_beats (seq_pay_discard_beats),
       .seq_pay_discard_arm   (seq_pay_discard_arm),
       .seq_pay_discard_fault (seq_pay_discard_fault),
+      .seq_pay_discard_job   (seq_pay_discard_job),
       .seq_pay_fault_valid   (seq_pay_fault_valid),
       .seq_pay_fault_client  (seq_pay_fault_client),
       .seq_pay_fault         (seq_pay_fault),
@@ -279,6 +286,7 @@ module rcz_tx_build
       .former_out_icrc        (former_out_icrc),
       .pay_out_report_valid   (pay_out_report_valid),
       .pay_out_report         (pay_out_report),
+      .pay_out_report_job     (pay_out_report_job),
       .out_pay_report_take    (out_pay_report_take),
       .out_credit             (out_credit),
       .mac_tx_tvalid          (mac_tx_tvalid),

@@ -15,10 +15,11 @@ module rcz_tx_output
     input  logic        [            2:0] former_inflight,
     input  logic                          former_out_icrc_valid,
     input  logic        [    CRC32_W-1:0] former_out_icrc,
-    // The response client never holds a report
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [PAY_CLIENTS-1:0] pay_out_report_valid,
+    // A response report names no PSN, and a request report no job
+    /* verilator lint_off UNUSEDSIGNAL */
     input  host_error_t [PAY_CLIENTS-1:0] pay_out_report,
+    input  job_t        [PAY_CLIENTS-1:0] pay_out_report_job,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic        [PAY_CLIENTS-1:0] out_pay_report_take,
     output logic                          out_credit,
@@ -69,6 +70,8 @@ module rcz_tx_output
   logic                                  request_error_end;
   logic                                  report_take;
   host_error_t                           report_held;
+  logic                                  frame_report;
+  logic                                  response_take;
 
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -138,10 +141,14 @@ module rcz_tx_output
   assign error_end = transfer && out_head.last && out_head.fault && !out_head.request;
   assign request_error_end = transfer && out_head.last && out_head.fault && out_head.request;
 
-  // Hand on a request read error that the payload found off the frames, in a cycle that reports
-  // no frame. Response reports are not held there.
+  // Hand on a read error that the payload found off the frames, in a cycle that reports no frame
+  // of the same kind. A response error names its job on the done report's job lines.
+  assign frame_report = transfer && out_head.report;
+  assign response_take = !frame_report && pay_out_report_valid[PAY_RSP];
+
   always_comb begin
     out_pay_report_take = '0;
+    out_pay_report_take[PAY_RSP] = response_take;
     report_held = pay_out_report[PAY_REQ];
     if (!request_error_end) begin
       if (pay_out_report_valid[PAY_RETX]) begin
@@ -152,7 +159,7 @@ module rcz_tx_output
       end
     end
   end
-  assign report_take = out_pay_report_take != '0;
+  assign report_take = out_pay_report_take[PAY_REQ] || out_pay_report_take[PAY_RETX];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,16 +172,20 @@ module rcz_tx_output
       build_csr_tx_frame <= transfer && out_head.last;
       build_csr_tx_abort <= transfer && out_head.last && out_head.aborted;
       build_rresp_done_valid <= transfer && out_head.report;
-      build_rresp_error_valid <= error_end;
+      build_rresp_error_valid <= error_end || response_take;
       build_retx_error_valid <= request_error_end || report_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (transfer && out_head.report) begin
+    if (frame_report) begin
       build_rresp_done_qpn <= out_head.qpn;
       build_rresp_done_gen <= out_head.gen;
       build_rresp_done_job <= out_head.job;
+    end else if (response_take) begin
+      build_rresp_done_qpn <= pay_out_report[PAY_RSP].qpn;
+      build_rresp_done_gen <= pay_out_report[PAY_RSP].gen;
+      build_rresp_done_job <= pay_out_report_job[PAY_RSP];
     end
   end
 
@@ -182,6 +193,9 @@ module rcz_tx_output
     if (error_end) begin
       build_rresp_error_qpn <= out_head.qpn;
       build_rresp_error_gen <= out_head.gen;
+    end else if (response_take) begin
+      build_rresp_error_qpn <= pay_out_report[PAY_RSP].qpn;
+      build_rresp_error_gen <= pay_out_report[PAY_RSP].gen;
     end
   end
 

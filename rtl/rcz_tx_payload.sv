@@ -19,6 +19,7 @@ module rcz_tx_payload
     input  logic         [SRC_BEATS_W-1:0]      seq_pay_discard_beats,
     input  logic                                seq_pay_discard_arm,
     input  host_error_t                         seq_pay_discard_fault,
+    input  job_t                                seq_pay_discard_job,
     input  logic                                seq_pay_fault_valid,
     input  pay_client_e                         seq_pay_fault_client,
     input  host_error_t                         seq_pay_fault,
@@ -26,6 +27,8 @@ module rcz_tx_payload
     input  logic         [PAY_CLIENTS-1:0]      out_pay_report_take,
     output logic         [PAY_CLIENTS-1:0]      pay_out_report_valid,
     output host_error_t  [PAY_CLIENTS-1:0]      pay_out_report,
+    output job_t         [PAY_CLIENTS-1:0]      pay_out_report_job,
+    output logic                                build_rresp_error_hold,
     output logic         [PAY_CLIENTS-1:0]      pay_seq_valid,
     output data_t        [PAY_CLIENTS-1:0]      pay_seq_data,
     output logic         [PAY_CLIENTS-1:0]      pay_seq_error,
@@ -53,7 +56,9 @@ module rcz_tx_payload
   logic [PAY_CLIENTS-1:0] armed_q;
   logic [PAY_CLIENTS-1:0] found;
   logic [PAY_CLIENTS-1:0] direct;
+  logic response_sent_q;
   host_error_t [PAY_CLIENTS-1:0] discard_fault_q;
+  job_t [PAY_CLIENTS-1:0] discard_job_q;
 
   for (genvar client = 0; client < PAY_CLIENTS; client++) begin : g_client
     logic add;
@@ -104,14 +109,16 @@ module rcz_tx_payload
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         armed_q[client] <= 1'b0;
-      end else if (add || found[client]) begin
-        armed_q[client] <= add && seq_pay_discard_arm;
+      end else if (add || found[client] || pay_discard_pop[client]) begin
+        armed_q[client] <= add ? seq_pay_discard_arm :
+            armed_q[client] && !found[client] && discard_q[client] != DiscardW'(1);
       end
     end
 
     always_ff @(posedge clk) begin
       if (add) begin
         discard_fault_q[client] <= seq_pay_discard_fault;
+        discard_job_q[client]   <= seq_pay_discard_job;
       end
     end
 
@@ -130,6 +137,7 @@ module rcz_tx_payload
     always_ff @(posedge clk) begin
       if (found[client] || direct[client]) begin
         pay_out_report[client] <= direct[client] ? seq_pay_fault : discard_fault_q[client];
+        pay_out_report_job[client] <= discard_job_q[client];
       end
     end
 
@@ -141,6 +149,19 @@ module rcz_tx_payload
     assign pay_arb_held[client] = (skid_count[client] >= CountW'(2)) ? 2'd2 :
         2'(skid_count[client]);
   end
+
+  // Keep the read-response engine from retiring jobs while a response read error may still come,
+  // up to the cycle in which the engine sees it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_sent_q <= 1'b0;
+    end else begin
+      response_sent_q <= out_pay_report_take[PAY_RSP];
+    end
+  end
+
+  assign build_rresp_error_hold = armed_q[PAY_RSP] || pay_out_report_valid[PAY_RSP] ||
+      response_sent_q;
 
   // Let discard beats that are here drain before the next payload frame starts
   assign pay_arb_draining = |draining;

@@ -21,6 +21,7 @@ module rcz_tx_sequencer
     output logic        [SRC_BEATS_W-1:0] seq_pay_discard_beats,
     output logic                          seq_pay_discard_arm,
     output host_error_t                   seq_pay_discard_fault,
+    output job_t                          seq_pay_discard_job,
     output logic                          seq_pay_fault_valid,
     output pay_client_e                   seq_pay_fault_client,
     output host_error_t                   seq_pay_fault,
@@ -166,12 +167,13 @@ module rcz_tx_sequencer
       seq_pay_discard_client = job.client;
       seq_pay_discard_beats  = pops_left - SRC_BEATS_W'(taken);
       seq_pay_discard_valid  = seq_pay_discard_beats != '0;
-      seq_pay_discard_arm    = job.check_epoch && !source_fault;
+      seq_pay_discard_arm    = !source_fault;
     end
   end
 
-  // A request whose frame reports no read error lets the discard report the first one it drops
+  // A frame that reports no read error lets the discard report the first one it drops
   assign seq_pay_discard_fault = '{qpn: job.qpn, gen: job.gen, psn: job.psn};
+  assign seq_pay_discard_job = job.job;
 
   // Report a read error taken by a request frame that is found stale, which never leaves
   assign seq_pay_fault_valid = epoch_seq_stale &&

@@ -68,6 +68,7 @@ module rcz_rresp_chk
   } frame_t;
 
   logic   [          JOB_W:0] used;
+  logic   [          JOB_W:0] error_job_age;
   logic   [FRAME_COUNT_W-1:0] outstanding;
   frame_t                     frames_q            [Frames];
   frame_t                     report_expected;
@@ -77,6 +78,7 @@ module rcz_rresp_chk
   logic   [   (1<<QPN_W)-1:0] quiet_q;
 
   assign used = alloc_ptr - retire_ptr;
+  assign error_job_age = (JOB_W + 1)'(job_t'(build_rresp_done_job - retire_ptr[JOB_W-1:0]));
   assign outstanding = emit_count - report_count;
   assign cfg_fire = qpc_rresp_cfg_valid && rresp_qpc_cfg_ready;
   assign cfg_stop = !(qpc_rresp_cfg.state == QPS_RTR || qpc_rresp_cfg.state == QPS_RTS ||
@@ -206,10 +208,11 @@ module rcz_rresp_chk
     seg_emit |-> !quiet_q[seg_desc.qpn] &&
         !(qpc_rresp_cfg_valid && cfg_stop && qpc_rresp_cfg.qpn == seg_desc.qpn));
 
-  // A payload error comes with its frame's report and names that frame's job
+  // A payload error comes with its frame's report, or later for discarded payload, and names
+  // the frame's job while its slot is still held
   error_with_report_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    build_rresp_error_valid |-> build_rresp_done_valid &&
+    build_rresp_error_valid |-> error_job_age < used &&
         build_rresp_error_qpn == slot_qpn[build_rresp_done_job] &&
         build_rresp_error_gen == slot_gen[build_rresp_done_job]);
 

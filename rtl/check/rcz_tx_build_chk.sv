@@ -265,11 +265,6 @@ module rcz_tx_build_chk
   else $error("IPv4 checksum arrived without the first beat of its frame");
 
   // Check payload beats against the frame lengths
-  // Read errors of discarded response payload are not reported
-  assert_report_request :
-  assert property (@(posedge clk) disable iff (!rst_n) !report_valid[PAY_RSP])
-  else $error("the response payload client holds a read error report");
-
   for (genvar client = 0; client < PAY_CLIENTS; client++) begin : g_client
     assert_pop_valid :
     assert property (@(posedge clk) disable iff (!rst_n) seq_pop[client] |-> skid_valid[client])

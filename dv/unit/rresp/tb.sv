@@ -68,6 +68,8 @@ module tb
   logic                        build_rresp_error_valid;
   qpn_t                        build_rresp_error_qpn;
   gen_t                        build_rresp_error_gen;
+  logic                        build_rresp_error_hold;
+  logic                        done_offered;
   logic                        rresp_resp_done_valid;
   logic                        resp_rresp_done_ready;
   read_job_done_t              rresp_resp_done;
@@ -104,6 +106,7 @@ module tb
       .build_rresp_error_valid(build_rresp_error_valid),
       .build_rresp_error_qpn  (build_rresp_error_qpn),
       .build_rresp_error_gen  (build_rresp_error_gen),
+      .build_rresp_error_hold (build_rresp_error_hold),
       .rresp_resp_done_valid  (rresp_resp_done_valid),
       .resp_rresp_done_ready  (resp_rresp_done_ready),
       .rresp_resp_done        (rresp_resp_done),
@@ -447,6 +450,10 @@ module tb
     s_read_fire = rresp_dma_rd_req_valid && dma_rd_rresp_req_ready;
     s_read = rresp_dma_rd_req;
     s_done_fire = rresp_resp_done_valid && resp_rresp_done_ready;
+    // No job is offered anew while the builder holds the retirement
+    if (rst_n && rresp_resp_done_valid && build_rresp_error_hold && !done_offered)
+      fail("a job was offered while the builder held the retirement");
+    done_offered = rresp_resp_done_valid && !resp_rresp_done_ready;
     s_done = rresp_resp_done;
     s_err_fire = rresp_qpc_err_valid && qpc_rresp_err_ready;
     s_err = rresp_qpc_err;
@@ -530,6 +537,7 @@ module tb
       build_rresp_rsp_ready = $urandom_range(0, 99) < build_percent;
       dma_rd_rresp_req_ready = $urandom_range(0, 99) < read_percent;
       resp_rresp_done_ready = $urandom_range(0, 99) < done_percent;
+      build_rresp_error_hold = $urandom_range(0, 99) < 10;
       qpc_rresp_err_ready = !error_hold && $urandom_range(0, 1);
 
       // Drain and write fence
@@ -690,6 +698,8 @@ module tb
     build_rresp_error_valid = 1'b0;
     build_rresp_error_qpn = '0;
     build_rresp_error_gen = '0;
+    build_rresp_error_hold = 1'b0;
+    done_offered = 1'b0;
     dma_rd_rresp_req_ready = 1'b0;
     resp_rresp_done_ready = 1'b0;
     qpc_rresp_err_ready = 1'b0;

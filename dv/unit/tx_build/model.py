@@ -596,10 +596,11 @@ class Generator:
         run(self.response(self.fresh_qpn(), READ_LAST, 700, job_last=1))
 
     def discard_error_phase(self):
-        """Error beats that no frame takes: the discarded rest of a request cut by an underrun,
-        and the payload of a stale request, each reported once to the tracker. Every beat from
-        the error beat on carries the error, so a request cut by its own error beat, whose rest
-        also carries errors, is reported once as well."""
+        """Error beats that no frame takes: the discarded rest of a request or Read response
+        cut by an underrun, and the payload of a stale request, each reported once, to the
+        tracker or the read response engine. Every beat from the error beat on carries the
+        error, so a frame cut by its own error beat, whose rest also carries errors, is reported
+        once as well."""
         self.phase("discard_errors", "discard_errors", start_beats=8)
 
         def run(desc):
@@ -621,6 +622,18 @@ class Generator:
                          error_beat=error_beat)
             self.wait_idle()
         run(self.request(PORT_REQ, self.fresh_qpn(), WRITE_MIDDLE, 700, offset=0))
+        self.step_back()
+
+        # Read responses cut by an underrun, with error beats in the discarded rest
+        run(self.response(self.fresh_qpn(), READ_MIDDLE, MAX_PAYLOAD, offset=0, stall=12,
+                          error_beat=20, job_last=1))
+        run(self.response(self.fresh_qpn(), READ_LAST, 2000, offset=5, stall=20, error_beat=20,
+                          job_last=1))
+        run(self.response(self.fresh_qpn(), READ_ONLY, 900, offset=0, job_last=1))
+        self.step_back()
+
+    def step_back(self):
+        """Clean frames until the start threshold is back at its register value."""
         while self.threshold.raise_level:
             for index in range(CLEAN_FRAMES):
                 self.predict_alone(self.request(PORT_REQ, self.fresh_qpn(), SEND_MIDDLE,
@@ -750,6 +763,7 @@ def read_capture(path):
     releases = {}
     reports = []
     error_reports = []
+    holds = []
     request_errors = []
     counters = []
     marks = []
@@ -769,7 +783,9 @@ def read_capture(path):
         elif tag == "J":
             reports.append(tuple(int(value) for value in fields[1:5]))
         elif tag == "F":
-            error_reports.append(tuple(int(value) for value in fields[1:4]))
+            error_reports.append(tuple(int(value) for value in fields[1:5]))
+        elif tag == "H":
+            holds.append((int(fields[1]), int(fields[2])))
         elif tag == "R":
             request_errors.append(tuple(int(value) for value in fields[1:5]))
         elif tag == "K":
@@ -796,7 +812,7 @@ def read_capture(path):
             frames.append(current)
             current = None
     return (frames, accepts, releases, reports, error_reports, request_errors, counters, marks,
-            broadcasts)
+            broadcasts, holds)
 
 
 class Checker:
@@ -806,7 +822,7 @@ class Checker:
         self.phases = plan["phases"]
         self.descs = plan["descs"]
         (self.frames, self.accepts, self.releases, self.reports, self.error_reports,
-         self.request_errors, self.counters, self.marks, self.broadcasts) = capture
+         self.request_errors, self.counters, self.marks, self.broadcasts, self.holds) = capture
         self.errors = []
         self.results = []
 
@@ -1165,31 +1181,60 @@ class Checker:
                                     f"response frame ({not_last} not last of their job, "
                                     f"{aborted} aborted)")
 
-        # A response frame aborted by an error beat is reported to the read response engine,
-        # one aborted by an underrun or a request frame is not
+        # A response frame aborted by an error beat is reported to the read response engine
+        # with its frame report. An error beat in the rest that the builder discards after an
+        # underrun is reported once, later, naming the frame's job, and the builder holds the
+        # engine's retirement from the frame's report until then. A request frame is not
+        # reported there.
         expected = []
+        late = []
         underruns = 0
         for desc in self.descs:
             if desc["port"] != PORT_RSP or desc["id"] not in matched:
                 continue
             frame = matched[desc["id"]]
-            if desc["fault_beat"] is not None:
-                expected.append((frame["end"] + 1, desc["qpn"], desc["gen"]))
+            _, beats, _, _ = placement(desc)
+            if frame["aborted"] and desc["stall"] != 255 and \
+                    frame["beats"] - 1 == desc["stall_beat"] and \
+                    desc["stall"] <= desc["error_beat"] < beats:
+                late.append(desc)
+            elif desc["fault_beat"] is not None:
+                expected.append((frame["end"] + 1, desc["qpn"], desc["gen"], desc["job"]))
             elif frame["aborted"]:
                 underruns += 1
-        expected.sort()
-        if sorted(self.error_reports) != expected:
-            missing = set(expected) - set(self.error_reports)
-            extra = set(self.error_reports) - set(expected)
-            self.error(f"read error reports differ: {len(missing)} missing, {len(extra)} "
-                       f"unexpected, for example {sorted(missing)[:2]} {sorted(extra)[:2]}")
-        elif not expected or not underruns:
+        reports = sorted(self.error_reports)
+        missing = [item for item in expected if item not in reports]
+        for item in expected:
+            if item in reports:
+                reports.remove(item)
+        late_missing = []
+        unheld = []
+        for desc in late:
+            end = matched[desc["id"]]["end"]
+            found = [item for item in reports
+                     if item[1:] == (desc["qpn"], desc["gen"], desc["job"]) and item[0] > end + 1]
+            if not found:
+                late_missing.append(desc["id"])
+                continue
+            reports.remove(found[0])
+            if not self.held(end + 1, found[0][0]):
+                unheld.append(desc["id"])
+        if missing or late_missing or reports:
+            self.error(f"read error reports differ: {len(missing)} frame reports missing, for "
+                       f"example {missing[:2]}, off-frame reports missing for descriptors "
+                       f"{late_missing[:4]}, {len(reports)} unexpected, for example {reports[:2]}")
+        elif unheld:
+            self.error(f"retirement not held until the off-frame read error of descriptors "
+                       f"{unheld[:4]}")
+        elif not expected or not underruns or not late:
             self.error(f"read error reports not exercised: {len(expected)} error aborts, "
-                       f"{underruns} underrun aborts of response frames")
+                       f"{len(late)} off-frame errors, {underruns} other underrun aborts of "
+                       f"response frames")
         else:
             self.results.append(f"read error reports: {len(expected)}, each one cycle after its "
-                                f"aborted response frame, none for {underruns} response frames "
-                                f"cut by an underrun")
+                                f"aborted response frame, {len(late)} for error beats discarded "
+                                f"after an underrun, each under the hold, none for {underruns} "
+                                f"other response frames cut by an underrun")
 
         # A request frame aborted by an error beat is reported to the tracker with its PSN one
         # cycle after the frame. An error beat that no frame takes, in the rest of a request cut
@@ -1246,6 +1291,17 @@ class Checker:
                                 f"its aborted request frame, {len(late) - stale} for error beats "
                                 f"discarded after an underrun, {stale} for stale requests, none "
                                 f"for {underruns} other request frames cut by an underrun")
+
+    def held(self, first, last):
+        """True if the retirement hold was high in every cycle from first to last."""
+        level = 0
+        for cycle, value in self.holds:
+            if cycle > first:
+                break
+            level = value
+        if not level:
+            return False
+        return not any(first < cycle <= last and not value for cycle, value in self.holds)
 
     def check_counters(self):
         windows, resets = self.phase_windows()

@@ -93,6 +93,8 @@ module tb
   logic                                           error_valid;
   qpn_t                                           error_qpn;
   gen_t                                           error_gen;
+  logic                                           error_hold;
+  logic                                           hold_seen;
   logic                                           req_error_valid;
   host_error_t                                    req_error;
   logic                                           count_frame;
@@ -143,6 +145,7 @@ module tb
       .build_rresp_error_valid(error_valid),
       .build_rresp_error_qpn  (error_qpn),
       .build_rresp_error_gen  (error_gen),
+      .build_rresp_error_hold (error_hold),
       .build_retx_error_valid (req_error_valid),
       .build_retx_error       (req_error),
       .build_csr_tx_frame     (count_frame),
@@ -405,8 +408,12 @@ module tb
       $fwrite(capture, "J %0d %0d %0d %0d\n", cycle, done_qpn, done_gen, done_job);
     end
     if (rst_n && error_valid) begin
-      $fwrite(capture, "F %0d %0d %0d\n", cycle, error_qpn, error_gen);
+      $fwrite(capture, "F %0d %0d %0d %0d\n", cycle, error_qpn, error_gen, done_job);
     end
+    if (rst_n && error_hold !== hold_seen) begin
+      $fwrite(capture, "H %0d %0d\n", cycle, error_hold);
+    end
+    hold_seen <= rst_n ? error_hold : 1'b0;
     if (rst_n && req_error_valid) begin
       $fwrite(capture, "R %0d %0d %0d %0d\n", cycle, req_error.qpn, req_error.gen, req_error.psn);
     end

@@ -16,10 +16,13 @@ package rcz_tb_tests_fix_pkg;
 
   // A request frame cuts on an underrun, and a later beat of its payload, which the builder
   // discards, returns a read error. The WQE completes with HOST_ERR and the QP goes to ERR,
-  // as for an error on a beat the frame takes.
+  // as for an error on a beat the frame takes. A Read response frame meets the same at the
+  // responder, whose QP goes to ERR, so the Read fails on retries.
   class test_host_err_discard extends rcz_tb_error_test;
     int hold;
     int arm;
+    int response_hold;
+    int response_arm;
     bit [23:0] cut_psn;
 
     function new();
@@ -30,14 +33,17 @@ package rcz_tb_tests_fix_pkg;
       pair_t pair;
       rcz_sw_wqe wqe;
       int unsigned victim;
+      longint unsigned remote_host;
       if (env.pmtu_max < 4096) begin
         tb_fail("host_err_discard needs PMTU_MAX 4096");
         return;
       end
       host_errors_injected[0] = 1'b1;
+      host_errors_injected[1] = 1'b1;
       for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
       setup_pair(attributes(3'd5, random_psn()), attributes(3'd5, random_psn()), 5, 5, pair);
       setup_pair(attributes(3'd5, random_psn()), attributes(3'd5, random_psn()), 5, 5, pair);
+      setup_pair(retry_attributes(3'd5, 1, 7), retry_attributes(3'd5, 1, 7), 5, 5, pair);
       pair = pairs[0];
 
       // Packet 1 stops after its first 2 KiB, and its second burst carries the error
@@ -57,14 +63,39 @@ package rcz_tb_tests_fix_pkg;
       post_op(0, pair, WQE_OP_WRITE, 3000);
       ring(0, pair);
       predict(0, pair, victim, WC_HOST_ERR);
+
+      // B's data for the second response of a Read stops after 2 KiB, and its second burst
+      // carries the error
+      pair = pairs[2];
+      victim = next_count(0, pair);
+      wqe = make_wqe(0, WQE_OP_READ, 2 * 4096);
+      remote_host = env.sw[1].alloc_buffer(2 * 4096, 4096, 1'b1);
+      wqe.remote_address = env.sw[1].remote_va(remote_host);
+      response_hold = env.mem_arm_read_hold(1, remote_host + 4096 + 2048, 1, 800);
+      response_arm = env.mem_arm_read_beats(1, remote_host + 4096 + 3072, 1, random_resp());
+      tb_note($sformatf(
+              "host_err_discard: Read WQE %0d of A qpn %0d, B's data for its second response held after 2 KiB, error at byte 3072 of it",
+              victim,
+              pair.qpn[0]
+              ));
+      post(0, pair, wqe);
+      ring(0, pair);
+      predict(0, pair, victim, WC_RETRY_EXC_ERR);
+      env.model.qp_error(1, pair.qpn[1], EV_QP_FATAL);
+
       random_ops(0, pairs[1], 10, 2 * pairs[1].pmtu);
       random_ops(1, pairs[1], 10, 2 * pairs[1].pmtu);
       wait_complete("host_err_discard");
-      check_state(0, pair.qpn[0], "discarded error");
-      check_state(1, pair.qpn[1], "discarded error peer");
-      expect_counter(0, CNT_HOST_RD_ERRS, 1, 1);
-      expect_counter(0, CNT_TX_ABORTS, 1, 1000);
-      recover(pair, 5);
+      for (int index = 0; index < 3; index += 2) begin
+        check_state(0, pairs[index].qpn[0], "discarded error");
+        check_state(1, pairs[index].qpn[1], "discarded error peer");
+      end
+      for (int side = 0; side < 2; side++) begin
+        expect_counter(side, CNT_HOST_RD_ERRS, 1, 1);
+        expect_counter(side, CNT_TX_ABORTS, 1, 1000);
+      end
+      recover(pairs[0], 5);
+      recover(pairs[2], 5);
       wait_complete("host_err_discard recovery");
     endtask
 
@@ -75,6 +106,10 @@ package rcz_tb_tests_fix_pkg;
       foreach (aborted[i]) if (aborted[i].user[0] && aborted[i].info.psn == cut_psn) cut++;
       tb_check(env.mem_read_hold_fired(0, hold) != 0, "the payload read was never held");
       tb_check(env.mem_error_fired(0, arm), "the discarded payload error never fired");
+      tb_check(env.mem_read_hold_fired(1, response_hold) != 0,
+               "the Read response data read was never held");
+      tb_check(env.mem_error_fired(1, response_arm),
+               "the discarded Read response data error never fired");
       tb_check(cut >= 1, $sformatf("no aborted frame at PSN 0x%06x, the held packet", cut_psn));
     endfunction
   endclass

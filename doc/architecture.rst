@@ -664,12 +664,14 @@ of requests`_).
 
 A read error can also come on a beat that no frame takes: in the rest of a payload that the
 builder discards after an underrun, or in the payload of a request frame found stale as it
-starts. For a request the builder reports the first such error to the tracker in the same form,
-with the QPN, generation and PSN of the frame the beat belongs to. A frame that ended on a read
-error of its own gets no second report. The report waits in a register of its payload client
-until a cycle in which no frame is reported, and the client starts no frame while it waits, so
-a second report of the client cannot overwrite it. Such errors in the payload of a Read
-response are counted in CNT_HOST_RD_ERRS but not reported.
+starts. The builder reports the first such error of a frame in the same form as above, with the
+QPN, generation and PSN of a request frame to the tracker, and with the QPN, generation and job
+of a Read response frame to rcz_rresp. A frame that ended on a read error of its own gets no
+second report. The report waits in a register of its payload client until a cycle in which no
+frame of its kind is reported, and the client starts no frame while it waits, so a second report
+of the client cannot overwrite it. A response error comes after its frame's report, so from the
+abort until rcz_rresp has seen the error the builder raises build_rresp_error_hold, and rcz_rresp
+retires no job meanwhile (see `Read-response engine`_).
 
 For each frame the builder reads the TX header table (destination MAC, IPv4 address, UDP source
 port, destination QPN), builds the headers, computes the IPv4 checksum, shifts the payload behind
@@ -984,7 +986,10 @@ therefore completes only after the QP's last response frame has left, and no Rea
 the QP follows the completion. When the builder reports a response frame aborted by a host
 read error, rcz_rresp marks the frame's job slot, and the mark becomes a QP error with cause
 HOST_READ to the command engine. The builder cannot be held, so the mark is kept in the slot,
-and the slot is not retired until the error has been queued. At most one mark per slot can
+and the slot is not retired until the error has been queued. An error on discarded payload of
+a response frame comes after that frame's report and names its job. While the builder may
+still send one, it holds the retirement, and rcz_rresp offers no job to the responder unless
+the offer had already begun. At most one mark per slot can
 wait, so no error is lost while the command engine is busy with a long command.
 
 The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A

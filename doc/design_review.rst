@@ -460,8 +460,7 @@ assertion and one was a document error.
 Open findings of the same review
 --------------------------------
 
-The same review also reported the case below. It was fixed for request frames later. The case
-of a Read response frame is still open and is in the known issues of the README.
+The same review also reported the case below. It was fixed later.
 
 .. list-table::
    :header-rows: 1
@@ -479,14 +478,17 @@ of a Read response frame is still open and is in the known issues of the README.
        completes with SUCCESS once go-back-N reads the payload again. A stale request payload
        and a response frame already aborted by an underrun behave the same way.
      - medium
-     - For a request, the builder reports the first error beat found in a discarded payload,
-       or taken by a frame found stale, with the QPN, generation and PSN of its frame, and the
-       tracker's checks filter it like any other report. A frame that ended on its own error
-       beat gets no second report. A report waits in a register of its payload client until a
-       cycle without a frame report, and the client starts no frame meanwhile. Not done for
-       Read response frames, whose job slot can retire before the discarded beats arrive.
-     - dv/unit/tx_build phase discard_errors (a request and a re-sent packet cut by an
-       underrun with error beats in the discarded rest, stale requests with error beats, and
-       in every phase error beats from the first one to the end of the payload), and the
-       builder checker's assertions that no report is overwritten. Top-level test
-       host_err_discard, passes
+     - The builder reports the first error beat found in a discarded payload, or taken by a
+       request frame found stale, with the QPN, generation and PSN (request) or job (Read
+       response) of its frame, and the tracker's and rcz_rresp's checks filter it like any
+       other report. A frame that ended on its own error beat gets no second report. A report
+       waits in a register of its payload client until a cycle without a frame report, and the
+       client starts no frame meanwhile. The builder holds rcz_rresp's job retirement while a
+       response error may still come, so the job slot it names is still held.
+     - dv/unit/tx_build phase discard_errors (a request, a re-sent packet and two Read
+       responses cut by an underrun with error beats in the discarded rest, stale requests with
+       error beats, the retirement hold, and in every phase error beats from the first one to
+       the end of the payload), the builder checker's assertions that no report is
+       overwritten, and dv/unit/rresp with the hold raised at random. Top-level test
+       host_err_discard (a Write at the requester and a Read response at the responder),
+       passes

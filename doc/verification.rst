@@ -140,7 +140,7 @@ output.
      - three seeds
    * - rcz_tx_build (dv/unit/tx_build)
      - descriptors of every queue and opcode, queue order, underruns, stale epochs, read errors,
-       read errors on discarded and stale request payload, random traffic with backpressure,
+       read errors on discarded and stale payload, random traffic with backpressure,
        reset, a new packet passing re-sent ones of another QP, a change into ERR while a frame
        of the QP is on the MAC port
      - frames predicted with scapy by the testbench's model and checked in the capture, latency,
@@ -199,7 +199,8 @@ output.
      - three seeds
    * - rcz_rresp (dv/unit/rresp)
      - random jobs, frozen drain and fence, a change into ERR in mid-job, row reset, read errors
-       from the builder on four QPs while the error port is held, back-to-back one-packet Reads
+       from the builder on four QPs while the error port is held, back-to-back one-packet Reads,
+       the builder's hold on job retirement raised at random
      - expected packets of each job, fence order, done order, QP errors, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)
@@ -358,7 +359,9 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - passes
    * - host_err_discard
      - a Write's second packet is cut by an 800-cycle read stall, and a beat of its discarded
-       rest returns a read error. The WQE completes with HOST_ERR and the QP goes to ERR
+       rest returns a read error. The WQE completes with HOST_ERR and the QP goes to ERR. A
+       Read's second response meets the same at the responder, whose QP goes to ERR, so the
+       Read fails on retries
      - passes
    * - modify_err_nak_race
      - 48 Writes with a bad rkey, each met by a Modify of the responder's QP into ERR started

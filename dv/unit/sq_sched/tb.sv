@@ -3007,6 +3007,138 @@ module tb
     finish_phase(name);
   endtask
 
+  // Wait up to 5,000 cycles for the segmenter to hold a QP at its full ring, and say whether
+  // it did
+  task automatic wait_ring_hold(input int qpn, output bit held);
+    longint start;
+    start = cycle;
+    held  = 1'b0;
+    while (!held && cycle - start < 5000) begin
+      @(posedge clk);
+      held = dut.u_emit.ring_wait_q && int'(dut.u_emit.qpn_q) == qpn;
+    end
+    // Let the started events of the ring reach the tracker model
+    repeat (300) @(posedge clk);
+    $display("[%0d] %s: QP %0d %s at its full ring, %0d WQEs started", cycle, phase_name, qpn,
+             held ? "held" : "not held", next_start[qpn]);
+  endtask
+
+  // Post inline 32-byte Writes, so a quantum of 4,096 bytes covers 128 of them
+  task automatic post_writes(input int qpn, input int count);
+    for (int k = 0; k < count; k++) post_wqe(qpn, int'(WQE_OP_WRITE), 32, 1'b1, 1'b0);
+    ring_doorbell(qpn, posted[qpn] & 16'hFFFF);
+  endtask
+
+  // A QP whose ACKs stop while the segmenter holds it at its full ring gets, in turn, a Modify to
+  // SQD, ACK timeouts and a Modify to ERR. SQD must start no new WQE, the timeouts must give back
+  // and bind again every slot, and ERR must flush every WQE in order.
+  task automatic phase_hold_abort(input string name);
+    int qpns[$];
+    int qpn;
+    int started;
+    bit held;
+    phase_name = name;
+    default_knobs();
+    wqe_latency_max = 20;
+    reset_all();
+    pick_qpns(1, qpns);
+    qpn = qpns[0];
+    open_qp(qpn, 3, 4, 9);
+    ack_hold_qpn = qpn;
+    acks_allowed = 0;
+    post_writes(qpn, 200);
+
+    // Modify to SQD in the hold
+    wait_ring_hold(qpn, held);
+    started = next_start[qpn];
+    send_cfg(qpn, CFG_STATE, QPS_SQD);
+    acks_allowed = 1 << 20;
+    repeat (3000) @(posedge clk);
+    if (next_start[qpn] != started || completed[qpn] != started) begin
+      fail($sformatf("QP %0d in SQD: %0d WQEs started and %0d completed, %0d before the Modify",
+                     qpn, next_start[qpn], completed[qpn], started));
+    end
+
+    // ACK timeouts in the hold
+    acks_allowed = 0;
+    send_cfg(qpn, CFG_STATE, QPS_RTS);
+    post_writes(qpn, 150);
+    wait_ring_hold(qpn, held);
+    timeout_cycles = 300;
+    repeat (1500) @(posedge clk);
+    acks_allowed = 1 << 20;
+    repeat (2000) @(posedge clk);
+    timeout_cycles = 0;
+    $display("[%0d] %s: %0d rewinds and %0d rebinds so far", cycle, name, rewinds_sent,
+             rebinds_seen);
+
+    // Modify to ERR in the hold
+    acks_allowed = 0;
+    post_writes(qpn, 150);
+    wait_ring_hold(qpn, held);
+    send_cfg(qpn, CFG_STATE, QPS_ERR);
+    acks_allowed = 1 << 20;
+    drain(200000);
+    finish_phase(name);
+  endtask
+
+  // Free slots of the pool, in the free list and in the fetch ring
+  function automatic int pool_free();
+    return int'(dut.u_pool.free_count) + int'(dut.u_pool.ring_count_q);
+  endfunction
+
+  // QP A sends 16-byte inline Writes until it holds the whole pool, or for 30,000 cycles, and
+  // then its ACKs stop with its ACK timer off, as when its peer is gone. QP B posts eight
+  // Writes after that. A waits at its ring limit, and B must still get slots and complete.
+  task automatic phase_hold_pool(input string name);
+    int qpns[$];
+    int qpn_a;
+    int qpn_b;
+    int held;
+    int done_a;
+    longint start;
+    phase_name = name;
+    default_knobs();
+    ack_delay = 600;
+    wqe_latency_max = 20;
+    reset_all();
+    pick_qpns(2, qpns);
+    qpn_a = qpns[0];
+    qpn_b = qpns[1];
+    open_qp(qpn_a, 3, 4, 10);
+    open_qp(qpn_b, 3, 4, 8);
+    for (int k = 0; k < 900; k++) post_wqe(qpn_a, int'(WQE_OP_WRITE), 16, 1'b1, 1'b0);
+    ring_doorbell(qpn_a, posted[qpn_a]);
+
+    // Stop A's ACKs
+    start = cycle;
+    while (pool_free() != 0 && cycle - start < 30000) @(posedge clk);
+    ack_hold_qpn = qpn_a;
+    acks_allowed = 0;
+    repeat (1000) @(posedge clk);
+    held = PoolSlots - pool_free();
+    done_a = completed[qpn_a];
+    $display("[%0d] %s: QP %0d stopped after %0d of %0d WQEs, holding %0d of %0d slots", cycle,
+             name, qpn_a, done_a, posted[qpn_a], held, PoolSlots);
+
+    // B posts and must complete while A waits
+    for (int k = 0; k < 8; k++) post_wqe(qpn_b, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+    ring_doorbell(qpn_b, posted[qpn_b]);
+    start = cycle;
+    while (completed[qpn_b] != posted[qpn_b] && cycle - start < 20000) @(posedge clk);
+    $display("[%0d] %s: QP %0d completed %0d of %0d in %0d cycles beside the stopped QP %0d",
+             cycle, name, qpn_b, completed[qpn_b], posted[qpn_b], cycle - start, qpn_a);
+    if (completed[qpn_b] != posted[qpn_b]) begin
+      fail($sformatf("QP %0d got no slot while QP %0d waited at its ring limit with %0d slots",
+                     qpn_b, qpn_a, held));
+    end
+
+    // Let A finish
+    acks_allowed = 1 << 20;
+    drain(400000);
+    finish_phase(name);
+  endtask
+
   initial begin
     int qps_perf;
     string only;
@@ -3073,6 +3205,9 @@ module tb
       phase_quantum("drr_quantum");
       phase_abort_other("drr_abort_other");
     end
+    // Run only by name, from dv/unit/sq_review_pool and dv/unit/sq_review_hold
+    if (only == "hold_pool") phase_hold_pool("hold_pool");
+    if (only == "hold_abort") phase_hold_abort("hold_abort");
     if (errors == 0) $display("PASS sq_sched");
     else $fatal(1, "FAIL sq_sched: %0d errors", errors);
     $finish;

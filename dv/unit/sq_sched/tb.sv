@@ -3007,6 +3007,64 @@ module tb
     finish_phase(name);
   endtask
 
+  // Four Writes of a QP go out and their ACKs wait. A timeout gives their slots back and the
+  // scheduler reads the four WQEs again, and that read of WQE 2 fails. The ACKs then complete
+  // all four, so nothing may be sent from the new read and its error must change nothing. Ten
+  // more Writes must complete.
+  task automatic phase_late_ack_read_error(input string name);
+    int qpns[$];
+    int qpn;
+    longint line;
+    longint reads;
+    longint start;
+    phase_name = name;
+    default_knobs();
+    host_error_once = 1'b1;
+    wqe_latency_max = 20;
+    reset_all();
+    pick_qpns(1, qpns);
+    qpn = qpns[0];
+    open_qp(qpn, 3, 4, 8);
+
+    // Four Writes whose ACKs wait
+    ack_hold_qpn = qpn;
+    acks_allowed = 0;
+    for (int k = 0; k < 4; k++) post_wqe(qpn, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    start = cycle;
+    while (next_start[qpn] != 4 && cycle - start < 5000) @(posedge clk);
+    repeat (200) @(posedge clk);
+
+    // Time out; the new read of WQE 2 fails and lands after the ACKs
+    line = (qp_sq_base[qpn] + 2 * 128) >> 6;
+    host_error_lines[line] = 1'b1;
+    wqe_latency_min = 400;
+    wqe_latency_max = 400;
+    reads = qp_wqe_reads[qpn];
+    timeout_cycles = 200;
+    start = cycle;
+    while (qp_wqe_reads[qpn] == reads && cycle - start < 5000) @(posedge clk);
+    timeout_cycles = 0;
+    acks_allowed = 1 << 20;
+    $display("[%0d] %s: QP %0d read its WQEs again after %0d rewinds", cycle, name, qpn,
+             rewinds_sent);
+    repeat (1000) @(posedge clk);
+    if (host_error_lines.exists(line)) fail("the new read of WQE 2 was not answered in error");
+
+    // More Writes
+    wqe_latency_min = 5;
+    wqe_latency_max = 20;
+    for (int k = 0; k < 10; k++) post_wqe(qpn, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    drain(100000);
+    $display("[%0d] %s: QP %0d completed %0d of %0d WQEs, state %0d", cycle, name, qpn,
+             completed[qpn], posted[qpn], qp_state[qpn]);
+    if (completed[qpn] != posted[qpn] || qp_state[qpn] != int'(QPS_RTS)) begin
+      fail($sformatf("QP %0d left RTS after a failed read of a WQE an ACK had completed", qpn));
+    end
+    finish_phase(name);
+  endtask
+
   // Wait up to 5,000 cycles for the segmenter to hold a QP at its full ring, and say whether
   // it did
   task automatic wait_ring_hold(input int qpn, output bit held);
@@ -3030,8 +3088,9 @@ module tb
   endtask
 
   // A QP whose ACKs stop while the segmenter holds it at its full ring gets, in turn, a Modify to
-  // SQD, ACK timeouts and a Modify to ERR. SQD must start no new WQE, the timeouts must give back
-  // and bind again every slot, and ERR must flush every WQE in order.
+  // SQD, ACK timeouts, a Modify to ERR and a reset of its row. SQD must start no new WQE, the
+  // timeouts must give back and bind again every slot, ERR must flush every WQE in order, and
+  // the new QP on the row must complete all its WQEs.
   task automatic phase_hold_abort(input string name);
     int qpns[$];
     int qpn;
@@ -3078,6 +3137,16 @@ module tb
     wait_ring_hold(qpn, held);
     send_cfg(qpn, CFG_STATE, QPS_ERR);
     acks_allowed = 1 << 20;
+    drain(200000);
+
+    // Modify to RST and a new QP on the row in the hold
+    open_qp(qpn, 3, 4, 9);
+    acks_allowed = 0;
+    post_writes(qpn, 150);
+    wait_ring_hold(qpn, held);
+    open_qp(qpn, 3, 4, 9);
+    acks_allowed = 1 << 20;
+    post_writes(qpn, 50);
     drain(200000);
     finish_phase(name);
   endtask
@@ -3205,9 +3274,10 @@ module tb
       phase_quantum("drr_quantum");
       phase_abort_other("drr_abort_other");
     end
-    // Run only by name, from dv/unit/sq_review_pool and dv/unit/sq_review_hold
+    // Run only by name, from the dv/unit/sq_review_* folders
     if (only == "hold_pool") phase_hold_pool("hold_pool");
     if (only == "hold_abort") phase_hold_abort("hold_abort");
+    if (only == "late_ack_read_error") phase_late_ack_read_error("late_ack_read_error");
     if (errors == 0) $display("PASS sq_sched");
     else $fatal(1, "FAIL sq_sched: %0d errors", errors);
     $finish;

@@ -3007,6 +3007,66 @@ module tb
     finish_phase(name);
   endtask
 
+  // Send count inline 64-byte Sends on one QP and wait for their completions
+  task automatic run_sends(input int qpn, input int count, output longint cycles);
+    longint start;
+    for (int k = 0; k < count; k++) post_wqe(qpn, int'(WQE_OP_SEND), 64, 1'b1, 1'b0);
+    start = cycle;
+    ring_doorbell(qpn, posted[qpn]);
+    while (completed[qpn] != posted[qpn] && cycle - start < 400000) @(posedge clk);
+    cycles = cycle - start;
+  endtask
+
+  // Sends on a QP whose peer keeps exactly one ring of receive credits, so the LSN and the ring
+  // limit open on the same ACK, against the same Sends with credits to spare. The LSN never
+  // blocks longer than the ring here, so both must run at about the same rate.
+  task automatic phase_hold_credits(input string name);
+    int qpns[$];
+    int tight;
+    int ample;
+    longint reads_tight;
+    longint reads_ample;
+    longint cycles_tight;
+    longint cycles_ample;
+    bit done;
+    phase_name = name;
+    default_knobs();
+    wqe_latency_min = 400;
+    wqe_latency_max = 400;
+    reset_all();
+    pick_qpns(2, qpns);
+    tight = qpns[0];
+    ample = qpns[1];
+    credits_initial = WQE_INFLIGHT;
+    open_qp(tight, 3, 4, 10);
+    credits_initial = 1 << 20;
+    open_qp(ample, 3, 4, 10);
+
+    // The peer reposts each receive at once; ACKs carry one ring of credits
+    done = 1'b0;
+    fork
+      while (!done) begin
+        peer_credits[tight] = WQE_INFLIGHT + 1;
+        @(posedge clk);
+      end
+    join_none
+    reads_tight = qp_wqe_reads[tight];
+    run_sends(tight, 300, cycles_tight);
+    reads_tight = qp_wqe_reads[tight] - reads_tight;
+    done = 1'b1;
+    reads_ample = qp_wqe_reads[ample];
+    run_sends(ample, 300, cycles_ample);
+    reads_ample = qp_wqe_reads[ample] - reads_ample;
+    $display("[%0d] %s: 300 Sends took %0d cycles and %0d SQ reads at one ring of credits, %0d cycles and %0d SQ reads with credits to spare",
+             cycle, name, cycles_tight, reads_tight, cycles_ample, reads_ample);
+    if (cycles_tight * 4 > cycles_ample * 5) begin
+      fail($sformatf("Sends at one ring of credits took %0d cycles against %0d", cycles_tight,
+                     cycles_ample));
+    end
+    drain(100000);
+    finish_phase(name);
+  endtask
+
   // Four Writes of a QP go out and their ACKs wait. A timeout gives their slots back and the
   // scheduler reads the four WQEs again, and that read of WQE 2 fails. The ACKs then complete
   // all four, so nothing may be sent from the new read and its error must change nothing. Ten
@@ -3278,6 +3338,7 @@ module tb
     if (only == "hold_pool") phase_hold_pool("hold_pool");
     if (only == "hold_abort") phase_hold_abort("hold_abort");
     if (only == "late_ack_read_error") phase_late_ack_read_error("late_ack_read_error");
+    if (only == "hold_credits") phase_hold_credits("hold_credits");
     if (errors == 0) $display("PASS sq_sched");
     else $fatal(1, "FAIL sq_sched: %0d errors", errors);
     $finish;

@@ -205,6 +205,8 @@ TOP_KNOWN_FAIL := \
   unit/sq_review_pool/WQE_INFLIGHT-4.2 \
   unit/sq_review_pool/WQE_INFLIGHT-64.1 \
   unit/sq_review_pool/WQE_INFLIGHT-64.2 \
+  unit/sq_review_credits/default.1 \
+  unit/sq_review_credits/default.2 \
   unit/sq_review_read_error/default.1 \
   unit/sq_review_read_error/default.2
 

@@ -483,3 +483,124 @@ the README.
        generation and PSN of its descriptor, and let the tracker's and the read-response
        engine's checks filter the reports. Not done.
      - none yet
+
+Review of the segmenter hold, the unstarted-WQE limit and the kept WQE read error
+---------------------------------------------------------------------------------
+
+Three changes to the send scheduler were made after the reviews above: the segmenter follows
+tracker progress and holds a QP whose ring is full, the limit of fetched but unstarted WQEs per
+QP went from half to three quarters of the pool (192 slots), and a WQE read error is kept in
+the QP's row until that WQE would start. Note that row 2 of the first review now names 192,
+while that review had fixed POOL_SLOTS/2 (128). A review with the requirements, "Rochlitz-RDMA
+architecture" and the RTL worked cases through the three changes. Rows 1 to 5 were run on the
+scheduler's unit testbench, in phases of dv/unit/sq_sched that the folders dv/unit/sq_review_*
+run by name, and rows 6 and 7 on existing top-level tests. Row 8 and the second half of row 4
+were shown by reading only. Four faults and one document error stay open, and the failing runs
+are in the known issues of the README.
+
+The budget that the raised limit serves was recomputed. One QP at one 64-byte Write per 4
+cycles with a 400-cycle WQE read needs about (400 + 32) / 4 = 108 fetched WQEs ahead, and the
+fetch waits for room for a whole batch of 16, so a limit of 128 leaves almost no margin. Run
+with the limit at 128 on a copy of the design, perf_64b_1qp still sent 1.04 Write frames per 4
+cycles, but its worst round trip was 266 cycles against 64, so the one-QP figure does need more
+than half the pool. The limit of 192 passes it (58.6 cycles mean and 62 worst), and
+perf_64b_256qp passes with either limit. The new path from a progress event at the slice's
+second stage into the segmenter's ring compare was not timed in this review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QP A sends 16-byte inline Writes, so a quantum covers 256 of them. While the segmenter
+       holds A at its full ring, the slice frees no slot of a WQE completed in that visit,
+       because it frees only behind the written-back send position, and slot wakes keep
+       fetching up to 192 WQEs ahead. After about 300 completions A's completed, started and
+       unstarted WQEs hold all 256 slots. A's peer then stops answering with A's ACK timeout
+       off (code 0). QP B posts 8 Writes, finds no slot and waits on the slot-wait list, so no
+       visit reaches the loader and A's hold never ends. B completed none of its Writes in
+       20,000 cycles. With the timeout on, B waits for A's timeout rewind. The same run passes
+       with the hold disabled, and still fails with the limit at 128, so the hold alone
+       causes it.
+     - high
+     - Open. Suggested: end a hold when a QP waits for a slot, or count a QP's whole chain
+       (completed, started and unstarted) against the limit instead of its unstarted WQEs.
+     - dv/unit/sq_review_pool (phase hold_pool), fails at seeds 1 and 2 with the default
+       parameters and WQE_INFLIGHT 4
+   * - 2
+     - At WQE_INFLIGHT 64 the limit plus a full ring is the whole pool: 64 started and 192
+       unstarted WQEs. QP A reaches its ring limit before any ACK, its peer stops answering
+       with the timeout off, and QP B never gets a slot, with or without the hold. With the
+       timeout on, every QP that needs a slot waits on A's progress. The run passes with the
+       limit at 128.
+     - high
+     - Open. Suggested: keep the limit below POOL_SLOTS minus WQE_INFLIGHT and one batch, or
+       the chain limit of row 1. The one-QP budget needs about 124 unstarted WQEs.
+     - dv/unit/sq_review_pool (phase hold_pool), fails at seeds 1 and 2 with WQE_INFLIGHT 64
+   * - 3
+     - A visit follows the ring and window limits from progress, but keeps the LSN, the
+       oldest incomplete WQE and the completed Reads it was loaded with. Sends at one ring of
+       receive credits: the ACK that frees a ring entry also raises the LSN by one. The
+       segmenter sees the ring open, judges the next Send against the old LSN, ends the visit
+       at the LSN limit, and the slice gives back every fetched but unstarted WQE, which is
+       then read again. 300 Sends took 9,462 and 9,541 cycles with 154 SQ reads, against
+       1,966 and 1,792 cycles with 31 reads at ample credits. With the ring and window taken
+       from the loaded row, as before the change, the same Sends took 1,777 cycles with 31
+       reads.
+     - medium
+     - Open. Suggested: take the LSN, the oldest incomplete WQE and the completed Reads from
+       progress together with the ring and window limits.
+     - dv/unit/sq_review_credits (phase hold_credits), fails at seeds 1 and 2
+   * - 4
+     - Four Writes go out and their ACKs are late. A timeout releases their slots and the
+       scheduler reads the four WQEs again, and that read of WQE 2 returns SLVERR. The late
+       ACKs then complete all four WQEs. The next visit walks the completed WQEs to skip them,
+       meets the marked slot of WQE 2 before the skip rule, and ends the QP with HOST_ERR. The
+       specification says that nothing is sent from a read that a completion overtook, yet the
+       QP goes to ERR with a host read error and the ten Writes posted next are flushed. By
+       reading, the kept error index also names WQE 2, which never starts again, so it stays
+       in the row. It then keeps a later read error of the QP from being recorded, and WQE
+       2 + 65,536 would fail at the index wrap.
+     - medium
+     - Open. Suggested: skip a WQE that progress has overtaken before looking at its slot's
+       error mark, and drop a kept error index once progress passes it.
+     - dv/unit/sq_review_read_error (phase late_ack_read_error), fails at seeds 1 and 2
+   * - 5
+     - A QP held at its full ring with its ACKs stopped gets, in turn, a Modify to SQD, ACK
+       timeouts that release its slots, a Modify to ERR, and a Modify to RST with a new QP on
+       the row. A held visit could keep starting WQEs in SQD, bind slots that the release gave
+       back, or send after the flush.
+     - none
+     - No fault. Every command broadcast, rewind and RNR entry for the QP aborts the held
+       visit, and the abort is judged before the ring. No WQE starts in SQD, every released
+       slot is bound again, the flush is in order, and the new QP completes.
+     - dv/unit/sq_review_hold (phase hold_abort), passes at seeds 1 and 2 with the default
+       parameters, NUM_QP 64 and 4,096, and WQE_INFLIGHT 4 and 64
+   * - 6
+     - A held visit starts WQEs after a wait for progress. If the started event of the WQEs
+       before the wait stayed in the segmenter, the tracker would drop the ACKs of packets
+       already sent, and a later timeout would rewind to acknowledged PSNs.
+     - none
+     - No fault. A wait at the ring sends the collected started event at once.
+     - top-level perf_64b_1qp (6,000 Writes each way, every completion as predicted, no
+       rewind) and inflight_fill, pass at seed 1
+   * - 7
+     - With the raised limit, one QP with a deep SQ takes 192 slots, and QPs that ring their
+       doorbells later find few free slots.
+     - none
+     - No fault beyond rows 1 and 2. While any QP waits on the slot-wait list, every QP
+       fetches at most one batch of 16 ahead, so its unstarted WQEs drain to the waiters.
+     - top-level pool_blocked and perf_64b_256qp, pass at seed 1
+   * - 8
+     - By reading. A kept read error of WQE k takes effect only when k would start. If the
+       QP enters ERR for another reason first, k completes with WR_FLUSH_ERR and no QP_FATAL
+       event is raised, although HOST_RD_ERRS counted the error. The interface specification
+       does not say when a read error of a WQE read ahead takes effect.
+     - low
+     - Open. The specification should state that the error takes effect when k would start.
+     - none yet

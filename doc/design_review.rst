@@ -496,7 +496,9 @@ architecture" and the RTL worked cases through the three changes. Rows 1 to 5 we
 scheduler's unit testbench, in phases of dv/unit/sq_sched that the folders dv/unit/sq_review_*
 run by name, and rows 6 and 7 on existing top-level tests. Row 8 and the second half of row 4
 were shown by reading only. Four faults and one document error stay open, and the failing runs
-are in the known issues of the README.
+are in the known issues of the README. Rows 4 and 5 pass through the release, skip and rebind
+rules that the bind epoch governs, so their runs must be repeated after any change to those
+rules.
 
 The budget that the raised limit serves was recomputed. One QP at one 64-byte Write per 4
 cycles with a 400-cycle WQE read needs about (400 + 32) / 4 = 108 fetched WQEs ahead, and the

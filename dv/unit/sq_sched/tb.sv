@@ -3057,11 +3057,12 @@ module tb
     reads_ample = qp_wqe_reads[ample];
     run_sends(ample, 300, cycles_ample);
     reads_ample = qp_wqe_reads[ample] - reads_ample;
-    $display("[%0d] %s: 300 Sends took %0d cycles and %0d SQ reads at one ring of credits, %0d cycles and %0d SQ reads with credits to spare",
-             cycle, name, cycles_tight, reads_tight, cycles_ample, reads_ample);
+    $display(
+        "[%0d] %s: 300 Sends took %0d cycles and %0d SQ reads at one ring of credits, %0d cycles and %0d SQ reads with credits to spare",
+        cycle, name, cycles_tight, reads_tight, cycles_ample, reads_ample);
     if (cycles_tight * 4 > cycles_ample * 5) begin
-      fail($sformatf("Sends at one ring of credits took %0d cycles against %0d", cycles_tight,
-                     cycles_ample));
+      fail($sformatf(
+           "Sends at one ring of credits took %0d cycles against %0d", cycles_tight, cycles_ample));
     end
     drain(100000);
     finish_phase(name);
@@ -3095,7 +3096,7 @@ module tb
     while (next_start[qpn] != 4 && cycle - start < 5000) @(posedge clk);
     repeat (200) @(posedge clk);
 
-    // Time out; the new read of WQE 2 fails and lands after the ACKs
+    // Time out, with the new read of WQE 2 failing after the ACKs
     line = (qp_sq_base[qpn] + 2 * 128) >> 6;
     host_error_lines[line] = 1'b1;
     wqe_latency_min = 400;
@@ -3105,7 +3106,7 @@ module tb
     start = cycle;
     while (qp_wqe_reads[qpn] == reads && cycle - start < 5000) @(posedge clk);
     timeout_cycles = 0;
-    acks_allowed = 1 << 20;
+    acks_allowed   = 1 << 20;
     $display("[%0d] %s: QP %0d read its WQEs again after %0d rewinds", cycle, name, qpn,
              rewinds_sent);
     repeat (1000) @(posedge clk);
@@ -3174,8 +3175,13 @@ module tb
     acks_allowed = 1 << 20;
     repeat (3000) @(posedge clk);
     if (next_start[qpn] != started || completed[qpn] != started) begin
-      fail($sformatf("QP %0d in SQD: %0d WQEs started and %0d completed, %0d before the Modify",
-                     qpn, next_start[qpn], completed[qpn], started));
+      fail($sformatf(
+           "QP %0d in SQD: %0d WQEs started and %0d completed, %0d before the Modify",
+           qpn,
+           next_start[qpn],
+           completed[qpn],
+           started
+           ));
     end
 
     // ACK timeouts in the hold
@@ -3245,7 +3251,7 @@ module tb
     ack_hold_qpn = qpn_a;
     acks_allowed = 0;
     repeat (1000) @(posedge clk);
-    held = PoolSlots - pool_free();
+    held   = PoolSlots - pool_free();
     done_a = completed[qpn_a];
     $display("[%0d] %s: QP %0d stopped after %0d of %0d WQEs, holding %0d of %0d slots", cycle,
              name, qpn_a, done_a, posted[qpn_a], held, PoolSlots);
@@ -3258,8 +3264,12 @@ module tb
     $display("[%0d] %s: QP %0d completed %0d of %0d in %0d cycles beside the stopped QP %0d",
              cycle, name, qpn_b, completed[qpn_b], posted[qpn_b], cycle - start, qpn_a);
     if (completed[qpn_b] != posted[qpn_b]) begin
-      fail($sformatf("QP %0d got no slot while QP %0d waited at its ring limit with %0d slots",
-                     qpn_b, qpn_a, held));
+      fail($sformatf(
+           "QP %0d got no slot while QP %0d waited at its ring limit with %0d slots",
+           qpn_b,
+           qpn_a,
+           held
+           ));
     end
 
     // Let A finish

@@ -487,18 +487,17 @@ the README.
 Review of the segmenter hold, the unstarted-WQE limit and the kept WQE read error
 ---------------------------------------------------------------------------------
 
-Three changes to the send scheduler were made after the reviews above: the segmenter follows
-tracker progress and holds a QP whose ring is full, the limit of fetched but unstarted WQEs per
-QP went from half to three quarters of the pool (192 slots), and a WQE read error is kept in
-the QP's row until that WQE would start. Note that row 2 of the first review now names 192,
-while that review had fixed POOL_SLOTS/2 (128). A review with the requirements, "Rochlitz-RDMA
-architecture" and the RTL worked cases through the three changes. Rows 1 to 5 were run on the
-scheduler's unit testbench, in phases of dv/unit/sq_sched that the folders dv/unit/sq_review_*
-run by name, and rows 6 and 7 on existing top-level tests. Row 8 and the second half of row 4
-were shown by reading only. Four faults and one document error stay open, and the failing runs
-are in the known issues of the README. Rows 4 and 5 pass through the release, skip and rebind
-rules that the bind epoch governs, so their runs must be repeated after any change to those
-rules.
+Three changes to the send scheduler were made after the reviews above: the segmenter follows tracker
+progress and holds a QP whose ring is full, the limit of fetched but unstarted WQEs per QP went from
+half to three quarters of the pool (192 slots), and a WQE read error is kept in the QP's row until
+that WQE would start. Note that row 2 of the first review now names 192, while that review had fixed
+POOL_SLOTS/2 (128). A review with the requirements, "Rochlitz-RDMA architecture" and the RTL worked
+cases through the three changes. Rows 1 to 5 were run on the scheduler's unit testbench, in phases
+of dv/unit/sq_sched that the folders dv/unit/sq_review_* run by name, row 1 also as a top-level
+test, and rows 6 and 7 on existing top-level tests. Row 8 and the second half of row 4 were shown by
+reading only. Four faults and one document error stay open, and the failing runs are in the known
+issues of the README. Rows 4 and 5 pass through the release, skip and rebind rules that the bind
+epoch governs, so their runs must be repeated after any change to those rules.
 
 The budget that the raised limit serves was recomputed. One QP at one 64-byte Write per 4
 cycles with a 400-cycle WQE read needs about (400 + 32) / 4 = 108 fetched WQEs ahead, and the
@@ -533,7 +532,8 @@ second stage into the segmenter's ring compare was not timed in this review.
      - Open. Suggested: end a hold when a QP waits for a slot, or count a QP's whole chain
        (completed, started and unstarted) against the limit instead of its unstarted WQEs.
      - dv/unit/sq_review_pool (phase hold_pool), fails at seeds 1 and 2 with the default
-       parameters and WQE_INFLIGHT 4
+       parameters and WQE_INFLIGHT 4. Top-level test review_pool_hold (the busy QP's peer
+       moved to ERR after 200 completions), fails at seeds 1 and 2
    * - 2
      - At WQE_INFLIGHT 64 the limit plus a full ring is the whole pool: 64 started and 192
        unstarted WQEs. QP A reaches its ring limit before any ACK, its peer stops answering

@@ -53,7 +53,8 @@ TOP_TESTS := \
   long_visit_doorbell \
   err_pool_release \
   host_err_discard \
-  modify_err_nak_race
+  modify_err_nak_race \
+  review_pool_hold
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

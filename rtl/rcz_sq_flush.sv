@@ -86,6 +86,7 @@ module rcz_sq_flush
     flush_event = '0;
     flush_event.qpn = job_q.qpn;
     flush_event.gen = job_q.gen;
+    flush_event.bind_epoch = job_q.bind_epoch;
     flush_event.flush = 1'b1;
     flush_event.flush_status = at_error ? job_q.err_status : WC_WR_FLUSH_ERR;
     flush_event.count = group;

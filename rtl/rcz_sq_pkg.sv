@@ -215,6 +215,7 @@ package rcz_sq_pkg;
   typedef struct packed {
     qpn_t qpn;
     gen_t gen;
+    epoch_t bind_epoch;
     wqe_idx_t from;
     wqe_idx_t to;
     logic err_valid;

@@ -744,6 +744,16 @@ module tb
         int status;
         flushes_seen++;
         if (!flushing[qpn]) fail($sformatf("QP %0d flush entry outside a flush", qpn));
+        // No release follows the change into ERR, so the hand-over carries the last one
+        if (int'(event_in.bind_epoch) != bind_epoch[qpn]) begin
+          fail($sformatf(
+               "QP %0d flush of WQE %0d with bind epoch %0d, expected %0d",
+               qpn,
+               e.wqe_idx,
+               event_in.bind_epoch,
+               bind_epoch[qpn]
+               ));
+        end
         if (int'(e.wqe_idx) != (flush_next[qpn] & 16'hFFFF)) begin
           fail($sformatf("QP %0d flush of WQE %0d, expected %0d", qpn, e.wqe_idx, flush_next[qpn]));
         end
@@ -2040,6 +2050,45 @@ module tb
     finish_phase(name);
   endtask
 
+  // QPs that lost packets and timed out go to ERR: the flush hand-over of their unstarted WQEs
+  // carries the bind epoch of their last release
+  task automatic phase_err_after_release(input string name);
+    int qpns[$];
+    int released;
+    longint start;
+    longint flushes_before;
+    phase_name = name;
+    default_knobs();
+    drop_permille   = 250;
+    timeout_cycles  = 200;
+    wqe_latency_max = 100;
+    reset_all();
+    pick_qpns(4, qpns);
+    open_all(qpns, 9);
+    fork
+      post_and_ring(qpns, 200, 16, 0);
+    join_none
+    start = cycle;
+    released = 0;
+    while (released < qpns.size() && cycle - start < 100000) begin
+      @(posedge clk);
+      released = 0;
+      foreach (qpns[index]) if (bind_epoch[qpns[index]] != 0) released++;
+    end
+    $display("[%0d] %s: %0d of %0d QPs released slots before ERR", cycle, name, released,
+             qpns.size());
+    if (released == 0) fail("no QP released slots before ERR");
+    flushes_before = flushes_seen;
+    foreach (qpns[index]) begin
+      send_cfg(qpns[index], CFG_STATE, QPS_ERR);
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+    end
+    wait fork;
+    drain(1000000);
+    if (flushes_seen == flushes_before) fail("no WQE flushed after a release");
+    finish_phase(name);
+  endtask
+
   // Two QPs that hold most of the pool go to ERR: their slots come back without a Modify to RST,
   // so a third QP that loses packets still fetches again after its timeouts
   task automatic phase_err_release(input string name);
@@ -3049,6 +3098,7 @@ module tb
     if (only == "all" || only == "pool") phase_pool_pressure("pool_pressure");
     if (only == "all" || only == "flush") phase_flush("err_flush");
     if (only == "all" || only == "err_release") phase_err_release("err_release");
+    if (only == "all" || only == "err_after_release") phase_err_after_release("err_after_release");
     if (only == "all" || only == "bad") phase_bad("bad_wqe");
     if (only == "all" || only == "doorbells") phase_doorbells("doorbells");
     if (only == "all" || only == "visit_merge") phase_visit_merge("visit_merge");

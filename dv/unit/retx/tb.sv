@@ -887,6 +887,33 @@ module tb #(
     retire_all();
   endtask
 
+  // Six RNR retries move the bind epoch on twelve times before the seventh RNR NAK ends the QP.
+  // The WQEs that never started are then handed over with the epoch of the last release.
+  task automatic scenario_rnr_flush();
+    peer_qp p;
+    int qpn = qp(44);
+    $display("scenario rnr_flush: RNR retries exhausted with WQEs left to flush");
+    auto_err = 1;
+    open_qp(qpn, 9000, 1, 0, 3, 6, 7);
+    p = engine.qps[qpn];
+    void'(engine.post_one(p, 0, 600));
+    repeat (WQE_INFLIGHT + 3) void'(engine.post_one(p, 1, 200));
+    p.rnr_give = 7;
+    p.rnr_code = 1;
+    engine_on  = 1;
+    run_traffic(300000);
+    wait_quiet(50000);
+    expect_true(count_rewinds(qpn, REWIND_RNR) == 6, "rnr_flush: six RNR rewinds expected");
+    expect_true(
+        model.get(qpn).bind_epoch == 12, $sformatf(
+        "rnr_flush: bind epoch %0d after the retries, 12 expected", model.get(qpn).bind_epoch));
+    expect_true(count_status(qpn, WC_RNR_RETRY_EXC_ERR) == 1 && count_status(qpn, WC_WR_FLUSH_ERR
+                ) == WQE_INFLIGHT + 3, $sformatf(
+                "rnr_flush: RNR_RETRY_EXC_ERR and %0d flushes expected", WQE_INFLIGHT + 3));
+    check_settled("rnr_flush");
+    retire_all();
+  endtask
+
   // The last ACK is lost: the timer rewinds and the duplicate draws the ACK again
   task automatic scenario_lost_ack();
     peer_qp p;
@@ -1798,6 +1825,7 @@ module tb #(
     if (only == "all" || only == "error_nak") scenario_error_nak();
     if (only == "all" || only == "retry") scenario_retry();
     if (only == "all" || only == "rnr") scenario_rnr();
+    if (only == "all" || only == "rnr_flush") scenario_rnr_flush();
     if (only == "all" || only == "lost_ack") scenario_lost_ack();
     if (only == "all" || only == "stale_start") scenario_stale_start();
     if (only == "all" || only == "rebind_epoch") scenario_rebind_epoch();

@@ -535,6 +535,7 @@ package tb_retx_peer_pkg;
         s = '0;
         s.qpn = p.qpn;
         s.gen = p.gen;
+        s.bind_epoch = epoch_t'(p.bind_epoch);
         s.flush = 1;
         s.flush_status = WC_WR_FLUSH_ERR;
         if (p.host_err_once) begin

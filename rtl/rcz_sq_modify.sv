@@ -671,7 +671,8 @@ module rcz_sq_modify
     modify_walk_push = '{first: walk_first, second: walk_second};
     modify_flush_push.qpn = mod_op.qpn;
     modify_flush_push.gen = row.gen;
-    modify_flush_push.bind_epoch = row.bind_epoch;
+    // No op that pushes a flush moves the bind epoch, so take it from the row as read
+    modify_flush_push.bind_epoch = mod_row.bind_epoch;
     modify_flush_push.from = row.started_end;
     modify_flush_push.to = row.pi;
     modify_flush_push.err_valid = row.err_valid;

@@ -1825,7 +1825,6 @@ module tb #(
     if (only == "all" || only == "error_nak") scenario_error_nak();
     if (only == "all" || only == "retry") scenario_retry();
     if (only == "all" || only == "rnr") scenario_rnr();
-    if (only == "all" || only == "rnr_flush") scenario_rnr_flush();
     if (only == "all" || only == "lost_ack") scenario_lost_ack();
     if (only == "all" || only == "stale_start") scenario_stale_start();
     if (only == "all" || only == "rebind_epoch") scenario_rebind_epoch();
@@ -1836,6 +1835,7 @@ module tb #(
     if (only == "all" || only == "lossy") scenario_lossy();
     if (only == "all" || only == "rate") scenario_rate();
     if (only == "all" || only == "hard_reset") scenario_hard_reset();
+    if (only == "all" || only == "rnr_flush") scenario_rnr_flush();
 
     $display("slice stalls: %0d cycles at the PSN slice, %0d at the state slice", psn_stalls,
              state_stalls);

@@ -496,11 +496,17 @@ fetch index and the send position to the oldest incomplete WQE and the oldest un
 PSN, so the SQ entry of a completed WQE is never read again.
 
 Starts and rebinds are matched to the 4-bit bind epoch by equality, so a start that waits while
-16 releases of its QP pass it would look current again. Each release after the first needs a
-new NAK or a timer expiry of the QP, and a NAK at a new PSN needs re-sent packets that the
-scheduler sends only after it took the previous release, while a waiting start reaches the
-tracker within a few ops. The tracker's bound checker asserts that a start at the tracker's port
-trails its QP's bind epoch by fewer than 8 releases.
+16 releases of its QP pass it would look current again. A start waits only in the segmenter's
+group register and in the output register of the flush unit, and both wait only for the
+tracker's start port. The port alternates starts with responses, so at most one response passes
+a waiting start, and only commands, drains, host errors and timer events go ahead of it. Each
+release after the first needs a new NAK or a timer expiry of the QP, and a NAK at a new PSN
+needs re-sent packets that the scheduler sends only after it took the previous release. A flush
+hand-over carries the bind epoch of the QP's row when the scheduler queues the flush. The
+tracker does not match it, and no release follows the change into ERR, so it trails by no more
+than the releases still on their way to the scheduler. The tracker's bound checker asserts that
+every event at the tracker's port, flush hand-overs included, trails its QP's bind epoch by
+fewer than 8 releases.
 
 Segmenter
 ~~~~~~~~~
@@ -1185,7 +1191,8 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - wqe_start_t
      - rcz_sq_sched
      - rcz_retx
-     - valid and ready, up to four WQEs of one QP, or flush entries, with the bind epoch
+     - valid and ready, up to four WQEs of one QP, or flush entries, with the bind epoch of
+       the last release the scheduler took
    * - rewind_t
      - rcz_retx
      - rcz_sq_sched

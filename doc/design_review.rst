@@ -443,12 +443,13 @@ assertion and one was a document error.
      - low
      - Not widened. Each release after the first needs a new NAK or timer expiry, and a NAK at
        a new PSN needs packets re-sent after the scheduler took the previous release. The
-       tracker's bound checker asserts that a start at its port trails the QP's bind epoch by
-       fewer than 8 releases.
-     - assertion start_epoch_lag_a in every unit and top-level run. It fires in the top-level
-       run retry_exhaustion seed 2 (a start of bind epoch 0 reaches the tracker at epoch 12
-       after the QP's RNR waits and retries), so the bound does not hold and the case is still open (known
-       issue)
+       tracker's bound checker asserts that every event at its port trails the QP's bind epoch
+       by fewer than 8 releases. The event that broke the bound was a flush hand-over, which
+       the scheduler built with bind epoch 0 whatever the QP's epoch. A flush hand-over now
+       carries the bind epoch of the QP's last release.
+     - assertion start_epoch_lag_a in every unit and top-level run, the top-level test
+       retry_exhaustion at seeds 1 and 2 (QP 3 flushes after 12 releases),
+       dv/unit/sq_sched phase err_after_release and dv/unit/retx scenario rnr_flush
    * - 4
      - The timer budget lines gave NUM_QP / 1,024 entries per cycle and 36 bits per entry.
      - low

@@ -118,7 +118,7 @@ module rcz_retx_chk
 
   // A waiting start trails the tracker by fewer than half the bind epoch range, so a stale
   // one can never look current after the 4-bit epoch wraps. The ops still in the pipeline
-  // add at most three releases.
+  // add at most three releases. Flush hand-overs carry the epoch too and are held to it.
   start_epoch_lag_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     start_valid && epoch_known_q[start.qpn] && start.gen == epoch_gen_q[start.qpn] |->

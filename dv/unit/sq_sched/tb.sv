@@ -72,6 +72,7 @@ module tb
     int sent;
     int tag;
     int error_from;
+    longint error_line;
     longint due;
   } wqe_read_t;
 
@@ -222,6 +223,7 @@ module tb
   int timeout_cycles;
   int host_error_permille;
   bit host_error_once;
+  int host_error_slow;
   int credits_initial;
   int credit_period;
   int sqd_since[NUM_QP];
@@ -1505,7 +1507,21 @@ module tb
         r.sent = 0;
         r.tag = int'(sched_dma_wqe_req.tag);
         r.error_from = -1;
+        r.error_line = -1;
         r.due = cycle + $urandom_range(wqe_latency_min, wqe_latency_max);
+        // A slow one-shot error belongs to the first read of its line, answered late
+        if (host_error_slow != 0) begin
+          for (int beat = 0; beat < r.beats; beat++) begin
+            longint line;
+            line = longint'(r.addr >> 6) + beat;
+            if (r.error_line < 0 && host_error_lines.exists(line)) begin
+              r.error_line = line;
+              r.due += host_error_slow;
+              host_error_lines.delete(line);
+              host_error_fired[line] = 1'b1;
+            end
+          end
+        end
         qp_wqe_reads[int'(sched_dma_wqe_req.addr[24+:QPN_W])]++;
         check_sq_read(sched_dma_wqe_req.addr, int'(sched_dma_wqe_req.length));
         if (sched_dma_wqe_req.addr[6:0] != 7'd0 || sched_dma_wqe_req.length == '0 ||
@@ -1534,7 +1550,9 @@ module tb
           beat.last = wqe_reads[pick].sent == wqe_reads[pick].beats - 1;
           beat.error = 1'b0;
           // A one-shot error answers only the first read of its line
-          if (host_error_lines.exists(line)) begin
+          if (line == wqe_reads[pick].error_line) begin
+            wqe_reads[pick].error_from = wqe_reads[pick].sent;
+          end else if (host_error_lines.exists(line)) begin
             wqe_reads[pick].error_from = wqe_reads[pick].sent;
             if (host_error_once) begin
               host_error_lines.delete(line);
@@ -1643,6 +1661,7 @@ module tb
     timeout_cycles = 0;
     host_error_permille = 0;
     host_error_once = 1'b0;
+    host_error_slow = 0;
     credits_initial = 1 << 20;
     credit_period = 0;
     global_cfg = '0;
@@ -1906,6 +1925,44 @@ module tb
     $display("[%0d] %s: %0d reads of a failed WQE line answered without error", cycle, name,
              error_refetches);
     if (error_refetches == 0) fail("no WQE read in error was fetched again");
+    finish_phase(name);
+  endtask
+
+  // A timeout gives back the slot of a WQE whose read fails while that read is still on its way,
+  // and the second read of the WQE succeeds and lands first. The WQE must still end in HOST_ERR.
+  task automatic phase_fetch_error_giveback(input string name);
+    int qpns[$];
+    int qpn;
+    longint start;
+    longint rewinds_before;
+    phase_name = name;
+    default_knobs();
+    host_error_once = 1'b1;
+    host_error_slow = 3000;
+    timeout_cycles  = 300;
+    drop_permille   = 1000;
+    reset_all();
+    error_refetches = 0;
+    pick_qpns(1, qpns);
+    qpn = qpns[0];
+    open_qp(qpn, 1, 4, 8);
+    post_wqe(qpn, int'(WQE_OP_WRITE), 600, 1'b0, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    start = cycle;
+    while (next_start[qpn] == 0 && cycle - start < 10000) @(posedge clk);
+    if (next_start[qpn] == 0) fail("the first WQE never started");
+    post_wqe(qpn, int'(WQE_OP_WRITE), 300, 1'b0, 1'b1);
+    post_wqe(qpn, int'(WQE_OP_WRITE), 300, 1'b0, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    rewinds_before = rewinds_sent;
+    start = cycle;
+    while (rewinds_sent == rewinds_before && cycle - start < 10000) @(posedge clk);
+    $display("[%0d] %s: timeout rewind with the failing read on its way", cycle, name);
+    if (rewinds_sent == rewinds_before) fail("no timeout rewind");
+    drop_permille = 0;
+    drain(400000);
+    $display("[%0d] %s: %0d reads of the failed WQE line answered without error", cycle, name,
+             error_refetches);
     finish_phase(name);
   endtask
 
@@ -3089,6 +3146,8 @@ module tb
     if (only == "all" || only == "limits") phase_limits("limits");
     if (only == "all" || only == "credits") phase_credits("credits");
     if (only == "all" || only == "fetch_error_once") phase_fetch_error_once("fetch_error_once");
+    // Run alone by dv/unit/sq_fetch_giveback
+    if (only == "fetch_error_giveback") phase_fetch_error_giveback("fetch_error_giveback");
     if (only == "all" || only == "faults") begin
       phase_faults("seq_naks", 20, 0, 6);
       phase_faults("rnr_timeouts", 15, 60, 6);

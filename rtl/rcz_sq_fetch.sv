@@ -7,6 +7,11 @@ module rcz_sq_fetch
     input  logic                           clk,
     input  logic                           rst_n,
     output logic                           fetch_modify_entry_free,
+    input  qpn_t                           modify_fetch_qpn,
+    output logic                           fetch_modify_held,
+    input  logic                           modify_fetch_release_valid,
+    input  logic                           modify_fetch_free_valid,
+    input  fetch_tag_t                     modify_fetch_free_tag,
     output logic                           fetch_sched_request_space,
     input  logic                           modify_fetch_issue_valid,
     input  fetch_issue_t                   modify_fetch_issue,
@@ -29,6 +34,7 @@ module rcz_sq_fetch
     output logic                           fetch_sched_wake_valid,
     input  logic                           sched_fetch_wake_ready,
     output qpn_t                           fetch_sched_wake_qpn,
+    output fetch_tag_t                     fetch_sched_wake_tag,
     output fetch_error_t                   fetch_sched_wake_error,
     output logic                           fetch_sched_idle
 );
@@ -36,7 +42,7 @@ module rcz_sq_fetch
   localparam int RequestDepth = 4;
   localparam int WakeDepth = 2 * FETCH_ENTRIES;
   localparam int BeatIndexWidth = $clog2(FETCH_BATCH * WQE_BEATS);
-  localparam int WakeWidth = QPN_W + $bits(fetch_error_t);
+  localparam int WakeWidth = QPN_W + FETCH_TAG_W + $bits(fetch_error_t);
 
   // Fetch table
   logic [FETCH_ENTRIES-1:0] entry_valid_q;
@@ -49,7 +55,10 @@ module rcz_sq_fetch
   wqe_idx_t entry_first_q[FETCH_ENTRIES];
   logic [FETCH_ENTRIES-1:0] entry_error_q;
   batch_count_t entry_error_index_q[FETCH_ENTRIES];
+  logic [FETCH_ENTRIES-1:0] entry_stale_q;
+  logic [FETCH_ENTRIES-1:0] entry_qpn_match;
   fetch_tag_t free_tag;
+  logic beat_hold;
 
   // Request space is reserved before each issue and the beat ready keeps room for wakes
   /* verilator lint_off UNUSEDSIGNAL */
@@ -78,6 +87,7 @@ module rcz_sq_fetch
   logic stage_second_q;
   data_t stage_data_q;
   logic stage_error_q;
+  fetch_tag_t stage_tag_q;
   fetch_error_t stage_wake_error_q;
   pmtu_e stage_pmtu_q;
 
@@ -96,6 +106,18 @@ module rcz_sq_fetch
   end
 
   assign fetch_modify_entry_free = !(&entry_valid_q);
+
+  // Hold the fetches of a QP while a read it gave back is on its way, or while a batch read in
+  // error waits for its error to reach the row. A WQE read again therefore never lands before
+  // an earlier read of it, and the segmenter finds the error in the row.
+  always_comb begin
+    for (int index = 0; index < FETCH_ENTRIES; index++) begin
+      entry_qpn_match[index] = entry_qpn_q[index] == modify_fetch_qpn;
+    end
+  end
+
+  assign fetch_modify_held =
+      (entry_valid_q & (entry_stale_q | entry_error_q) & entry_qpn_match) != '0;
   assign fetch_sched_idle = !(|entry_valid_q) && !stage_valid_q;
 
   // Accept beats into the stage; the wake queue always has room for them
@@ -105,6 +127,7 @@ module rcz_sq_fetch
   assign beat_fire = dma_sched_wqe_beat_valid && sched_dma_wqe_beat_ready;
   assign beat_received = entry_received_q[beat_tag] + 1'b1;
   assign beat_last = beat_received == {entry_count_q[beat_tag], 1'b0};
+  assign beat_hold = entry_error_q[beat_tag] || dma_sched_wqe_beat.error;
 
   // Keep the earliest WQE of the batch with an error beat, as beats may land out of order
   assign beat_wqe = batch_count_t'(beat_index[BeatIndexWidth-1:1]);
@@ -125,7 +148,9 @@ module rcz_sq_fetch
       for (int index = 0; index < FETCH_ENTRIES; index++) begin
         if (modify_fetch_issue_valid && free_tag == fetch_tag_t'(index)) begin
           entry_valid_q[index] <= 1'b1;
-        end else if (beat_fire && beat_last && beat_tag == fetch_tag_t'(index)) begin
+        end else if (beat_fire && beat_last && !beat_hold && beat_tag == fetch_tag_t'(index)) begin
+          entry_valid_q[index] <= 1'b0;
+        end else if (modify_fetch_free_valid && modify_fetch_free_tag == fetch_tag_t'(index)) begin
           entry_valid_q[index] <= 1'b0;
         end
       end
@@ -153,12 +178,19 @@ module rcz_sq_fetch
     end
   end
 
-  // Track read errors per entry
+  // Track read errors per entry, and the reads a release gave back
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_error_q <= '0;
+      entry_stale_q <= '0;
     end else begin
       for (int index = 0; index < FETCH_ENTRIES; index++) begin
+        if (modify_fetch_issue_valid && free_tag == fetch_tag_t'(index)) begin
+          entry_stale_q[index] <= 1'b0;
+        end else if (modify_fetch_release_valid && entry_valid_q[index] &&
+                     entry_qpn_match[index]) begin
+          entry_stale_q[index] <= 1'b1;
+        end
         if (modify_fetch_issue_valid && free_tag == fetch_tag_t'(index)) begin
           entry_error_q[index] <= 1'b0;
         end else if (beat_fire && dma_sched_wqe_beat.error && beat_tag == fetch_tag_t'(index)) begin
@@ -209,6 +241,7 @@ module rcz_sq_fetch
       stage_second_q <= beat_index[0];
       stage_data_q <= dma_sched_wqe_beat.data;
       stage_error_q <= dma_sched_wqe_beat.error;
+      stage_tag_q <= beat_tag;
       stage_pmtu_q <= entry_pmtu_q[beat_tag];
       stage_wake_error_q <= beat_wake_error;
     end
@@ -230,13 +263,13 @@ module rcz_sq_fetch
       .rst_n     (rst_n),
       .push_valid(stage_valid_q && stage_last_q),
       .push_ready(wake_push_ready),
-      .push_data ({stage_qpn_q, stage_wake_error_q}),
+      .push_data ({stage_qpn_q, stage_tag_q, stage_wake_error_q}),
       .pop_valid (fetch_sched_wake_valid),
       .pop_ready (sched_fetch_wake_ready),
       .pop_data  (wake_pop_data),
       .count     (wake_count)
   );
 
-  assign {fetch_sched_wake_qpn, fetch_sched_wake_error} = wake_pop_data;
+  assign {fetch_sched_wake_qpn, fetch_sched_wake_tag, fetch_sched_wake_error} = wake_pop_data;
 
 endmodule

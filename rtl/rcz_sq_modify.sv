@@ -22,6 +22,10 @@ module rcz_sq_modify
     input  logic         [  RING_PTR_W:0] pool_modify_ring_count,
     input  slot_t        [RING_SLOTS-1:0] pool_modify_ring_slots,
     input  logic                          fetch_modify_entry_free,
+    input  logic                          fetch_modify_held,
+    output logic                          modify_fetch_release_valid,
+    output logic                          modify_fetch_free_valid,
+    output fetch_tag_t                    modify_fetch_free_tag,
     input  logic                          sched_modify_in_emitter,
     input  logic                          sched_modify_emit_holds,
     input  wqe_idx_t                      sched_modify_emit_started_end,
@@ -126,6 +130,7 @@ module rcz_sq_modify
       .pool_modify_ring_count       (pool_modify_ring_count),
       .pool_modify_ring_slots       (pool_modify_ring_slots),
       .fetch_modify_entry_free      (fetch_modify_entry_free),
+      .fetch_modify_held            (fetch_modify_held),
       .sched_modify_slot_waiters    (sched_modify_slot_waiters),
       .sched_modify_emit_holds      (sched_modify_emit_holds),
       .sched_modify_emit_started_end(sched_modify_emit_started_end),
@@ -187,6 +192,9 @@ module rcz_sq_modify
     modify_emit_abort_valid = 1'b0;
     modify_cfg_done = 1'b0;
     modify_stale = 1'b0;
+    modify_fetch_release_valid = 1'b0;
+    modify_fetch_free_valid = 1'b0;
+    modify_fetch_free_tag = wake_op.tag;
 
     if (mod_valid) begin
       case (mod_op.kind)
@@ -198,6 +206,7 @@ module rcz_sq_modify
           modify_emit_abort_valid = 1'b1;
           case (qpc_sched_cfg.kind)
             CFG_ROW_RESET: begin
+              modify_fetch_release_valid = 1'b1;
               rw = release_chain(row, mod_op.qpn, '0);
               row = rw.row;
               walk_first = rw.job;
@@ -244,6 +253,7 @@ module rcz_sq_modify
             default: begin
               if ((qpc_sched_cfg.state == QPS_ERR || qpc_sched_cfg.state == QPS_RST) &&
                   qpc_sched_cfg.state != row.state) begin
+                modify_fetch_release_valid = 1'b1;
                 rw = release_chain(row, mod_op.qpn, row.fetch_idx);
                 row = rw.row;
                 walk_first = rw.job;
@@ -290,6 +300,7 @@ module rcz_sq_modify
             row.lsn = progress.lsn;
             // Entering RNR wait gives back every slot and stops the segmenter
             if (progress.rnr_wait && !row.rnr_wait) begin
+              modify_fetch_release_valid = 1'b1;
               rw = release_chain(row, mod_op.qpn, row.oldest_incomplete);
               row = rw.row;
               walk_first = rw.job;
@@ -305,6 +316,7 @@ module rcz_sq_modify
             end
             row.rnr_wait = progress.rnr_wait;
             if (!sched_modify_in_emitter && skip_due(row)) begin
+              modify_fetch_release_valid = 1'b1;
               rw = skip_completed(row, mod_op.qpn);
             end else begin
               rw = free_completed(row, mod_op.qpn);
@@ -337,6 +349,7 @@ module rcz_sq_modify
             // The tracker asks for a release on a timeout or RNR rewind and on one into a WQE
             // it has not bound again; the WQEs from there on are fetched anew
             if (rewind.release_slots) begin
+              modify_fetch_release_valid = 1'b1;
               rw = release_chain(row, mod_op.qpn, rewind_base);
               row = rw.row;
               walk_first = rw.job;
@@ -391,10 +404,15 @@ module rcz_sq_modify
 
         OPK_WAKE: begin
           mod_write = 1'b1;
-          // Remember a WQE read in error, as its slot may be given back and fetched again
+          // The fetch entry of a batch read in error is held until its error is in the row
+          modify_fetch_free_valid = wake_reason == WAKE_FETCH && wake_op.error.valid;
+          // Remember a WQE read in error, as its slot may be given back and fetched again. A
+          // record of a WQE that has started since is no longer needed.
           if (wake_reason == WAKE_FETCH && wake_op.error.valid && wake_op.error.gen == row.gen &&
               (!row.fetch_err_valid || idx_before(
                   wake_op.error.wqe, row.fetch_err_wqe
+              ) || idx_before(
+                  row.fetch_err_wqe, row.started_end
               ))) begin
             row.fetch_err_valid = 1'b1;
             row.fetch_err_wqe   = wake_op.error.wqe;
@@ -448,6 +466,7 @@ module rcz_sq_modify
             row.release_pending = 1'b0;
           end else begin
             if (!sched_modify_in_emitter && skip_due(row)) begin
+              modify_fetch_release_valid = 1'b1;
               rw = skip_completed(row, mod_op.qpn);
             end else begin
               rw = free_completed(row, mod_op.qpn);
@@ -472,6 +491,7 @@ module rcz_sq_modify
             modify_active_push = 1'b1;
           end else if (!sched_modify_in_emitter && skip_due(row)) begin
             // Skip what completed before fetching, and visit again
+            modify_fetch_release_valid = 1'b1;
             rw = skip_completed(row, mod_op.qpn);
             row = rw.row;
             walk_first = rw.job;
@@ -595,6 +615,7 @@ module rcz_sq_modify
                   idx_before(
                       row.send_wqe, row.fetch_idx
                   )) begin
+                modify_fetch_release_valid = 1'b1;
                 walk_second = '{
                     valid: 1'b1,
                     report: 1'b0,
@@ -611,6 +632,7 @@ module rcz_sq_modify
               end
             end
             if (!sched_modify_in_emitter && !walk_second.valid && skip_due(row)) begin
+              modify_fetch_release_valid = 1'b1;
               rw = skip_completed(row, mod_op.qpn);
             end else begin
               rw = free_completed(row, mod_op.qpn);

@@ -176,8 +176,10 @@ package rcz_sq_pkg;
     wqe_idx_t wqe;
   } fetch_error_t;
 
-  // Wake payload, the reason in the lowest bit
+  // Wake payload, the reason in the lowest bit. A fetch wake with an error names the fetch
+  // entry it holds.
   typedef struct packed {
+    fetch_tag_t tag;
     fetch_error_t error;
     wake_e reason;
   } wake_op_t;

@@ -11,6 +11,7 @@ module rcz_sq_plan
     input  logic     [  RING_PTR_W:0] pool_modify_ring_count,
     input  slot_t    [RING_SLOTS-1:0] pool_modify_ring_slots,
     input  logic                      fetch_modify_entry_free,
+    input  logic                      fetch_modify_held,
     input  logic                      sched_modify_slot_waiters,
     input  logic                      sched_modify_emit_holds,
     input  wqe_idx_t                  sched_modify_emit_started_end,
@@ -64,7 +65,7 @@ module rcz_sq_plan
     if (wqe_idx_t'(pool_modify_ring_count) < batch) begin
       batch = wqe_idx_t'(pool_modify_ring_count);
     end
-    if (!fetch_modify_entry_free) begin
+    if (!fetch_modify_entry_free || fetch_modify_held) begin
       batch = '0;
     end
 

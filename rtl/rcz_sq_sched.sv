@@ -192,7 +192,12 @@ module rcz_sq_sched
   logic wake_valid;
   logic wake_ready;
   qpn_t wake_qpn;
+  fetch_tag_t wake_tag;
   fetch_error_t wake_error;
+  logic fetch_held;
+  logic fetch_release_valid;
+  logic fetch_free_valid;
+  fetch_tag_t fetch_free_tag;
   logic walk_push_valid;
   walk_pair_t walk_push;
   logic walk_pool_valid;
@@ -378,7 +383,7 @@ module rcz_sq_sched
       SRC_WAKE: begin
         op.kind = OPK_WAKE;
         op.qpn  = wake_qpn;
-        op.data = OP_DATA_W'(wake_op_t'{error: wake_error, reason: WAKE_FETCH});
+        op.data = OP_DATA_W'(wake_op_t'{tag: wake_tag, error: wake_error, reason: WAKE_FETCH});
       end
       SRC_SLOT_WAKE: begin
         op.kind = OPK_WAKE;
@@ -485,6 +490,10 @@ module rcz_sq_sched
       .pool_modify_ring_count       (ring_count),
       .pool_modify_ring_slots       (ring_slots),
       .fetch_modify_entry_free      (entry_free),
+      .fetch_modify_held            (fetch_held),
+      .modify_fetch_release_valid   (fetch_release_valid),
+      .modify_fetch_free_valid      (fetch_free_valid),
+      .modify_fetch_free_tag        (fetch_free_tag),
       .sched_modify_in_emitter      (in_emitter),
       .sched_modify_emit_holds      (emit_active && emit_qpn == stage_s2_q.op.qpn),
       .sched_modify_emit_started_end(emit_started_end),
@@ -613,30 +622,36 @@ module rcz_sq_sched
   );
 
   rcz_sq_fetch u_fetch (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .fetch_modify_entry_free  (entry_free),
-      .fetch_sched_request_space(fetch_space),
-      .modify_fetch_issue_valid (fetch_issue_valid),
-      .modify_fetch_issue       (fetch_issue),
-      .modify_fetch_issue_slots (ring_slots),
-      .sched_dma_wqe_req_valid  (sched_dma_wqe_req_valid),
-      .dma_sched_wqe_req_ready  (dma_sched_wqe_req_ready),
-      .sched_dma_wqe_req        (sched_dma_wqe_req),
-      .dma_sched_wqe_beat_valid (dma_sched_wqe_beat_valid),
-      .sched_dma_wqe_beat_ready (sched_dma_wqe_beat_ready),
-      .dma_sched_wqe_beat       (dma_sched_wqe_beat),
-      .fetch_pool_beat_valid    (beat_valid),
-      .fetch_pool_beat_slot     (beat_slot),
-      .fetch_pool_beat_second   (beat_second),
-      .fetch_pool_beat_data     (beat_data),
-      .fetch_pool_beat_error    (beat_error),
-      .fetch_pool_beat_pmtu     (beat_pmtu),
-      .fetch_sched_wake_valid   (wake_valid),
-      .sched_fetch_wake_ready   (wake_ready),
-      .fetch_sched_wake_qpn     (wake_qpn),
-      .fetch_sched_wake_error   (wake_error),
-      .fetch_sched_idle         (fetch_idle)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .fetch_modify_entry_free   (entry_free),
+      .modify_fetch_qpn          (stage_s2_q.op.qpn),
+      .fetch_modify_held         (fetch_held),
+      .modify_fetch_release_valid(fetch_release_valid),
+      .modify_fetch_free_valid   (fetch_free_valid),
+      .modify_fetch_free_tag     (fetch_free_tag),
+      .fetch_sched_request_space (fetch_space),
+      .modify_fetch_issue_valid  (fetch_issue_valid),
+      .modify_fetch_issue        (fetch_issue),
+      .modify_fetch_issue_slots  (ring_slots),
+      .sched_dma_wqe_req_valid   (sched_dma_wqe_req_valid),
+      .dma_sched_wqe_req_ready   (dma_sched_wqe_req_ready),
+      .sched_dma_wqe_req         (sched_dma_wqe_req),
+      .dma_sched_wqe_beat_valid  (dma_sched_wqe_beat_valid),
+      .sched_dma_wqe_beat_ready  (sched_dma_wqe_beat_ready),
+      .dma_sched_wqe_beat        (dma_sched_wqe_beat),
+      .fetch_pool_beat_valid     (beat_valid),
+      .fetch_pool_beat_slot      (beat_slot),
+      .fetch_pool_beat_second    (beat_second),
+      .fetch_pool_beat_data      (beat_data),
+      .fetch_pool_beat_error     (beat_error),
+      .fetch_pool_beat_pmtu      (beat_pmtu),
+      .fetch_sched_wake_valid    (wake_valid),
+      .sched_fetch_wake_ready    (wake_ready),
+      .fetch_sched_wake_qpn      (wake_qpn),
+      .fetch_sched_wake_tag      (wake_tag),
+      .fetch_sched_wake_error    (wake_error),
+      .fetch_sched_idle          (fetch_idle)
   );
 
   rcz_sq_walk u_walk (

@@ -197,10 +197,7 @@ include dv/top/top.mk
 # named TEST.SEED and a unit run unit/NAME/SET.SEED (SET as in its result file name). They still
 # run, and their failures are reported but do not fail the target; every other run of the same
 # test must pass.
-TOP_KNOWN_FAIL := \
-  unit/sq_fetch_giveback/default.1 \
-  unit/sq_fetch_giveback/default.2 \
-  unit/sq_fetch_giveback/default.3
+TOP_KNOWN_FAIL :=
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -464,7 +464,17 @@ HOST_ERR when it reaches that slot. The mark alone would be lost when a release 
 back before the WQE starts, and a second read may succeed. The fetch unit therefore also reports
 the first WQE of each batch read in error with the batch's wake, and the scheduler keeps that
 index (fetch_err_wqe) in the QP's row, stamped with the QP generation. The segmenter treats a
-new WQE at that index as read in error, whatever its slot holds.
+new WQE at that index as read in error, whatever its slot holds. A record of a WQE that has
+started since gives way to a newer one.
+
+The record only helps if it reaches the row before a second read of the WQE can start it. Each
+release therefore marks the QP's fetches still in flight as given back, and a fetch entry whose
+batch had a read error stays taken until the scheduler has applied that batch's wake. While the
+QP has such an entry, the fetch plan gives it a batch of zero, as for a full fetch table, and
+the QP waits on the slot-wait list. A WQE read again after a release is thus never read before
+an earlier read of it has landed and its error, if any, is in the row. No visit of the QP can
+hold an older copy of the row meanwhile, because a release aborts the visit and clears the
+send slot, so no visit loads until the new fetch lands.
 
 The tracker decides each release. It marks the rewind (release_slots) on a timeout or RNR
 rewind and on a rewind into a WQE whose ring entry has no bound slot, and every WQE before the

@@ -3113,6 +3113,277 @@ module tb
     finish_phase(name);
   endtask
 
+  // Send count inline 64-byte Sends on one QP and wait for their completions
+  task automatic run_sends(input int qpn, input int count, output longint cycles);
+    longint start;
+    for (int k = 0; k < count; k++) post_wqe(qpn, int'(WQE_OP_SEND), 64, 1'b1, 1'b0);
+    start = cycle;
+    ring_doorbell(qpn, posted[qpn]);
+    while (completed[qpn] != posted[qpn] && cycle - start < 400000) @(posedge clk);
+    cycles = cycle - start;
+  endtask
+
+  // Sends on a QP whose peer keeps exactly one ring of receive credits, so the LSN and the ring
+  // limit open on the same ACK, against the same Sends with credits to spare. The LSN never
+  // blocks longer than the ring here, so both must run at about the same rate.
+  task automatic phase_hold_credits(input string name);
+    int qpns[$];
+    int tight;
+    int ample;
+    longint reads_tight;
+    longint reads_ample;
+    longint cycles_tight;
+    longint cycles_ample;
+    bit done;
+    phase_name = name;
+    default_knobs();
+    wqe_latency_min = 400;
+    wqe_latency_max = 400;
+    reset_all();
+    pick_qpns(2, qpns);
+    tight = qpns[0];
+    ample = qpns[1];
+    credits_initial = WQE_INFLIGHT;
+    open_qp(tight, 3, 4, 10);
+    credits_initial = 1 << 20;
+    open_qp(ample, 3, 4, 10);
+
+    // The peer reposts each receive at once; ACKs carry one ring of credits
+    done = 1'b0;
+    fork
+      while (!done) begin
+        peer_credits[tight] = WQE_INFLIGHT + 1;
+        @(posedge clk);
+      end
+    join_none
+    reads_tight = qp_wqe_reads[tight];
+    run_sends(tight, 300, cycles_tight);
+    reads_tight = qp_wqe_reads[tight] - reads_tight;
+    done = 1'b1;
+    reads_ample = qp_wqe_reads[ample];
+    run_sends(ample, 300, cycles_ample);
+    reads_ample = qp_wqe_reads[ample] - reads_ample;
+    $display(
+        "[%0d] %s: 300 Sends took %0d cycles and %0d SQ reads at one ring of credits, %0d cycles and %0d SQ reads with credits to spare",
+        cycle, name, cycles_tight, reads_tight, cycles_ample, reads_ample);
+    if (cycles_tight * 4 > cycles_ample * 5) begin
+      fail($sformatf(
+           "Sends at one ring of credits took %0d cycles against %0d", cycles_tight, cycles_ample));
+    end
+    drain(100000);
+    finish_phase(name);
+  endtask
+
+  // Four Writes of a QP go out and their ACKs wait. A timeout gives their slots back and the
+  // scheduler reads the four WQEs again, and that read of WQE 2 fails. The ACKs then complete
+  // all four, so nothing may be sent from the new read and its error must change nothing. Ten
+  // more Writes must complete.
+  task automatic phase_late_ack_read_error(input string name);
+    int qpns[$];
+    int qpn;
+    longint line;
+    longint reads;
+    longint start;
+    phase_name = name;
+    default_knobs();
+    host_error_once = 1'b1;
+    wqe_latency_max = 20;
+    reset_all();
+    pick_qpns(1, qpns);
+    qpn = qpns[0];
+    open_qp(qpn, 3, 4, 8);
+
+    // Four Writes whose ACKs wait
+    ack_hold_qpn = qpn;
+    acks_allowed = 0;
+    for (int k = 0; k < 4; k++) post_wqe(qpn, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    start = cycle;
+    while (next_start[qpn] != 4 && cycle - start < 5000) @(posedge clk);
+    repeat (200) @(posedge clk);
+
+    // Time out, with the new read of WQE 2 failing after the ACKs
+    line = (qp_sq_base[qpn] + 2 * 128) >> 6;
+    host_error_lines[line] = 1'b1;
+    wqe_latency_min = 400;
+    wqe_latency_max = 400;
+    reads = qp_wqe_reads[qpn];
+    timeout_cycles = 200;
+    start = cycle;
+    while (qp_wqe_reads[qpn] == reads && cycle - start < 5000) @(posedge clk);
+    timeout_cycles = 0;
+    acks_allowed   = 1 << 20;
+    $display("[%0d] %s: QP %0d read its WQEs again after %0d rewinds", cycle, name, qpn,
+             rewinds_sent);
+    repeat (1000) @(posedge clk);
+    if (host_error_lines.exists(line)) fail("the new read of WQE 2 was not answered in error");
+
+    // More Writes
+    wqe_latency_min = 5;
+    wqe_latency_max = 20;
+    for (int k = 0; k < 10; k++) post_wqe(qpn, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    drain(100000);
+    $display("[%0d] %s: QP %0d completed %0d of %0d WQEs, state %0d", cycle, name, qpn,
+             completed[qpn], posted[qpn], qp_state[qpn]);
+    if (completed[qpn] != posted[qpn] || qp_state[qpn] != int'(QPS_RTS)) begin
+      fail($sformatf("QP %0d left RTS after a failed read of a WQE an ACK had completed", qpn));
+    end
+    finish_phase(name);
+  endtask
+
+  // Wait up to 5,000 cycles for the segmenter to hold a QP at its full ring, and say whether
+  // it did
+  task automatic wait_ring_hold(input int qpn, output bit held);
+    longint start;
+    start = cycle;
+    held  = 1'b0;
+    while (!held && cycle - start < 5000) begin
+      @(posedge clk);
+      held = dut.u_emit.ring_wait_q && int'(dut.u_emit.qpn_q) == qpn;
+    end
+    // Let the started events of the ring reach the tracker model
+    repeat (300) @(posedge clk);
+    $display("[%0d] %s: QP %0d %s at its full ring, %0d WQEs started", cycle, phase_name, qpn,
+             held ? "held" : "not held", next_start[qpn]);
+  endtask
+
+  // Post inline 32-byte Writes, so a quantum of 4,096 bytes covers 128 of them
+  task automatic post_writes(input int qpn, input int count);
+    for (int k = 0; k < count; k++) post_wqe(qpn, int'(WQE_OP_WRITE), 32, 1'b1, 1'b0);
+    ring_doorbell(qpn, posted[qpn] & 16'hFFFF);
+  endtask
+
+  // A QP whose ACKs stop while the segmenter holds it at its full ring gets, in turn, a Modify to
+  // SQD, ACK timeouts, a Modify to ERR and a reset of its row. SQD must start no new WQE, the
+  // timeouts must give back and bind again every slot, ERR must flush every WQE in order, and
+  // the new QP on the row must complete all its WQEs.
+  task automatic phase_hold_abort(input string name);
+    int qpns[$];
+    int qpn;
+    int started;
+    bit held;
+    phase_name = name;
+    default_knobs();
+    wqe_latency_max = 20;
+    reset_all();
+    pick_qpns(1, qpns);
+    qpn = qpns[0];
+    open_qp(qpn, 3, 4, 9);
+    ack_hold_qpn = qpn;
+    acks_allowed = 0;
+    post_writes(qpn, 200);
+
+    // Modify to SQD in the hold
+    wait_ring_hold(qpn, held);
+    started = next_start[qpn];
+    send_cfg(qpn, CFG_STATE, QPS_SQD);
+    acks_allowed = 1 << 20;
+    repeat (3000) @(posedge clk);
+    if (next_start[qpn] != started || completed[qpn] != started) begin
+      fail($sformatf(
+           "QP %0d in SQD: %0d WQEs started and %0d completed, %0d before the Modify",
+           qpn,
+           next_start[qpn],
+           completed[qpn],
+           started
+           ));
+    end
+
+    // ACK timeouts in the hold
+    acks_allowed = 0;
+    send_cfg(qpn, CFG_STATE, QPS_RTS);
+    post_writes(qpn, 150);
+    wait_ring_hold(qpn, held);
+    timeout_cycles = 300;
+    repeat (1500) @(posedge clk);
+    acks_allowed = 1 << 20;
+    repeat (2000) @(posedge clk);
+    timeout_cycles = 0;
+    $display("[%0d] %s: %0d rewinds and %0d rebinds so far", cycle, name, rewinds_sent,
+             rebinds_seen);
+
+    // Modify to ERR in the hold
+    acks_allowed = 0;
+    post_writes(qpn, 150);
+    wait_ring_hold(qpn, held);
+    send_cfg(qpn, CFG_STATE, QPS_ERR);
+    acks_allowed = 1 << 20;
+    drain(200000);
+
+    // Modify to RST and a new QP on the row in the hold
+    open_qp(qpn, 3, 4, 9);
+    acks_allowed = 0;
+    post_writes(qpn, 150);
+    wait_ring_hold(qpn, held);
+    open_qp(qpn, 3, 4, 9);
+    acks_allowed = 1 << 20;
+    post_writes(qpn, 50);
+    drain(200000);
+    finish_phase(name);
+  endtask
+
+  // Free slots of the pool, in the free list and in the fetch ring
+  function automatic int pool_free();
+    return int'(dut.u_pool.free_count) + int'(dut.u_pool.ring_count_q);
+  endfunction
+
+  // QP A sends 16-byte inline Writes until it holds the whole pool, or for 30,000 cycles, and
+  // then its ACKs stop with its ACK timer off, as when its peer is gone. QP B posts eight
+  // Writes after that. A waits at its ring limit, and B must still get slots and complete.
+  task automatic phase_hold_pool(input string name);
+    int qpns[$];
+    int qpn_a;
+    int qpn_b;
+    int held;
+    int done_a;
+    longint start;
+    phase_name = name;
+    default_knobs();
+    ack_delay = 600;
+    wqe_latency_max = 20;
+    reset_all();
+    pick_qpns(2, qpns);
+    qpn_a = qpns[0];
+    qpn_b = qpns[1];
+    open_qp(qpn_a, 3, 4, 10);
+    open_qp(qpn_b, 3, 4, 8);
+    for (int k = 0; k < 900; k++) post_wqe(qpn_a, int'(WQE_OP_WRITE), 16, 1'b1, 1'b0);
+    ring_doorbell(qpn_a, posted[qpn_a]);
+
+    // Stop A's ACKs
+    start = cycle;
+    while (pool_free() != 0 && cycle - start < 30000) @(posedge clk);
+    ack_hold_qpn = qpn_a;
+    acks_allowed = 0;
+    repeat (1000) @(posedge clk);
+    held   = PoolSlots - pool_free();
+    done_a = completed[qpn_a];
+    $display("[%0d] %s: QP %0d stopped after %0d of %0d WQEs, holding %0d of %0d slots", cycle,
+             name, qpn_a, done_a, posted[qpn_a], held, PoolSlots);
+
+    // B posts and must complete while A waits
+    for (int k = 0; k < 8; k++) post_wqe(qpn_b, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+    ring_doorbell(qpn_b, posted[qpn_b]);
+    start = cycle;
+    while (completed[qpn_b] != posted[qpn_b] && cycle - start < 20000) @(posedge clk);
+    $display("[%0d] %s: QP %0d completed %0d of %0d in %0d cycles beside the stopped QP %0d",
+             cycle, name, qpn_b, completed[qpn_b], posted[qpn_b], cycle - start, qpn_a);
+    if (completed[qpn_b] != posted[qpn_b]) begin
+      fail($sformatf(
+           "QP %0d got no slot while QP %0d waited at its ring limit with %0d slots",
+           qpn_b,
+           qpn_a,
+           held
+           ));
+    end
+
+    // Let A finish
+    acks_allowed = 1 << 20;
+    drain(400000);
+    finish_phase(name);
+  endtask
+
   initial begin
     int qps_perf;
     string only;
@@ -3182,6 +3453,11 @@ module tb
       phase_quantum("drr_quantum");
       phase_abort_other("drr_abort_other");
     end
+    // Run only by name, from the dv/unit/sq_review_* folders
+    if (only == "hold_pool") phase_hold_pool("hold_pool");
+    if (only == "hold_abort") phase_hold_abort("hold_abort");
+    if (only == "late_ack_read_error") phase_late_ack_read_error("late_ack_read_error");
+    if (only == "hold_credits") phase_hold_credits("hold_credits");
     if (errors == 0) $display("PASS sq_sched");
     else $fatal(1, "FAIL sq_sched: %0d errors", errors);
     $finish;

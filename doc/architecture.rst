@@ -466,7 +466,17 @@ HOST_ERR when it reaches that slot. The mark alone would be lost when a release 
 back before the WQE starts, and a second read may succeed. The fetch unit therefore also reports
 the first WQE of each batch read in error with the batch's wake, and the scheduler keeps that
 index (fetch_err_wqe) in the QP's row, stamped with the QP generation. The segmenter treats a
-new WQE at that index as read in error, whatever its slot holds.
+new WQE at that index as read in error, whatever its slot holds. A record of a WQE that has
+started since gives way to a newer one.
+
+The record only helps if it reaches the row before a second read of the WQE can start it. Each
+release therefore marks the QP's fetches still in flight as given back, and a fetch entry whose
+batch had a read error stays taken until the scheduler has applied that batch's wake. While the
+QP has such an entry, the fetch plan gives it a batch of zero, as for a full fetch table, and
+the QP waits on the slot-wait list. A WQE read again after a release is thus never read before
+an earlier read of it has landed and its error, if any, is in the row. No visit of the QP can
+hold an older copy of the row meanwhile, because a release aborts the visit and clears the
+send slot, so no visit loads until the new fetch lands.
 
 The tracker decides each release. It marks the rewind (release_slots) on a timeout or RNR
 rewind and on a rewind into a WQE whose ring entry has no bound slot, and every WQE before the
@@ -498,11 +508,17 @@ fetch index and the send position to the oldest incomplete WQE and the oldest un
 PSN, so the SQ entry of a completed WQE is never read again.
 
 Starts and rebinds are matched to the 4-bit bind epoch by equality, so a start that waits while
-16 releases of its QP pass it would look current again. Each release after the first needs a
-new NAK or a timer expiry of the QP, and a NAK at a new PSN needs re-sent packets that the
-scheduler sends only after it took the previous release, while a waiting start reaches the
-tracker within a few ops. The tracker's bound checker asserts that a start at the tracker's port
-trails its QP's bind epoch by fewer than 8 releases.
+16 releases of its QP pass it would look current again. A start waits only in the segmenter's
+group register and in the output register of the flush unit, and both wait only for the
+tracker's start port. The port alternates starts with responses, so at most one response passes
+a waiting start, and only commands, drains, host errors and timer events go ahead of it. Each
+release after the first needs a new NAK or a timer expiry of the QP, and a NAK at a new PSN
+needs re-sent packets that the scheduler sends only after it took the previous release. A flush
+hand-over carries the bind epoch of the QP's row when the scheduler queues the flush. The
+tracker does not match it, and no release follows the change into ERR, so it trails by no more
+than the releases still on their way to the scheduler. The tracker's bound checker asserts that
+every event at the tracker's port, flush hand-overs included, trails its QP's bind epoch by
+fewer than 8 releases.
 
 Segmenter
 ~~~~~~~~~
@@ -1206,7 +1222,8 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - wqe_start_t
      - rcz_sq_sched
      - rcz_retx
-     - valid and ready, up to four WQEs of one QP, or flush entries, with the bind epoch
+     - valid and ready, up to four WQEs of one QP, or flush entries, with the bind epoch of
+       the last release the scheduler took
    * - rewind_t
      - rcz_retx
      - rcz_sq_sched

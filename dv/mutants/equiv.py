@@ -18,10 +18,19 @@ SCOPES = {
     "M29": ("rcz_csr", "rtl/rcz.f", "-G NUM_QP=64 "),
 }
 
-# Nets left unmatched, so that only the state and the outputs they drive are compared. M15
-# forces the write enable of an unchanged row, so the enable itself differs by design.
-MATCH = {
-    "M15": "[match *]\ngold-nomatch *write\ngate-nomatch *write\n\n",
+# Extra match and partition rules. M15 forces the write enable of an unchanged row, so the
+# enable differs by design and is left unmatched. Each stored row bit is proved with its whole
+# read-modify-write loop: the read row, the new row and the modify stage's nets stay unmatched,
+# and the outputs that alias fields of the read row (generation, RQ base and size) are amended
+# with their gold logic, so no partition sees the read row as a free input.
+SECTIONS = {
+    "M15": "[match *]\n"
+           "gold-nomatch *write\ngate-nomatch *write\n"
+           "gold-nomatch row\ngate-nomatch row\n"
+           "gold-nomatch row_new\ngate-nomatch row_new\n"
+           "gold-nomatch u_modify.*\ngate-nomatch u_modify.*\n\n"
+           "[partition *]\n"
+           "amend modify_fx\n\n",
 }
 
 EQY_TEMPLATE = """[gold]
@@ -36,7 +45,7 @@ prep -top {top}
 memory_map
 opt_clean
 
-{match}[strategy sat]
+{sections}[strategy sat]
 use sat
 depth 1
 """
@@ -56,7 +65,7 @@ def prove(row, work, jobs):
     if line is None:
         return "line gone", "no line with the old text"
     config = folder / "equiv.eqy"
-    config.write_text(EQY_TEMPLATE.format(options=options, top=top, match=MATCH.get(row["id"], ""),
+    config.write_text(EQY_TEMPLATE.format(options=options, top=top, sections=SECTIONS.get(row["id"], ""),
                                           gold_list=ROOT / listing,
                                           gate_list=gate_root / listing))
     command = ["eqy", "-f", "-j", str(jobs), "-d", str(folder / "run"), str(config)]

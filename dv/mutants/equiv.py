@@ -65,7 +65,8 @@ def prove(row, work, jobs):
     if line is None:
         return "line gone", "no line with the old text"
     config = folder / "equiv.eqy"
-    config.write_text(EQY_TEMPLATE.format(options=options, top=top, sections=SECTIONS.get(row["id"], ""),
+    config.write_text(EQY_TEMPLATE.format(options=options, top=top,
+                                          sections=SECTIONS.get(row["id"], ""),
                                           gold_list=ROOT / listing,
                                           gate_list=gate_root / listing))
     command = ["eqy", "-f", "-j", str(jobs), "-d", str(folder / "run"), str(config)]

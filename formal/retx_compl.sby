@@ -16,6 +16,9 @@
 # the ACK's completions enter the queue 4 cycles after it issues, so completions are checked
 # in steps 8 and 9 only, after at most two responses behind the first starts. A single run to
 # 11 cycles also passed, but its last step took longer than the first ten together.
+# Property-directed reachability did not close the proof: without abstraction it was stopped
+# at 50 minutes in frame 8, and with abstraction (-t) at 41 minutes in frame 8, neither having
+# proved any assertion.
 
 [options]
 mode bmc

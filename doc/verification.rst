@@ -705,16 +705,18 @@ survives, or if more than two rows are waived.
 The table dv/mutants/table.csv holds each row's file, line, kind, operator, old text, new text and
 catching test. It has 31 rows. One left it because it does not build, so 30 are active, 15 in
 control logic and 15 in data. Two of them are waived as equivalent, each with its reason in the
-table. make mutants-equiv (dv/mutants/equiv.py) applies each waived row to a copy and compares
-it with the original in eqy, M29 in rcz_csr and M15 in the responder's modify stage over a
-serial row store. The M29 run proves every one of its 1,303 partitions equivalent, about 26
-minutes on 4 jobs. The M15 run leaves the write enable unmatched, because the mutant changes
-that net by design, and proves 3,949 of its 4,033 partitions. The other 84, bits of the stored
-rows, end undecided at the sat strategy's depth, so the M15 waiver still rests on its reason. A
-row leaves the table only if it does not build or its line is gone, and later draws only add
-rows. A survivor gets a new test or is proved equivalent with eqy or mcy. make ci runs every
-active row, because all 13 RTL unit testbenches are listed. The results of the runs are not
-kept in the repository.
+table, and make mutants-equiv (dv/mutants/equiv.py) proves both. It applies each waived row to a
+copy and compares it with the original in eqy, M29 in rcz_csr and M15 in the responder's modify
+stage over a serial row store, and fails unless every partition is proved. The M29 run proves all
+1,303 of its partitions, about 26 minutes on 4 jobs. The M15 run leaves the write enable unmatched,
+because the mutant changes that net by design. It also leaves the read row, the new row and the
+modify stage's own nets unmatched, and amends the outputs that alias fields of the read row with
+their gold logic, so each stored row bit is proved with its whole read-modify-write loop. It proves
+all 202 of its partitions in 79 minutes on 3 jobs, on a machine busy with other runs (82 minutes of
+processor time). A row leaves the table only if it does not build or its line is gone, and later
+draws only add rows. A survivor gets a new test or is proved equivalent with eqy or mcy. make ci
+runs every active row, because all 13 RTL unit testbenches are listed. The results of the runs are
+not kept in the repository.
 
 Make targets
 ------------
@@ -748,7 +750,7 @@ Make targets
    * - mutants-equiv
      - eqy equivalence of the waived mutant rows
      - by hand, outside CI
-     - exists. M29 proved, M15 not decided
+     - exists. M29 and M15 proved
    * - formal
      - every proof and cover search in formal/
      - make ci

@@ -297,7 +297,9 @@ invalidate writes an all-zero entry into the MR table.
 
 Datapath units do not write the state field. They send an error event (QPN, generation, cause)
 to the command engine, which moves the QP to ERR, broadcasts the new state and pushes one async
-event chosen by the cause.
+event chosen by the cause. The broadcast's ``by_command`` flag is set when a command made the
+change and clear when an error event did, so the responder can tell whether a Modify waits on
+the change (see `Responder`_).
 
 .. list-table::
    :header-rows: 1
@@ -464,7 +466,17 @@ HOST_ERR when it reaches that slot. The mark alone would be lost when a release 
 back before the WQE starts, and a second read may succeed. The fetch unit therefore also reports
 the first WQE of each batch read in error with the batch's wake, and the scheduler keeps that
 index (fetch_err_wqe) in the QP's row, stamped with the QP generation. The segmenter treats a
-new WQE at that index as read in error, whatever its slot holds.
+new WQE at that index as read in error, whatever its slot holds. A record of a WQE that has
+started since gives way to a newer one.
+
+The record only helps if it reaches the row before a second read of the WQE can start it. Each
+release therefore marks the QP's fetches still in flight as given back, and a fetch entry whose
+batch had a read error stays taken until the scheduler has applied that batch's wake. While the
+QP has such an entry, the fetch plan gives it a batch of zero, as for a full fetch table, and
+the QP waits on the slot-wait list. A WQE read again after a release is thus never read before
+an earlier read of it has landed and its error, if any, is in the row. No visit of the QP can
+hold an older copy of the row meanwhile, because a release aborts the visit and clears the
+send slot, so no visit loads until the new fetch lands.
 
 The tracker decides each release. It marks the rewind (release_slots) on a timeout or RNR
 rewind and on a rewind into a WQE whose ring entry has no bound slot, and every WQE before the
@@ -496,11 +508,17 @@ fetch index and the send position to the oldest incomplete WQE and the oldest un
 PSN, so the SQ entry of a completed WQE is never read again.
 
 Starts and rebinds are matched to the 4-bit bind epoch by equality, so a start that waits while
-16 releases of its QP pass it would look current again. Each release after the first needs a
-new NAK or a timer expiry of the QP, and a NAK at a new PSN needs re-sent packets that the
-scheduler sends only after it took the previous release, while a waiting start reaches the
-tracker within a few ops. The tracker's bound checker asserts that a start at the tracker's port
-trails its QP's bind epoch by fewer than 8 releases.
+16 releases of its QP pass it would look current again. A start waits only in the segmenter's
+group register and in the output register of the flush unit, and both wait only for the
+tracker's start port. The port alternates starts with responses, so at most one response passes
+a waiting start, and only commands, drains, host errors and timer events go ahead of it. Each
+release after the first needs a new NAK or a timer expiry of the QP, and a NAK at a new PSN
+needs re-sent packets that the scheduler sends only after it took the previous release. A flush
+hand-over carries the bind epoch of the QP's row when the scheduler queues the flush. The
+tracker does not match it, and no release follows the change into ERR, so it trails by no more
+than the releases still on their way to the scheduler. The tracker's bound checker asserts that
+every event at the tracker's port, flush hand-overs included, trails its QP's bind epoch by
+fewer than 8 releases.
 
 Segmenter
 ~~~~~~~~~
@@ -660,6 +678,17 @@ read-response frame the builder reports the abort to rcz_rresp, which moves the 
 cause HOST_READ. For a request frame it reports the abort to the tracker (see `Host read errors
 of requests`_).
 
+A read error can also come on a beat that no frame takes: in the rest of a payload that the
+builder discards after an underrun, or in the payload of a request frame found stale as it
+starts. The builder reports the first such error of a frame in the same form as above, with the
+QPN, generation and PSN of a request frame to the tracker, and with the QPN, generation and job
+of a Read response frame to rcz_rresp. A frame that ended on a read error of its own gets no
+second report. The report waits in a register of its payload client until a cycle in which no
+frame of its kind is reported, and the client starts no frame while it waits, so a second report
+of the client cannot overwrite it. A response error comes after its frame's report, so from the
+abort until rcz_rresp has seen the error the builder raises build_rresp_error_hold, and rcz_rresp
+retires no job meanwhile (see `Read-response engine`_).
+
 For each frame the builder reads the TX header table (destination MAC, IPv4 address, UDP source
 port, destination QPN), builds the headers, computes the IPv4 checksum, shifts the payload behind
 the headers with one byte rotator that also removes the host address offset, pads to four bytes
@@ -797,13 +826,16 @@ After a responder error, or a read error on an RQ WQE, the responder drops the Q
 requests until the broadcast of its ERR state arrives. An error NAK is still sent, after the
 QP's outstanding read jobs.
 
-A broadcast runs through the responder's pipeline as an op. An ACK op that follows it finds
-the QP out of RTR, RTS and SQD and sends only an error NAK, and a change into RST, or from ERR
-into ERR, clears that NAK as well. The responder holds the broadcast back from the builder
-until the op has passed the modify stage and every ACK and NAK made before it has gone to the
-builder. The ACK or NAK of a frame classified just before a change into ERR or RST therefore
-either leaves before the command completes or is never sent. Receive completions carry the RQ ring index of their WQE, as send
-completions carry the SQ ring index.
+A broadcast runs through the responder's pipeline as an op. An ACK op that follows it finds the QP
+out of RTR, RTS and SQD and sends only an error NAK. A change into RST, a command's change into ERR
+and a change from ERR into ERR clear that NAK as well. Only a change into ERR made by an error event
+keeps it, because no command waits on that change, and the NAK is how the peer learns of the error.
+A command's change into ERR that meets a responder error a few cycles earlier would otherwise let
+the NAK leave after ``DONE``. The responder holds the broadcast back from the builder until the op
+has passed the modify stage and every ACK and NAK made before it has gone to the builder. The ACK or
+NAK of a frame classified just before a change into ERR or RST therefore either leaves before the
+command completes or is never sent. Receive completions carry the RQ ring index of their WQE, as
+send completions carry the SQ ring index.
 
 .. list-table::
    :header-rows: 1
@@ -935,7 +967,9 @@ Host read errors of requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When a payload read of a request frame returns an error, the builder ends the frame with abort
-and reports the QPN, generation and PSN of the frame (host_error_t) to the tracker. The report
+and reports the QPN, generation and PSN of the frame (host_error_t) to the tracker. An error on a
+beat that the builder discards, or on the payload of a stale frame, is reported the same way
+(see `Transmit builder`_). The report
 has no backpressure, so the tracker queues it (8 entries) and takes it ahead of timers,
 responses and starts. If the PSN is still unacknowledged, the WQE that holds it fails with
 HOST_ERR and the tracker sends the command engine a QP error with cause HOST_READ. The flush
@@ -968,7 +1002,10 @@ therefore completes only after the QP's last response frame has left, and no Rea
 the QP follows the completion. When the builder reports a response frame aborted by a host
 read error, rcz_rresp marks the frame's job slot, and the mark becomes a QP error with cause
 HOST_READ to the command engine. The builder cannot be held, so the mark is kept in the slot,
-and the slot is not retired until the error has been queued. At most one mark per slot can
+and the slot is not retired until the error has been queued. An error on discarded payload of
+a response frame comes after that frame's report and names its job. While the builder may
+still send one, it holds the retirement, and rcz_rresp offers no job to the responder unless
+the offer had already begun. At most one mark per slot can
 wait, so no error is lost while the command engine is busy with a long command.
 
 The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A
@@ -1185,7 +1222,8 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - wqe_start_t
      - rcz_sq_sched
      - rcz_retx
-     - valid and ready, up to four WQEs of one QP, or flush entries, with the bind epoch
+     - valid and ready, up to four WQEs of one QP, or flush entries, with the bind epoch of
+       the last release the scheduler took
    * - rewind_t
      - rcz_retx
      - rcz_sq_sched

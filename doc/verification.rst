@@ -140,8 +140,9 @@ output.
      - three seeds
    * - rcz_tx_build (dv/unit/tx_build)
      - descriptors of every queue and opcode, queue order, underruns, stale epochs, read errors,
-       random traffic with backpressure, reset, a new packet passing re-sent ones of another QP,
-       a change into ERR while a frame of the QP is on the MAC port
+       read errors on discarded and stale payload, random traffic with backpressure,
+       reset, a new packet passing re-sent ones of another QP, a change into ERR while a frame
+       of the QP is on the MAC port
      - frames predicted with scapy by the testbench's model and checked in the capture, latency,
        frame rates, queue order, abort reports
      - one seed
@@ -153,7 +154,8 @@ output.
      - NUM_QP 64 and 1,024, two seeds
    * - rcz_resp (dv/unit/resp)
      - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch
-       returns at 17 offsets around a Send, WQE read errors, stale events, rates
+       returns at 17 offsets around a Send, WQE read errors, stale events, a command's change
+       into ERR 0 to 23 cycles after a request that draws an error NAK, rates
      - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
        credits, read jobs, completions, dispositions, counters). Each directed error case is
        also held to the specification's AETH syndrome byte, error cause and receive completion
@@ -197,7 +199,8 @@ output.
      - three seeds
    * - rcz_rresp (dv/unit/rresp)
      - random jobs, frozen drain and fence, a change into ERR in mid-job, row reset, read errors
-       from the builder on four QPs while the error port is held, back-to-back one-packet Reads
+       from the builder on four QPs while the error port is held, back-to-back one-packet Reads,
+       the builder's hold on job retirement raised at random
      - expected packets of each job, fence order, done order, QP errors, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)
@@ -353,6 +356,17 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
    * - err_pool_release
      - two busy QPs go to ERR while a third recovers from an ACK timeout after its final ACK
        was lost
+     - passes
+   * - host_err_discard
+     - a Write's second packet is cut by an 800-cycle read stall, and a beat of its discarded
+       rest returns a read error. The WQE completes with HOST_ERR and the QP goes to ERR. A
+       Read's second response meets the same at the responder, whose QP goes to ERR, so the
+       Read fails on retries
+     - passes
+   * - modify_err_nak_race
+     - 48 Writes with a bad rkey, each met by a Modify of the responder's QP into ERR started
+       one cycle later than the one before, across the Write's arrival. No error NAK leaves
+       after DONE, and the sweep sees NAKs both sent and not sent
      - passes
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
@@ -714,16 +728,18 @@ survives, or if more than two rows are waived.
 The table dv/mutants/table.csv holds each row's file, line, kind, operator, old text, new text and
 catching test. It has 31 rows. One left it because it does not build, so 30 are active, 15 in
 control logic and 15 in data. Two of them are waived as equivalent, each with its reason in the
-table. make mutants-equiv (dv/mutants/equiv.py) applies each waived row to a copy and compares
-it with the original in eqy, M29 in rcz_csr and M15 in the responder's modify stage over a
-serial row store. The M29 run proves every one of its 1,303 partitions equivalent, about 26
-minutes on 4 jobs. The M15 run leaves the write enable unmatched, because the mutant changes
-that net by design, and proves 3,949 of its 4,033 partitions. The other 84, bits of the stored
-rows, end undecided at the sat strategy's depth, so the M15 waiver still rests on its reason. A
-row leaves the table only if it does not build or its line is gone, and later draws only add
-rows. A survivor gets a new test or is proved equivalent with eqy or mcy. make ci runs every
-active row, because all 13 RTL unit testbenches are listed. The results of the runs are not
-kept in the repository.
+table, and make mutants-equiv (dv/mutants/equiv.py) proves both. It applies each waived row to a
+copy and compares it with the original in eqy, M29 in rcz_csr and M15 in the responder's modify
+stage over a serial row store, and fails unless every partition is proved. The M29 run proves all
+1,303 of its partitions, about 26 minutes on 4 jobs. The M15 run leaves the write enable unmatched,
+because the mutant changes that net by design. It also leaves the read row, the new row and the
+modify stage's own nets unmatched, and amends the outputs that alias fields of the read row with
+their gold logic, so each stored row bit is proved with its whole read-modify-write loop. It proves
+all 202 of its partitions in 79 minutes on 3 jobs, on a machine busy with other runs (82 minutes of
+processor time). A row leaves the table only if it does not build or its line is gone, and later
+draws only add rows. A survivor gets a new test or is proved equivalent with eqy or mcy. make ci
+runs every active row, because all 13 RTL unit testbenches are listed. The results of the runs are
+not kept in the repository.
 
 Make targets
 ------------
@@ -757,7 +773,7 @@ Make targets
    * - mutants-equiv
      - eqy equivalence of the waived mutant rows
      - by hand, outside CI
-     - exists. M29 proved, M15 not decided
+     - exists. M29 and M15 proved
    * - formal
      - every proof and cover search in formal/
      - make ci

@@ -52,8 +52,9 @@ The table says what has been run and what has not.
        each parameter end. The runs that fail today are listed by test and seed in the
        Makefile and in the README's known issues.
    * - coverage
-     - make coverage exists. make ci does not run it yet, because no full run of it has finished
-       on the current design. The README gives the partial figures.
+     - make coverage exists and builds the top-level parameter ends. make ci does not run it
+       yet, because no full run of it has passed. The README gives the partial figures and the
+       runs that fail under Verilator.
    * - synthesis and layout
      - make synth synthesizes the whole default build at the slow corner with the RAM macros and
        times it against syn/rcz_top.sdc. make pnr is not written and has not been run.
@@ -785,7 +786,7 @@ Make targets
    * - coverage
      - the unit and top-level tests under Verilator against the coverage goal, and the cover
        points
-     - by hand, outside CI until a full run has finished
+     - by hand, outside CI until a full run has passed
      - exists
    * - synth
      - synthesis and timing of the full-size design

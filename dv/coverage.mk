@@ -42,7 +42,9 @@ COV_KNOWN_FAIL = $(TOP_KNOWN_FAIL)
 # those whose bind target it contains
 COV_POINTS := dv/cover/cover.f $(wildcard dv/cover/*.sv)
 cov_bind_target = $(shell sed -n 's/^bind \([a-z0-9_]*\) .*/\1/p' $1)
-cov_unit_lists = dv/$1/tb.f $(if $(shell grep -l common.f dv/$1/tb.f),rtl/common.f)
+cov_nested_lists = $(foreach list,$(shell sed -n 's/^-F *//p' dv/$1/tb.f),$(abspath dv/$1/$(list)))
+cov_unit_lists = dv/$1/tb.f $(call cov_nested_lists,$1) \
+  $(if $(shell grep -l common.f dv/$1/tb.f $(call cov_nested_lists,$1)),rtl/common.f)
 cov_unit_points = $(foreach point,$(wildcard dv/cover/*.sv), \
   $(if $(shell grep -lE '(^|/)$(call cov_bind_target,$(point))\.sv$$' $(call cov_unit_lists,$1)),$(CURDIR)/$(point)))
 
@@ -68,9 +70,10 @@ COV_BINARIES :=
 
 .PHONY: coverage coverage-build
 
-# Build one unit testbench with one parameter set; its sources are the files its list names,
-# which may sit in another test's folder
-cov_unit_sources = $(abspath $(addprefix dv/$1/,$(filter %.sv,$(file < dv/$1/tb.f))))
+# Build one unit testbench with one parameter set; its sources are the files its list and the
+# lists it includes name, which may sit in another test's folder
+cov_list_sources = $(abspath $(addprefix $(dir $1),$(filter %.sv,$(file < $1))))
+cov_unit_sources = $(foreach list,dv/$1/tb.f $(call cov_nested_lists,$1),$(call cov_list_sources,$(list)))
 define cov_build_rule
 $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb: $(call cov_unit_sources,$1) $(wildcard rtl/*.sv rtl/check/*.sv) \
     dv/$1/tb.f $(COV_POINTS) dv/coverage.mk

@@ -16,7 +16,7 @@ module rcz_sq_emit
     input  qpn_t                modify_emit_fetch_qpn,
     input  wqe_idx_t            modify_emit_fetch_idx,
     input  logic                sched_emit_progress_valid,
-    // Only the QPN, generation and the two limits of a progress event are read
+    // The completed count, idle flag, RNR wait and bind epoch of progress are not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  progress_t           sched_emit_progress,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -91,13 +91,10 @@ module rcz_sq_emit
   sq_row_t ctx_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic data_valid_q;
-  wqe_idx_t ld_ring_oldest_q;
-  wqe_idx_t ring_oldest_q;
-  psn_t ld_window_una_q;
-  psn_t window_una_q;
   logic ring_wait_q;
   logic ld_progress;
   logic progress_hit;
+  reads_t progress_reads;
   bytes_t bytes_q;
   logic any_sent_q;
   visit_end_e reason_q;
@@ -203,38 +200,23 @@ module rcz_sq_emit
       if (modify_emit_fetch_valid && modify_emit_fetch_qpn == ld_q.qpn) begin
         ld_q.row.fetch_idx <= modify_emit_fetch_idx;
       end
+      if (ld_progress) begin
+        ld_q.row.una <= psn_t'(sched_emit_progress.oldest_unacked_psn);
+        ld_q.row.una_offset <= psn_t'(sched_emit_progress.oldest_packet_offset);
+        ld_q.row.oldest_incomplete <= sched_emit_progress.oldest_incomplete;
+        ld_q.row.reads_completed <= ld_q.row.reads_completed + progress_reads;
+        ld_q.row.lsn <= sched_emit_progress.lsn;
+      end
     end
   end
 
-  // Follow the tracker's progress on the QP in the loader and in the visit, for the ring and
-  // window limits only. The other limits stay as loaded.
+  // Follow the tracker's progress on the QP in the loader and in the visit, as the slice
+  // applies it to the row, so every limit and the skip of completed WQEs see the newest values
   assign ld_progress = sched_emit_progress_valid && sched_emit_progress.qpn == ld_q.qpn &&
       sched_emit_progress.gen == ld_q.row.gen;
   assign progress_hit = sched_emit_progress_valid && sched_emit_progress.qpn == qpn_q &&
       sched_emit_progress.gen == ctx_q.gen;
-
-  always_ff @(posedge clk) begin
-    if (modify_emit_load_valid) begin
-      ld_ring_oldest_q <= modify_emit_load.row.oldest_incomplete;
-      ld_window_una_q  <= modify_emit_load.row.una;
-    end else if (ld_progress) begin
-      ld_ring_oldest_q <= sched_emit_progress.oldest_incomplete;
-      ld_window_una_q  <= psn_t'(sched_emit_progress.oldest_unacked_psn);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take && ld_progress) begin
-      ring_oldest_q <= sched_emit_progress.oldest_incomplete;
-      window_una_q  <= psn_t'(sched_emit_progress.oldest_unacked_psn);
-    end else if (take) begin
-      ring_oldest_q <= ld_ring_oldest_q;
-      window_una_q  <= ld_window_una_q;
-    end else if (progress_hit) begin
-      ring_oldest_q <= sched_emit_progress.oldest_incomplete;
-      window_una_q  <= psn_t'(sched_emit_progress.oldest_unacked_psn);
-    end
-  end
+  assign progress_reads = reads_t'(sched_emit_progress.completed_reads);
 
   // Classify the packet at the send position
   assign summary = pool_emit_summary;
@@ -256,13 +238,14 @@ module rcz_sq_emit
       (new_start && (summary.status != WC_SUCCESS || (is_read && ctx_q.max_rd_atomic == '0)));
   assign bad_status = fetch_error ? WC_HOST_ERR :
       ((summary.status != WC_SUCCESS) ? summary.status : WC_LOC_QP_OP_ERR);
-  assign ring_full = wqe_idx_t'(ctx_q.started_end - ring_oldest_q) >= wqe_idx_t'(WQE_INFLIGHT);
+  assign ring_full = wqe_idx_t'(ctx_q.started_end - ctx_q.oldest_incomplete) >=
+      wqe_idx_t'(WQE_INFLIGHT);
 
   // Hold a full ring while no other visit waits in the loader and the quantum lasts, so the
   // next progress event lets the QP send at once instead of after a write-back and a new visit.
   // A spent quantum ends the visit at the ring, whose write-back lets the slice free slots.
   assign ring_hold = !ld_valid_q;
-  assign window_full = window_used(ctx_q.next_psn, window_una_q) >= psn_t'(WINDOW_PKTS);
+  assign window_full = window_used(ctx_q.next_psn, ctx_q.una) >= psn_t'(WINDOW_PKTS);
   assign reads_full = reads_t'(ctx_q.reads_started - ctx_q.reads_completed) >=
       reads_t'(ctx_q.max_rd_atomic);
   assign lsn_block = is_send && !lsn_allows(
@@ -607,9 +590,23 @@ module rcz_sq_emit
       abort_q <= ld_q.halt || (sched_emit_abort_valid && sched_emit_abort_qpn == ld_q.qpn) ||
           (modify_emit_abort_valid && modify_emit_abort_qpn == ld_q.qpn);
       ctx_q <= ld_q.row;
+      if (ld_progress) begin
+        ctx_q.una <= psn_t'(sched_emit_progress.oldest_unacked_psn);
+        ctx_q.una_offset <= psn_t'(sched_emit_progress.oldest_packet_offset);
+        ctx_q.oldest_incomplete <= sched_emit_progress.oldest_incomplete;
+        ctx_q.reads_completed <= ld_q.row.reads_completed + progress_reads;
+        ctx_q.lsn <= sched_emit_progress.lsn;
+      end
       bytes_q <= '0;
       any_sent_q <= 1'b0;
     end else begin
+      if (progress_hit) begin
+        ctx_q.una <= psn_t'(sched_emit_progress.oldest_unacked_psn);
+        ctx_q.una_offset <= psn_t'(sched_emit_progress.oldest_packet_offset);
+        ctx_q.oldest_incomplete <= sched_emit_progress.oldest_incomplete;
+        ctx_q.reads_completed <= ctx_q.reads_completed + progress_reads;
+        ctx_q.lsn <= sched_emit_progress.lsn;
+      end
       if ((sched_emit_abort_valid && sched_emit_abort_qpn == qpn_q) ||
           (modify_emit_abort_valid && modify_emit_abort_qpn == qpn_q)) begin
         abort_q <= 1'b1;

@@ -113,6 +113,8 @@ module rcz_sq_emit
   logic behind;
   psn_t gap;
   logic skip_whole;
+  logic overtaken;
+  psn_t oldest_first_psn;
   logic fetch_error;
   logic bad;
   wc_status_e bad_status;
@@ -231,7 +233,11 @@ module rcz_sq_emit
   assign remaining = psn_t'(summary.packets - ctx_q.send_offset);
   assign behind = !new_start && psn_lt(ctx_q.next_psn, ctx_q.una);
   assign gap = psn_diff(ctx_q.una, ctx_q.next_psn);
-  assign skip_whole = gap >= remaining;
+  // A WQE progress has completed is skipped whole, before its slot's read error counts,
+  // because its data may be from a failed read and nothing is sent from it
+  assign overtaken = !new_start && idx_before(ctx_q.send_wqe, ctx_q.oldest_incomplete);
+  assign oldest_first_psn = psn_t'(ctx_q.una - ctx_q.una_offset);
+  assign skip_whole = overtaken || (gap >= remaining);
   assign fetch_error = pool_emit_error ||
       (new_start && ctx_q.fetch_err_valid && ctx_q.send_wqe == ctx_q.fetch_err_wqe);
   assign bad = fetch_error ||
@@ -296,6 +302,8 @@ module rcz_sq_emit
           action = ACT_END;
           end_reason = END_FETCH;
         end
+      end else if (overtaken) begin
+        action = ACT_SKIP;
       end else if (bad) begin
         action = ACT_END;
         end_reason = END_ERROR;
@@ -640,7 +648,7 @@ module rcz_sq_emit
         ctx_q.next_psn <= ctx_q.una;
       end
       if (action == ACT_SKIP && skip_whole) begin
-        ctx_q.next_psn <= psn_add(ctx_q.next_psn, remaining);
+        ctx_q.next_psn <= overtaken ? oldest_first_psn : psn_add(ctx_q.next_psn, remaining);
       end
       // A visit extended the chain the segmenter walks
       if (modify_emit_fetch_valid && modify_emit_fetch_qpn == qpn_q) begin

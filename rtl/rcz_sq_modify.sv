@@ -298,6 +298,12 @@ module rcz_sq_modify
             row.oldest_incomplete = progress.oldest_incomplete;
             row.reads_completed = row.reads_completed + reads_t'(progress.completed_reads);
             row.lsn = progress.lsn;
+            // Drop a kept read error once its WQE completed, so it cannot match after a wrap
+            if (mod_row.fetch_err_valid && idx_before(
+                    mod_row.fetch_err_wqe, progress.oldest_incomplete
+                )) begin
+              row.fetch_err_valid = 1'b0;
+            end
             // Entering RNR wait gives back every slot and stops the segmenter
             if (progress.rnr_wait && !row.rnr_wait) begin
               modify_fetch_release_valid = 1'b1;

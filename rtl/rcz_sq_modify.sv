@@ -653,9 +653,8 @@ module rcz_sq_modify
             row.park = (wb.gen == row.gen && wb.epoch == row.epoch) ? park_of(wb.reason) :
                 PARK_NONE;
             // Wait for slots to fetch further ahead while the next batch is on its way
-            if (row.park == PARK_FETCH && fetchable != '0 && (!idx_before(
-                    row.started_end, row.fetch_idx
-                ) || wqe_idx_t'(row.fetch_idx - row.started_end) < wqe_idx_t'(UNSTARTED_MAX))) begin
+            if (row.park == PARK_FETCH && fetchable != '0 &&
+                wqe_idx_t'(row.fetch_idx - row.head_wqe) < wqe_idx_t'(CHAIN_MAX)) begin
               row.park = PARK_SLOT;
               if (!row.slot_wait) begin
                 row.slot_wait = 1'b1;

@@ -8,7 +8,7 @@ package rcz_sq_pkg;
   localparam int FETCH_TAG_W = $clog2(FETCH_ENTRIES);
   localparam int RING_SLOTS = 16;
   localparam int RING_PTR_W = $clog2(RING_SLOTS);
-  localparam int UNSTARTED_MAX = POOL_SLOTS * 3 / 4;
+  localparam int CHAIN_MAX = POOL_SLOTS - FETCH_BATCH;
   localparam int COUNT_W = SLOT_W + 1;
   localparam int BATCH_W = $clog2(FETCH_BATCH + 1);
   localparam int READS_W = 5;

@@ -24,7 +24,8 @@ module rcz_sq_plan
 
   wqe_idx_t fetchable;
   wqe_idx_t unstarted;
-  wqe_idx_t fetch_cap;
+  wqe_idx_t chain_used;
+  wqe_idx_t wait_room;
   wqe_idx_t room;
   wqe_idx_t sqd_room;
   logic [16:0] ring_space;
@@ -42,8 +43,17 @@ module rcz_sq_plan
     started_live = sched_modify_emit_holds ? sched_modify_emit_started_end : mod_row.started_end;
     unstarted = idx_before(started_live, mod_row.fetch_idx) ?
         wqe_idx_t'(mod_row.fetch_idx - started_live) : '0;
-    fetch_cap = sched_modify_slot_waiters ? wqe_idx_t'(FETCH_BATCH) : wqe_idx_t'(UNSTARTED_MAX);
-    room = (unstarted >= fetch_cap) ? '0 : wqe_idx_t'(fetch_cap - unstarted);
+
+    // Count the whole chain, completed WQEs not yet freed included, so one QP never holds
+    // the last batch of the pool. While others wait for slots, fetch one batch ahead at most.
+    chain_used = wqe_idx_t'(mod_row.fetch_idx - mod_row.head_wqe);
+    room = (chain_used >= wqe_idx_t'(CHAIN_MAX)) ? '0 :
+        wqe_idx_t'(wqe_idx_t'(CHAIN_MAX) - chain_used);
+    wait_room = (unstarted >= wqe_idx_t'(FETCH_BATCH)) ? '0 :
+        wqe_idx_t'(wqe_idx_t'(FETCH_BATCH) - unstarted);
+    if (sched_modify_slot_waiters && wait_room < room) begin
+      room = wait_room;
+    end
     sqd_room = idx_before(mod_row.fetch_idx, started_live) ?
         wqe_idx_t'(started_live - mod_row.fetch_idx) : '0;
     if (mod_row.state == QPS_SQD && sqd_room < room) begin

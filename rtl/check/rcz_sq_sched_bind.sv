@@ -74,7 +74,7 @@ bind rcz_sq_sched rcz_sq_sched_chk #(
     .walk_push_valid             (walk_push_valid),
     .walk_job_ready              (u_walk.job_push_ready),
     .take_qpn                    (stage_s2_q.op.qpn),
-    .plan_started                (u_modify.u_plan.started_live),
+    .plan_head                   (u_modify.mod_row.head_wqe),
     .plan_fetch_after            (u_modify.chain.fetch_idx),
     .emit_fire                   (emit_fire),
     .emit_qpn                    (u_emit.qpn_q),

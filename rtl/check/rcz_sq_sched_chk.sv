@@ -80,7 +80,7 @@ module rcz_sq_sched_chk
     input logic                          walk_push_valid,
     input logic                          walk_job_ready,
     input qpn_t                          take_qpn,
-    input wqe_idx_t                      plan_started,
+    input wqe_idx_t                      plan_head,
     input wqe_idx_t                      plan_fetch_after,
     input logic                          emit_fire,
     input qpn_t                          emit_qpn,
@@ -275,11 +275,10 @@ module rcz_sq_sched_chk
   ring_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) ring_count <= (RING_PTR_W + 1)'(RING_SLOTS));
 
-  // A QP holds at most UNSTARTED_MAX fetched WQEs it has not started
+  // A fetch leaves a QP's chain at most CHAIN_MAX slots long
   fetch_cap_a :
-  assert property (@(posedge clk) disable iff (!rst_n) take_valid && idx_before(
-      plan_started, plan_fetch_after
-  ) |-> wqe_idx_t'(plan_fetch_after - plan_started) <= wqe_idx_t'(UNSTARTED_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_valid |-> wqe_idx_t'(plan_fetch_after - plan_head) <= wqe_idx_t'(CHAIN_MAX));
 
   // Walks free only slots that hold or await a WQE; fetch returns land in slots awaiting them
   walk_state_a :

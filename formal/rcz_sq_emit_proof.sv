@@ -72,7 +72,7 @@ module rcz_sq_emit_proof
   // verilator lint_on PROCASSINIT
 
   // Reference of the loaded and the active visit: the row the visit was loaded with, then SSN
-  // and start count stepped by every WQE start
+  // and start count stepped by every WQE start, and LSN and oldest incomplete WQE from progress
   logic         take;
   logic         wqe_start;
   logic         send_start;
@@ -89,6 +89,8 @@ module rcz_sq_emit_proof
   msn_t         visit_lsn_q;
   wqe_idx_t     visit_oldest_q;
   logic         visit_any_q;
+  logic         loaded_progress;
+  logic         visit_progress;
   logic         probe;
 
   // Handshake state one cycle back, and whether the visit's write-back has issued
@@ -175,6 +177,13 @@ module rcz_sq_emit_proof
   assign wqe_start = emit_fire && u_emit.new_start;
   assign send_start = wqe_start && summary.opcode == WQE_OP_SEND;
 
+  // Progress of the QP and generation in the loader or the visit replaces its LSN and oldest
+  // incomplete WQE
+  assign loaded_progress = progress_valid && progress.qpn == loaded_qpn_q &&
+      progress.gen == loaded_gen_q;
+  assign visit_progress = progress_valid && progress.qpn == visit_qpn_q &&
+      progress.gen == visit_gen_q;
+
   always_ff @(posedge clk) begin
     if (load_valid) begin
       loaded_qpn_q <= load.qpn;
@@ -183,17 +192,26 @@ module rcz_sq_emit_proof
       loaded_started_q <= load.row.started_end;
       loaded_lsn_q <= load.row.lsn;
       loaded_oldest_q <= load.row.oldest_incomplete;
+    end else if (loaded_progress) begin
+      loaded_lsn_q <= progress.lsn;
+      loaded_oldest_q <= progress.oldest_incomplete;
     end
     if (take) begin
       visit_qpn_q <= loaded_qpn_q;
       visit_gen_q <= loaded_gen_q;
       visit_ssn_q <= loaded_ssn_q;
       visit_started_q <= loaded_started_q;
-      visit_lsn_q <= loaded_lsn_q;
-      visit_oldest_q <= loaded_oldest_q;
-    end else if (wqe_start) begin
-      visit_ssn_q <= visit_ssn_q + 1'b1;
-      visit_started_q <= visit_started_q + 1'b1;
+      visit_lsn_q <= loaded_progress ? progress.lsn : loaded_lsn_q;
+      visit_oldest_q <= loaded_progress ? progress.oldest_incomplete : loaded_oldest_q;
+    end else begin
+      if (wqe_start) begin
+        visit_ssn_q <= visit_ssn_q + 1'b1;
+        visit_started_q <= visit_started_q + 1'b1;
+      end
+      if (visit_progress) begin
+        visit_lsn_q <= progress.lsn;
+        visit_oldest_q <= progress.oldest_incomplete;
+      end
     end
   end
 
@@ -276,8 +294,8 @@ module rcz_sq_emit_proof
         assert (loader_qpn == loaded_qpn_q);
       end
 
-      // A Send starts only if its SSN is not past the LSN of the loaded row, or as the credit
-      // probe
+      // A Send starts only if its SSN is not past the newest LSN of the loaded row or of later
+      // progress, or as the credit probe
       if (send_start) begin
         assert (!ssn_past(visit_ssn_q, visit_lsn_q) || probe);
       end

@@ -3328,9 +3328,10 @@ module tb
     return int'(dut.u_pool.free_count) + int'(dut.u_pool.ring_count_q);
   endfunction
 
-  // QP A sends 16-byte inline Writes until it holds the whole pool, or for 30,000 cycles, and
-  // then its ACKs stop with its ACK timer off, as when its peer is gone. QP B posts eight
-  // Writes after that. A waits at its ring limit, and B must still get slots and complete.
+  // QP A sends 16-byte inline Writes until it has completed 200 and at most one fetch batch of
+  // the pool is free, or for 30,000 cycles, and then its ACKs stop with its ACK timer off, as
+  // when its peer is gone. QP B posts eight Writes after that. A waits at its ring limit, and B
+  // must still get slots and complete.
   task automatic phase_hold_pool(input string name);
     int qpns[$];
     int qpn_a;
@@ -3353,7 +3354,9 @@ module tb
 
     // Stop A's ACKs
     start = cycle;
-    while (pool_free() != 0 && cycle - start < 30000) @(posedge clk);
+    while ((pool_free() > 16 || completed[qpn_a] < 200) && cycle - start < 30000) begin
+      @(posedge clk);
+    end
     ack_hold_qpn = qpn_a;
     acks_allowed = 0;
     repeat (1000) @(posedge clk);

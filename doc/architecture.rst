@@ -397,9 +397,12 @@ has work after its visit returns to the tail of the list. The list and the visit
 their RAM when empty, which the one-QP 64-byte figure needs.
 
 A visit may issue one fetch of up to 16 consecutive WQEs into free pool slots. The fetch index
-advances when the fetch is issued, which lets several fetches of one QP be in flight. A QP holds at
-most 3/4 of POOL_SLOTS fetched but unstarted WQEs and fetches only WQEs it could start under its
-current limits. The visit enters the visit FIFO only if the QP's next WQE is in the pool or on
+advances when the fetch is issued, which lets several fetches of one QP be in flight. A QP fetches
+only WQEs it could start under its current limits, and its chain of slots (completed WQEs not
+freed yet, started and unstarted WQEs) never grows past POOL_SLOTS less one batch (240 slots).
+One QP thus never takes the last batch of the pool, even while the segmenter holds it at a full
+ring and its peer has stopped answering. While any QP waits on the slot-wait list, every QP
+fetches at most one batch ahead of its started WQEs. The visit enters the visit FIFO only if the QP's next WQE is in the pool or on
 its way. Otherwise the QP leaves the list and waits for a free slot. A QP whose next WQE is
 still being fetched when the segmenter reaches it parks, and the landing of the fetch batch
 wakes it.
@@ -462,12 +465,14 @@ Read request brings it again. A dead peer therefore holds no pool slots while it
 software must leave a posted WQE unchanged until its CQE arrives.
 
 A host read error on a WQE fetch marks the WQE's slot, and the segmenter ends the QP with
-HOST_ERR when it reaches that slot. The mark alone would be lost when a release gives the slot
+HOST_ERR when it reaches that slot with the WQE still incomplete. A WQE that progress has
+completed is skipped before its mark is looked at, because nothing is sent from it. The mark alone would be lost when a release gives the slot
 back before the WQE starts, and a second read may succeed. The fetch unit therefore also reports
 the first WQE of each batch read in error with the batch's wake, and the scheduler keeps that
 index (fetch_err_wqe) in the QP's row, stamped with the QP generation. The segmenter treats a
 new WQE at that index as read in error, whatever its slot holds. A record of a WQE that has
-started since gives way to a newer one.
+started since gives way to a newer one, and progress past the WQE drops the record, so it can
+never match the same index after a wrap.
 
 The record only helps if it reaches the row before a second read of the WQE can start it. Each
 release therefore marks the QP's fetches still in flight as given back, and a fetch entry whose
@@ -531,10 +536,12 @@ row back once when the visit ends. The write-back changes only the fields the se
 (send position, next and highest PSN, started WQEs, SSN and Reads started). A doorbell or
 tracker progress that the slice applies during the visit therefore stands. The segmenter acts
 on it from the next visit, which the write-back schedules if the QP has work. The exception is
-the ring and window limits: the scheduler passes every progress event it applies to the
-segmenter, which takes the oldest incomplete WQE and oldest unacknowledged PSN of its own QP
-from it. A visit that reaches a full ring waits for that progress, rather than ending, as long
-as no other visit waits in the loader and its quantum lasts. The periodic write-back is needed,
+tracker progress: the scheduler passes every progress event it applies to the segmenter, which
+takes the oldest incomplete WQE, the oldest unacknowledged PSN and its packet offset, the LSN
+and the completed Reads of its own QP from it, for the visit and for a row waiting in the
+loader. Every limit and the skip of completed WQEs thus see the same values as the row. A visit
+that reaches a full ring waits for that progress, rather than ending, as long as no other visit
+waits in the loader and its quantum lasts. The periodic write-back is needed,
 because the slice frees the slots of completed WQEs only up to the written-back send position. A single busy QP thus sends the cycle after its ring
 opens, and a loaded visit of another QP ends the wait. A rewind, entry
 into RNR wait, and a change into ERR or RST bump the QP's send epoch and abort a visit in
@@ -555,7 +562,9 @@ A WQE re-entered by a rewind keeps its SSN and its ring entry.
 
 When tracker progress overtakes the send position (an ACK covers packets the segmenter has not
 yet re-sent), the send position jumps forward to the oldest unacknowledged PSN and its packet
-offset.
+offset. The segmenter passes each WQE before the oldest incomplete one without looking at its
+data, and enters the oldest incomplete one at its first PSN, the oldest unacknowledged PSN less
+the packet offset.
 
 .. list-table::
    :header-rows: 1

@@ -2695,7 +2695,8 @@ the host SQ, with their SSNs and PSNs unchanged. A Read response that arrives fo
 whose WQE is being read again is dropped, and the re-sent Read Request brings it again. A WQE
 that an ACK completes before it is read again is not read again, and sending resumes at the
 oldest unacknowledged PSN. A read already issued when the completion reaches the requester
-still returns, but no packet is sent from it.
+still returns, but no packet is sent from it, and a read error in it is only counted in
+``HOST_RD_ERRS``.
 
 RNR wait
 ~~~~~~~~
@@ -2943,8 +2944,12 @@ unanswered and runs out of retries.
      - Effect
      - Event and counter
    * - Read of send WQE k
-     - k completes with ``HOST_ERR`` (see "QP states" for the others). The QP goes to ERR.
-     - ``QP_FATAL``, ``HOST_RD_ERRS``
+     - The error takes effect when k would start. k then completes with ``HOST_ERR`` (see "QP
+       states" for the others) and the QP goes to ERR. If the QP enters ERR for another reason
+       first, k completes with ``WR_FLUSH_ERR`` and no ``QP_FATAL`` is raised. A failed read
+       of k made to send it again changes nothing if an ACK completes k before the re-send
+       reaches it.
+     - ``QP_FATAL``, ``HOST_RD_ERRS`` (the counter in every case)
    * - Read of the payload of send WQE k, first send or re-send
      - The packet is not sent, or its frame is aborted if it has started. k completes with
        ``HOST_ERR`` and the QP goes to ERR. This holds also for a beat that returns after its
@@ -3139,8 +3144,8 @@ its loader and its quantum lasts. A QP that leaves the segmenter at its ring lim
 a write-back, a pass through the active list and a new visit, up to 10 cycles. On one busy QP
 this happens once per quantum (64 Writes of 64 bytes at the default 4,096), and the spare
 cycles absorb it. The segmenter also needs the
-WQEs fetched far enough ahead to cover the host read latency, which is why a QP may hold up to
-192 fetched but unstarted WQEs.
+WQEs fetched far enough ahead to cover the host read latency, about 124 of them, which is why a
+QP may hold up to 240 pool slots while no other QP waits for one.
 
 The builder's lines assume a free port. At the figure's rate each port carries a Write frame
 and, with ACKs coalesced, about 0.53 ACK frames per 4 cycles, so it is busy about 88% of the

@@ -197,19 +197,7 @@ include dv/top/top.mk
 # named TEST.SEED and a unit run unit/NAME/SET.SEED (SET as in its result file name). They still
 # run, and their failures are reported but do not fail the target; every other run of the same
 # test must pass.
-TOP_KNOWN_FAIL := \
-  review_pool_hold.1 \
-  review_pool_hold.2 \
-  unit/sq_review_pool/default.1 \
-  unit/sq_review_pool/default.2 \
-  unit/sq_review_pool/WQE_INFLIGHT-4.1 \
-  unit/sq_review_pool/WQE_INFLIGHT-4.2 \
-  unit/sq_review_pool/WQE_INFLIGHT-64.1 \
-  unit/sq_review_pool/WQE_INFLIGHT-64.2 \
-  unit/sq_review_credits/default.1 \
-  unit/sq_review_credits/default.2 \
-  unit/sq_review_read_error/default.1 \
-  unit/sq_review_read_error/default.2
+TOP_KNOWN_FAIL :=
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

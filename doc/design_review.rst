@@ -40,12 +40,12 @@ First review
        wait with unlimited retries or SQD. The next visit is queued although no slot is free, and
        the segmenter waits for data that was never requested. The whole send side hangs.
      - high
-     - A visit is queued only if the QP's next WQE is in the pool or being fetched. A QP holds at
-       most 192 unstarted WQEs and fetches only what it could start. A QP that blocks returns its
-       unstarted WQEs and rolls its fetch index back.
+     - A visit is queued only if the QP's next WQE is in the pool or being fetched. A QP's chain
+       holds at most 240 slots and the QP fetches only what it could start. A QP that blocks
+       returns its unstarted WQEs and rolls its fetch index back.
      - dv/unit/sq_sched phases limits, credits and sqd (QPs held by the ring, window, Read,
        LSN and SQD limits, then released), with the rcz_sq_sched checker bounding each QP's
-       fetched, unstarted WQEs at 192. The full pool itself: top-level test pool_blocked, in
+       chain at 240 slots. The full pool itself: top-level test pool_blocked, in
        progress
    * - 3
      - The final ACK of a transfer is lost. The timeout rewinds to the first packet of the newest
@@ -500,23 +500,28 @@ Review of the segmenter hold, the unstarted-WQE limit and the kept WQE read erro
 Three changes to the send scheduler were made after the reviews above: the segmenter follows tracker
 progress and holds a QP whose ring is full, the limit of fetched but unstarted WQEs per QP went from
 half to three quarters of the pool (192 slots), and a WQE read error is kept in the QP's row until
-that WQE would start. Note that row 2 of the first review now names 192, while that review had fixed
+that WQE would start. Note that row 2 of the first review now names the chain limit of 240 slots
+that replaced the unstarted limit in the fix of rows 1 and 2 below, while that review had fixed
 POOL_SLOTS/2 (128). A review with the requirements, "Rochlitz-RDMA architecture" and the RTL worked
 cases through the three changes. Rows 1 to 5 were run on the scheduler's unit testbench, in phases
 of dv/unit/sq_sched that the folders dv/unit/sq_review_* run by name, row 1 also as a top-level
 test, and rows 6 and 7 on existing top-level tests. Row 8 and the second half of row 4 were shown by
-reading only. Four faults and one document error stay open, and the failing runs are in the known
-issues of the README. Rows 4 and 5 pass through the release, skip and rebind rules that the bind
-epoch governs, so their runs must be repeated after any change to those rules.
+reading only. The four faults and the document error were then fixed, as rows 1 to 4 and 8
+say, and the fixes have not been reviewed in turn. Rows 4 and 5 pass through the release, skip
+and rebind rules that the bind epoch governs, so their runs must be repeated after any change to
+those rules.
 
 The budget that the raised limit serves was recomputed. One QP at one 64-byte Write per 4
 cycles with a 400-cycle WQE read needs about (400 + 32) / 4 = 108 fetched WQEs ahead, and the
 fetch waits for room for a whole batch of 16, so a limit of 128 leaves almost no margin. Run
 with the limit at 128 on a copy of the design, perf_64b_1qp still sent 1.04 Write frames per 4
 cycles, but its worst round trip was 266 cycles against 64, so the one-QP figure does need more
-than half the pool. The limit of 192 passes it (58.6 cycles mean and 62 worst), and
-perf_64b_256qp passes with either limit. The new path from a progress event at the slice's
-second stage into the segmenter's ring compare was not timed in this review.
+than half the pool. The limit of 192 passed it (58.6 cycles mean and 62 worst), and
+perf_64b_256qp passes with either limit. The chain limit of the fix of rows 1 and 2 counts the
+completed WQEs that a held visit has not freed as well, and with it perf_64b_1qp measures 59.0
+cycles mean and 64 worst, at the budget. The new path from a progress event at the slice's
+second stage into the segmenter's ring compare was not timed in this review, and synthesis has
+not been run on the fixes.
 
 .. list-table::
    :header-rows: 1
@@ -539,11 +544,15 @@ second stage into the segmenter's ring compare was not timed in this review.
        with the hold disabled, and still fails with the limit at 128, so the hold alone
        causes it.
      - high
-     - Open. Suggested: end a hold when a QP waits for a slot, or count a QP's whole chain
-       (completed, started and unstarted) against the limit instead of its unstarted WQEs.
-     - dv/unit/sq_review_pool (phase hold_pool), fails at seeds 1 and 2 with the default
-       parameters and WQE_INFLIGHT 4. Top-level test review_pool_hold (the busy QP's peer
-       moved to ERR after 200 completions), fails at seeds 1 and 2
+     - Fixed. A QP's whole chain (completed WQEs not yet freed, started and unstarted ones)
+       is limited to POOL_SLOTS less one batch (240 slots) instead of its unstarted WQEs, so
+       another QP always finds a batch of slots. The rcz_sq_sched checker asserts the limit on
+       every fetch.
+     - dv/unit/sq_review_pool (phase hold_pool, with A stopped once it has completed 200
+       WQEs and the pool has at most one batch free), passes at seeds 1 and 2 with the default
+       parameters and WQE_INFLIGHT 4. A stops after 192 to 214 completions holding 240 slots,
+       and B completes its 8 Writes in 662 to 1,285 cycles. Top-level test review_pool_hold
+       (the busy QP's peer moved to ERR after 200 completions), passes at seeds 1 and 2
    * - 2
      - At WQE_INFLIGHT 64 the limit plus a full ring is the whole pool: 64 started and 192
        unstarted WQEs. QP A reaches its ring limit before any ACK, its peer stops answering
@@ -551,9 +560,11 @@ second stage into the segmenter's ring compare was not timed in this review.
        timeout on, every QP that needs a slot waits on A's progress. The run passes with the
        limit at 128.
      - high
-     - Open. Suggested: keep the limit below POOL_SLOTS minus WQE_INFLIGHT and one batch, or
-       the chain limit of row 1. The one-QP budget needs about 124 unstarted WQEs.
-     - dv/unit/sq_review_pool (phase hold_pool), fails at seeds 1 and 2 with WQE_INFLIGHT 64
+     - Fixed by the chain limit of row 1, which counts the started WQEs too, so a full ring of
+       64 leaves at most 176 unstarted WQEs. The one-QP budget needs about 124.
+     - dv/unit/sq_review_pool (phase hold_pool), passes at seeds 1 and 2 with WQE_INFLIGHT
+       64, A holding 240 slots. Top-level tests inflight_fill at WQE_INFLIGHT 64 (seeds 1 and
+       2) and perf_64b_1qp (seed 1), pass
    * - 3
      - A visit follows the ring and window limits from progress, but keeps the LSN, the
        oldest incomplete WQE and the completed Reads it was loaded with. Sends at one ring of
@@ -565,9 +576,13 @@ second stage into the segmenter's ring compare was not timed in this review.
        from the loaded row, as before the change, the same Sends took 1,777 cycles with 31
        reads.
      - medium
-     - Open. Suggested: take the LSN, the oldest incomplete WQE and the completed Reads from
-       progress together with the ring and window limits.
-     - dv/unit/sq_review_credits (phase hold_credits), fails at seeds 1 and 2
+     - Fixed. The segmenter takes the LSN, the oldest incomplete WQE, the oldest
+       unacknowledged PSN with its packet offset and the completed Reads from each progress
+       event of its QP, in the visit and in the loader. Proof sq_lsn_gate checks each Send
+       start against the newest LSN.
+     - dv/unit/sq_review_credits (phase hold_credits), passes at seeds 1 and 2 (300 Sends in
+       2,335 and 2,370 cycles with 34 SQ reads, against 2,353 and 2,343 with credits to
+       spare)
    * - 4
      - Four Writes go out and their ACKs are late. A timeout releases their slots and the
        scheduler reads the four WQEs again, and that read of WQE 2 returns SLVERR. The late
@@ -579,9 +594,12 @@ second stage into the segmenter's ring compare was not timed in this review.
        in the row. It then keeps a later read error of the QP from being recorded, and WQE
        2 + 65,536 would fail at the index wrap.
      - medium
-     - Open. Suggested: skip a WQE that progress has overtaken before looking at its slot's
-       error mark, and drop a kept error index once progress passes it.
-     - dv/unit/sq_review_read_error (phase late_ack_read_error), fails at seeds 1 and 2
+     - Fixed. The segmenter skips a WQE before the oldest incomplete one before it looks at
+       the slot's error mark, and enters the oldest incomplete WQE at its first PSN. Progress
+       past the kept error index drops it from the row.
+     - dv/unit/sq_review_read_error (phase late_ack_read_error), passes at seeds 1 and 2 (all
+       14 WQEs complete and the QP stays in RTS). The drop at progress is shown by reading
+       only
    * - 5
      - A QP held at its full ring with its ACKs stopped gets, in turn, a Modify to SQD, ACK
        timeouts that release its slots, a Modify to ERR, and a Modify to RST with a new QP on
@@ -614,5 +632,7 @@ second stage into the segmenter's ring compare was not timed in this review.
        event is raised, although HOST_RD_ERRS counted the error. The interface specification
        does not say when a read error of a WQE read ahead takes effect.
      - low
-     - Open. The specification should state that the error takes effect when k would start.
-     - none yet
+     - Fixed in the document. The host errors section of the interface specification states
+       that the error takes effect when k would start, that k flushes with WR_FLUSH_ERR if the
+       QP enters ERR first, and that HOST_RD_ERRS counts it in every case.
+     - none, a document change

@@ -503,7 +503,7 @@ the whole design.
      - exists
    * - rcz_sq_sched_chk
      - handshakes, sweep, whole-WQE reads, payload reads within one packet, each QP once on
-       its lists, one free per slot allocation, at most 192 unstarted WQEs per QP, slot states
+       its lists, one free per slot allocation, at most 240 chained slots per QP, slot states
        on walks and fetch returns, walks freeing only slots of their own QP, the segmenter
        sending only from FILLED slots of its QP
      - exists

@@ -654,7 +654,7 @@ module rcz_sq_modify
                 PARK_NONE;
             // Wait for slots to fetch further ahead while the next batch is on its way
             if (row.park == PARK_FETCH && fetchable != '0 &&
-                wqe_idx_t'(row.fetch_idx - row.head_wqe) < wqe_idx_t'(CHAIN_MAX)) begin
+                slot_count_t'(wqe_idx_t'(row.fetch_idx - row.head_wqe)) < slot_count_t'(CHAIN_MAX)) begin
               row.park = PARK_SLOT;
               if (!row.slot_wait) begin
                 row.slot_wait = 1'b1;

@@ -19,6 +19,8 @@ package rcz_sq_pkg;
   localparam longint MESSAGE_BYTES_MAX = 64'd1 << 31;
 
   typedef logic [COUNT_W-1:0] slot_count_t;
+  // A fetch limit saturated above the largest batch, for short compares
+  typedef logic [BATCH_W:0] batch_sat_t;
   typedef logic [BATCH_W-1:0] batch_count_t;
   typedef logic [READS_W-1:0] reads_t;
   typedef logic [FETCH_TAG_W-1:0] fetch_tag_t;
@@ -264,6 +266,11 @@ package rcz_sq_pkg;
   endfunction
 
   // Bind epoch a is b or later; a rewind can reach the scheduler after a later RNR entry
+  // Saturate a WQE count above the largest batch
+  function automatic batch_sat_t sat_batch(input wqe_idx_t count);
+    return (count > wqe_idx_t'(batch_sat_t'('1))) ? '1 : batch_sat_t'(count);
+  endfunction
+
   function automatic logic epoch_current(input epoch_t a, input epoch_t b);
     epoch_t distance;
     distance = epoch_t'(a - b);

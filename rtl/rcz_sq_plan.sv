@@ -24,14 +24,20 @@ module rcz_sq_plan
 
   wqe_idx_t fetchable;
   wqe_idx_t unstarted;
-  wqe_idx_t chain_used;
-  wqe_idx_t wait_room;
-  wqe_idx_t room;
+  slot_count_t chain_used;
+  slot_count_t chain_room;
+  batch_sat_t wait_room;
   wqe_idx_t sqd_room;
+  batch_sat_t sqd_room_sat;
   logic [16:0] ring_space;
   wqe_idx_t ring_index;
+  batch_sat_t fetchable_sat;
+  batch_sat_t room_sat;
+  batch_sat_t ring_space_sat;
+  batch_sat_t ring_count_sat;
+  batch_sat_t batch_small;
+  batch_sat_t full_batch_sat;
   wqe_idx_t batch;
-  wqe_idx_t full_batch;
   wqe_idx_t send_distance;
   logic send_in_batch;
   wqe_idx_t started_live;
@@ -46,54 +52,67 @@ module rcz_sq_plan
 
     // Count the whole chain, completed WQEs not yet freed included, so one QP never holds
     // the last batch of the pool. While others wait for slots, fetch one batch ahead at most.
-    chain_used = wqe_idx_t'(mod_row.fetch_idx - mod_row.head_wqe);
-    room = (chain_used >= wqe_idx_t'(CHAIN_MAX)) ? '0 :
-        wqe_idx_t'(wqe_idx_t'(CHAIN_MAX) - chain_used);
+    // A chain never holds more slots than the pool, so its length fits a slot count
+    chain_used = slot_count_t'(wqe_idx_t'(mod_row.fetch_idx - mod_row.head_wqe));
+    chain_room = (chain_used >= slot_count_t'(CHAIN_MAX)) ? '0 :
+        slot_count_t'(slot_count_t'(CHAIN_MAX) - chain_used);
     wait_room = (unstarted >= wqe_idx_t'(FETCH_BATCH)) ? '0 :
-        wqe_idx_t'(wqe_idx_t'(FETCH_BATCH) - unstarted);
-    if (sched_modify_slot_waiters && wait_room < room) begin
-      room = wait_room;
-    end
+        batch_sat_t'(wqe_idx_t'(FETCH_BATCH) - unstarted);
     sqd_room = idx_before(mod_row.fetch_idx, started_live) ?
         wqe_idx_t'(started_live - mod_row.fetch_idx) : '0;
-    if (mod_row.state == QPS_SQD && sqd_room < room) begin
-      room = sqd_room;
+
+    // Saturate each limit to a few bits first, so the minimum of them is taken on short values
+    room_sat = sat_batch(wqe_idx_t'(chain_room));
+    if (sched_modify_slot_waiters && wait_room < room_sat) begin
+      room_sat = wait_room;
+    end
+    sqd_room_sat = sat_batch(sqd_room);
+    if (mod_row.state == QPS_SQD && sqd_room_sat < room_sat) begin
+      room_sat = sqd_room_sat;
     end
     ring_index = mod_row.fetch_idx & wqe_idx_t'((17'd1 << mod_row.sq_log_size) - 17'd1);
     ring_space = (17'd1 << mod_row.sq_log_size) - {1'b0, ring_index};
 
-    batch = wqe_idx_t'(FETCH_BATCH);
-    if (fetchable < batch) begin
-      batch = fetchable;
+    fetchable_sat = sat_batch(fetchable);
+    ring_space_sat = sat_batch(wqe_idx_t'(ring_space));
+    if (ring_space[16]) begin
+      ring_space_sat = '1;
     end
-    if (room < batch) begin
-      batch = room;
+    ring_count_sat = sat_batch(wqe_idx_t'(pool_modify_ring_count));
+
+    batch_small = batch_sat_t'(FETCH_BATCH);
+    if (fetchable_sat < batch_small) begin
+      batch_small = fetchable_sat;
     end
-    if (ring_space < 17'(batch)) begin
-      batch = wqe_idx_t'(ring_space);
+    if (room_sat < batch_small) begin
+      batch_small = room_sat;
     end
-    if (wqe_idx_t'(pool_modify_ring_count) < batch) begin
-      batch = wqe_idx_t'(pool_modify_ring_count);
+    if (ring_space_sat < batch_small) begin
+      batch_small = ring_space_sat;
+    end
+    if (ring_count_sat < batch_small) begin
+      batch_small = ring_count_sat;
     end
     if (!fetch_modify_entry_free || fetch_modify_held) begin
-      batch = '0;
+      batch_small = '0;
     end
 
     // With a batch already ahead, wait for room for a whole batch so fetch entries stay full
-    full_batch = wqe_idx_t'(FETCH_BATCH);
-    if (fetchable < full_batch) begin
-      full_batch = fetchable;
+    full_batch_sat = batch_sat_t'(FETCH_BATCH);
+    if (fetchable_sat < full_batch_sat) begin
+      full_batch_sat = fetchable_sat;
     end
-    if (ring_space < 17'(full_batch)) begin
-      full_batch = wqe_idx_t'(ring_space);
+    if (ring_space_sat < full_batch_sat) begin
+      full_batch_sat = ring_space_sat;
     end
-    if (batch < full_batch && unstarted >= wqe_idx_t'(FETCH_BATCH)) begin
-      batch = '0;
+    if (batch_small < full_batch_sat && unstarted >= wqe_idx_t'(FETCH_BATCH)) begin
+      batch_small = '0;
     end
+    batch = wqe_idx_t'(batch_small);
 
     send_distance = wqe_idx_t'(mod_row.send_wqe - mod_row.fetch_idx);
     send_in_batch = send_distance < batch;
-    plan_modify_fetch_more = (fetchable > batch) && (room > batch);
+    plan_modify_fetch_more = (fetchable_sat > batch_small) && (room_sat > batch_small);
   end
 
 

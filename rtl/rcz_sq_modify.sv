@@ -298,6 +298,12 @@ module rcz_sq_modify
             row.oldest_incomplete = progress.oldest_incomplete;
             row.reads_completed = row.reads_completed + reads_t'(progress.completed_reads);
             row.lsn = progress.lsn;
+            // Drop a kept read error once its WQE completed, so it cannot match after a wrap
+            if (mod_row.fetch_err_valid && idx_before(
+                    mod_row.fetch_err_wqe, progress.oldest_incomplete
+                )) begin
+              row.fetch_err_valid = 1'b0;
+            end
             // Entering RNR wait gives back every slot and stops the segmenter
             if (progress.rnr_wait && !row.rnr_wait) begin
               modify_fetch_release_valid = 1'b1;
@@ -647,9 +653,8 @@ module rcz_sq_modify
             row.park = (wb.gen == row.gen && wb.epoch == row.epoch) ? park_of(wb.reason) :
                 PARK_NONE;
             // Wait for slots to fetch further ahead while the next batch is on its way
-            if (row.park == PARK_FETCH && fetchable != '0 && (!idx_before(
-                    row.started_end, row.fetch_idx
-                ) || wqe_idx_t'(row.fetch_idx - row.started_end) < wqe_idx_t'(UNSTARTED_MAX))) begin
+            if (row.park == PARK_FETCH && fetchable != '0 &&
+                slot_count_t'(wqe_idx_t'(row.fetch_idx - row.head_wqe)) < slot_count_t'(CHAIN_MAX)) begin
               row.park = PARK_SLOT;
               if (!row.slot_wait) begin
                 row.slot_wait = 1'b1;

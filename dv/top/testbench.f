@@ -11,6 +11,7 @@ tests/rcz_tb_tests_perf_pkg.sv
 tests/rcz_tb_tests_errors_pkg.sv
 tests/rcz_tb_tests_modes_pkg.sv
 tests/rcz_tb_tests_recovery_pkg.sv
+tests/rcz_tb_tests_cover_pkg.sv
 tests/rcz_tb_tests_pkg.sv
 rcz_tb_frame_monitor.sv
 rcz_tb_rx_mux.sv

@@ -51,7 +51,8 @@ TOP_TESTS := \
   reset_during_fetch \
   rnr_multi_packet_send \
   long_visit_doorbell \
-  err_pool_release
+  err_pool_release \
+  rnr_release_walk
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

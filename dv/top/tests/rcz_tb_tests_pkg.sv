@@ -10,6 +10,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_errors_pkg::*;
   import rcz_tb_tests_modes_pkg::*;
   import rcz_tb_tests_recovery_pkg::*;
+  import rcz_tb_tests_cover_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -184,6 +185,10 @@ package rcz_tb_tests_pkg;
       end
       "err_pool_release": begin
         test_err_pool_release test = new();
+        return test;
+      end
+      "rnr_release_walk": begin
+        test_rnr_release_walk test = new();
         return test;
       end
       default: return null;

@@ -52,7 +52,8 @@ TOP_TESTS := \
   rnr_multi_packet_send \
   long_visit_doorbell \
   err_pool_release \
-  rnr_release_walk
+  rnr_release_walk \
+  sq_wrap
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

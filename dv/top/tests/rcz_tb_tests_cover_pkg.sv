@@ -134,5 +134,47 @@ package rcz_tb_tests_cover_pkg;
     endfunction
   endclass
 
+  // Each SQ and RQ wraps several times, posted in batches and in a stream that waits for space
+  class test_sq_wrap extends rcz_tb_recovery_test;
+    function new();
+      super.new("sq_wrap");
+    endfunction
+
+    virtual task run();
+      pair_t pair;
+      int unsigned entries;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
+      setup_pair(attributes(3'd3, random_psn()), attributes(3'd3, random_psn()), 3, 3, pair);
+      setup_pair(attributes(3'd3, random_psn()), attributes(3'd3, random_psn()), 6, 6, pair);
+
+      // Half a ring at a time, each batch complete before the next
+      entries = 8;
+      tb_note($sformatf("sq_wrap: %0d batches on the %0d-entry SQs", 6, entries));
+      for (int batch = 0; batch < 6; batch++) begin
+        random_ops(0, pairs[0], entries / 2, 2 * pairs[0].pmtu);
+        random_ops(1, pairs[0], entries / 2, 2 * pairs[0].pmtu);
+        wait_complete($sformatf("sq_wrap batch %0d", batch));
+      end
+
+      // Three times the ring, posted as fast as space frees
+      entries = 64;
+      tb_note($sformatf("sq_wrap: %0d Writes streamed into the %0d-entry SQ", 3 * entries, entries));
+      for (int n = 0; n < 3 * int'(entries); n++) begin
+        post(0, pairs[1], make_wqe(0, WQE_OP_WRITE, rng.range(1, 256), rng.permille(500)));
+        if (n % 8 == 7) ring(0, pairs[1]);
+      end
+      ring(0, pairs[1]);
+      wait_complete("sq_wrap");
+      expect_clean_link();
+    endtask
+
+    virtual function void check_final();
+      foreach (pairs[i]) begin
+        expect_all_success(0, pairs[i].qpn[0]);
+        expect_all_success(1, pairs[i].qpn[1]);
+      end
+    endfunction
+  endclass
+
 endpackage
 /* verilator lint_on DECLFILENAME */

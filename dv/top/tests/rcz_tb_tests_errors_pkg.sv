@@ -235,6 +235,9 @@ package rcz_tb_tests_errors_pkg;
     endfunction
 
     virtual task run();
+      // Verilator corrupts its heap when an element of phase_names goes straight into a task
+      // that waits, so each name is copied to a local first
+      string what;
       pair_t pair;
       bit [2:0] code = pmtu_code(env.pmtu_max);
       rcz_sw_wqe wqe;
@@ -287,8 +290,10 @@ package rcz_tb_tests_errors_pkg;
       random_ops(1, pairs[3], 10, 2 * pairs[3].pmtu);
       wait_complete("host_err_payload");
       for (int phase = 0; phase < 3; phase++) begin
-        check_state(0, pairs[phase].qpn[0], phase_names[phase]);
-        check_state(1, pairs[phase].qpn[1], {phase_names[phase], " peer"});
+        what = phase_names[phase];
+        check_state(0, pairs[phase].qpn[0], what);
+        what = {phase_names[phase], " peer"};
+        check_state(1, pairs[phase].qpn[1], what);
       end
       expect_counter(0, CNT_HOST_RD_ERRS, 3, 3);
       expect_counter(0, CNT_HOST_WR_ERRS, 0, 0);
@@ -624,6 +629,9 @@ package rcz_tb_tests_errors_pkg;
     endfunction
 
     virtual task run();
+      // Verilator corrupts its heap when an element of phase_names goes straight into a task
+      // that waits, so each name is copied to a local first
+      string what;
       pair_t pair;
       qp_attr_t attr[2];
       bit [2:0] code = pmtu_code(env.pmtu_max);
@@ -723,8 +731,10 @@ package rcz_tb_tests_errors_pkg;
       random_ops(1, pairs[6], 10, 2 * pairs[6].pmtu);
       wait_complete("remote_errors");
       for (int phase = 0; phase < 6; phase++) begin
-        check_state(0, pairs[phase].qpn[0], phase_names[phase]);
-        check_state(1, pairs[phase].qpn[1], {phase_names[phase], " responder"});
+        what = phase_names[phase];
+        check_state(0, pairs[phase].qpn[0], what);
+        what = {phase_names[phase], " responder"};
+        check_state(1, pairs[phase].qpn[1], what);
       end
       for (int phase = 0; phase < 6; phase++) recover(pairs[phase], 4);
       wait_complete("remote_errors recovery");

@@ -53,6 +53,7 @@ TOP_TESTS := \
   long_visit_doorbell \
   err_pool_release \
   rnr_release_walk \
+  lsn_release_walk \
   sq_wrap
 TOP_PERF_TESTS := \
   perf_4k_64qp \

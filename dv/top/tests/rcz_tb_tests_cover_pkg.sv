@@ -18,6 +18,7 @@ package rcz_tb_tests_cover_pkg;
   class test_rnr_release_walk extends rcz_tb_recovery_test;
     int unsigned rounds;
     int unsigned naks_per_round;
+    int unsigned naks_expected;
     int unsigned naks_seen[int];
 
     function new();
@@ -46,6 +47,39 @@ package rcz_tb_tests_cover_pkg;
         if (rng.permille(150)) ring(0, pair);
       end
       ring(0, pair);
+    endtask
+
+    // A Send to the empty RQ on every connection, then small inline Writes, each rung alone at
+    // the connection's own interval, so that WQE fetches land while the first RNR NAK releases
+    // the chain. One process posts for all connections, so the order is the same on every run.
+    task trickle_chains(int unsigned writes);
+      rcz_sw_wqe chains[$];
+      int unsigned interval[$];
+      int unsigned due[$];
+      int unsigned posted[$];
+      int unsigned left = 0;
+      int next;
+      foreach (pairs[i]) begin
+        for (int unsigned n = 0; n < writes; n++)
+          chains.push_back(make_wqe(0, WQE_OP_WRITE, rng.range(1, 64), 1'b1));
+        interval.push_back(rng.range(12, 40));
+        posted.push_back(0);
+        left += writes;
+        post_op(0, pairs[i], WQE_OP_SEND, rng.range(1, 64));
+        ring(0, pairs[i]);
+        due.push_back(env.cycle() + interval[i]);
+      end
+      while (left > 0) begin
+        next = -1;
+        foreach (pairs[i])
+        if (posted[i] < writes && (next < 0 || due[i] < due[next])) next = i;
+        if (due[next] > env.cycle()) env.wait_cycles(due[next] - env.cycle());
+        post(0, pairs[next], chains[next*int'(writes)+int'(posted[next])]);
+        ring(0, pairs[next]);
+        posted[next]++;
+        due[next] += interval[next];
+        left--;
+      end
     endtask
 
     // Wait until every connection has drawn its RNR NAKs of the round
@@ -84,16 +118,11 @@ package rcz_tb_tests_cover_pkg;
       pair_t pair;
       qp_attr_t attr_a;
       qp_attr_t attr_b;
-      int unsigned latency_max;
-      rounds = 4;
-      naks_per_round = 2;
-
-      // Slow, uneven WQE and payload reads at the requester, a plain host at the responder
-      latency_max = rng.range(400, 1200);
-      env.mem_random(0, rng.range(50, 300), rng.range(100, 400), 20, latency_max);
+      int unsigned latency;
+      int unsigned gap;
+      rounds = 6;
+      naks_expected = 0;
       env.mem_fixed(1, 100, 20);
-      tb_note($sformatf("rnr_release_walk: requester host reads take 20 to %0d cycles",
-                        latency_max));
 
       // Unlimited RNR retries and the shortest RNR wait
       for (int i = 0; i < 6; i++) begin
@@ -105,16 +134,44 @@ package rcz_tb_tests_cover_pkg;
         naks_seen[i] = 0;
       end
 
+      // Even rounds: slow, uneven host reads at the requester, long chains and four RNR NAKs,
+      // so the later NAKs meet rebinds. Odd rounds: a fixed host latency, a slow wire out of the
+      // requester and doorbells one WQE at a time.
       for (int unsigned round = 0; round < rounds; round++) begin
-        tb_note($sformatf("rnr_release_walk: round %0d: Send and Writes on %0d QPs", round,
-                          pairs.size()));
-        foreach (pairs[i]) post_chain(pairs[i], rng.range(20, 40));
+        naks_per_round = round % 2 == 0 ? 4 : 2;
+        naks_expected += naks_per_round * pairs.size();
+        if (round % 2 == 0) begin
+          latency = rng.range(400, 1200);
+          env.mem_random(0, rng.range(50, 300), rng.range(100, 400), 20, latency);
+          env.tx_ready_gap(0, 0);
+          tb_note($sformatf(
+                  "rnr_release_walk: round %0d: chains on %0d QPs, host reads 20 to %0d cycles",
+                  round,
+                  pairs.size(),
+                  latency
+                  ));
+          foreach (pairs[i]) post_chain(pairs[i], rng.range(20, 40));
+        end else begin
+          latency = rng.range(60, 400);
+          gap = rng.range(500, 900);
+          env.mem_fixed(0, latency, 20);
+          env.tx_ready_gap(0, gap);
+          tb_note($sformatf(
+                  "rnr_release_walk: round %0d: Writes one at a time on %0d QPs, host reads %0d cycles, ready gap %0d per mille",
+                  round,
+                  pairs.size(),
+                  latency,
+                  gap
+                  ));
+          trickle_chains(15);
+        end
         wait_naks(round);
+        env.tx_ready_gap(0, 0);
         foreach (pairs[i]) post_receives(1, pairs[i], 1, 4096);
         wait_complete($sformatf("rnr_release_walk round %0d", round));
       end
-      expect_counter(1, CNT_RNR_NAKS_SENT, rounds * naks_per_round * pairs.size(), 100000);
-      expect_counter(0, CNT_RNR_NAKS_RCVD, rounds * naks_per_round * pairs.size(), 100000);
+      expect_counter(1, CNT_RNR_NAKS_SENT, naks_expected, 100000);
+      expect_counter(0, CNT_RNR_NAKS_RCVD, naks_expected, 100000);
     endtask
 
     // The link is clean, so only a frame aborted on an underrun leaves a gap or a lost last packet
@@ -173,6 +230,75 @@ package rcz_tb_tests_cover_pkg;
         expect_all_success(0, pairs[i].qpn[0]);
         expect_all_success(1, pairs[i].qpn[1]);
       end
+    endfunction
+  endclass
+
+  // Sends that run into LSN again and again while the responder posts one receive at a time.
+  // Each block gives back the WQEs fetched behind the blocked Send while their fetch still lands.
+  class test_lsn_release_walk extends rcz_tb_recovery_test;
+    int unsigned messages;
+
+    function new();
+      super.new("lsn_release_walk");
+    endfunction
+
+    virtual task run();
+      pair_t pair;
+      int unsigned latency;
+      int unsigned interval[$];
+      int unsigned due[$];
+      int unsigned given[$];
+      int unsigned sends[$];
+      int unsigned left;
+      int next;
+      bit [7:0] opcode;
+      messages = 40;
+      latency = rng.range(50, 300);
+      env.mem_fixed(0, latency, 20);
+      env.mem_fixed(1, 100, 20);
+      setup_pairs(4, 7, 7, 1'b0, 3'd3);
+      tb_note($sformatf("lsn_release_walk: requester host reads take %0d cycles", latency));
+
+      // Mostly Sends with a few Writes between them, all posted at once
+      foreach (pairs[i]) begin
+        sends.push_back(0);
+        for (int unsigned n = 0; n < messages; n++) begin
+          opcode = n == 0 || rng.permille(800) ? WQE_OP_SEND : WQE_OP_WRITE;
+          if (opcode == WQE_OP_SEND) sends[i]++;
+          post(0, pairs[i], make_wqe(0, opcode, rng.range(1, 64), rng.permille(500)));
+        end
+        ring(0, pairs[i]);
+        given.push_back(0);
+        interval.push_back(rng.range(150, 600));
+      end
+
+      // One receive per connection to start, then one more at each connection's interval
+      left = 0;
+      foreach (pairs[i]) begin
+        left += sends[i];
+        post_receives(1, pairs[i], 1, 64);
+        given[i] = 1;
+        left--;
+        due.push_back(env.cycle() + interval[i]);
+      end
+      while (left > 0) begin
+        next = -1;
+        foreach (pairs[i])
+        if (given[i] < sends[i] && (next < 0 || due[i] < due[next])) next = i;
+        if (due[next] > env.cycle()) env.wait_cycles(due[next] - env.cycle());
+        post_receives(1, pairs[next], 1, 64);
+        given[next]++;
+        due[next] += interval[next];
+        left--;
+      end
+      tb_note($sformatf("lsn_release_walk: every receive posted by cycle %0d", env.cycle()));
+      wait_complete("lsn_release_walk");
+      expect_counter(1, CNT_SEQ_NAKS_SENT, 0, 0);
+      expect_counter(0, CNT_TX_ABORTS, 0, 0);
+    endtask
+
+    virtual function void check_final();
+      foreach (pairs[i]) expect_all_success(0, pairs[i].qpn[0]);
     endfunction
   endclass
 

@@ -191,6 +191,10 @@ package rcz_tb_tests_pkg;
         test_rnr_release_walk test = new();
         return test;
       end
+      "lsn_release_walk": begin
+        test_lsn_release_walk test = new();
+        return test;
+      end
       "sq_wrap": begin
         test_sq_wrap test = new();
         return test;

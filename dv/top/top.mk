@@ -52,6 +52,7 @@ TOP_TESTS := \
   rnr_multi_packet_send \
   long_visit_doorbell \
   err_pool_release \
+  review_pool_hold \
   rnr_release_walk \
   lsn_release_walk \
   sq_wrap

@@ -235,8 +235,8 @@ package rcz_tb_tests_errors_pkg;
     endfunction
 
     virtual task run();
-      // Verilator corrupts its heap when an element of phase_names goes straight into a task
-      // that waits, so each name is copied to a local first
+      // Each phase name is copied to a local first, because an element of phase_names passed
+      // straight into a task that waits corrupts the heap of a Verilator build
       string what;
       pair_t pair;
       bit [2:0] code = pmtu_code(env.pmtu_max);
@@ -629,8 +629,8 @@ package rcz_tb_tests_errors_pkg;
     endfunction
 
     virtual task run();
-      // Verilator corrupts its heap when an element of phase_names goes straight into a task
-      // that waits, so each name is copied to a local first
+      // Each phase name is copied to a local first, because an element of phase_names passed
+      // straight into a task that waits corrupts the heap of a Verilator build
       string what;
       pair_t pair;
       qp_attr_t attr[2];

@@ -59,6 +59,8 @@ package rcz_tb_tests_cover_pkg;
       int unsigned posted[$];
       int unsigned left = 0;
       int next;
+      int index;
+      rcz_sw_wqe wqe;
       foreach (pairs[i]) begin
         for (int unsigned n = 0; n < writes; n++)
           chains.push_back(make_wqe(0, WQE_OP_WRITE, rng.range(1, 64), 1'b1));
@@ -74,7 +76,9 @@ package rcz_tb_tests_cover_pkg;
         foreach (pairs[i])
         if (posted[i] < writes && (next < 0 || due[i] < due[next])) next = i;
         if (due[next] > env.cycle()) env.wait_cycles(due[next] - env.cycle());
-        post(0, pairs[next], chains[next*int'(writes)+int'(posted[next])]);
+        index = next * int'(writes) + int'(posted[next]);
+        wqe = chains[index];
+        post(0, pairs[next], wqe);
         ring(0, pairs[next]);
         posted[next]++;
         due[next] += interval[next];

@@ -1,4 +1,4 @@
-// Tests of RNR releases that meet WQE fetches, starts and rebinds
+// Tests of pool releases, rebinds and send queue wraps
 
 // The package is named for the file and holds several test classes
 /* verilator lint_off DECLFILENAME */
@@ -63,7 +63,7 @@ package rcz_tb_tests_cover_pkg;
       rcz_sw_wqe wqe;
       foreach (pairs[i]) begin
         for (int unsigned n = 0; n < writes; n++)
-          chains.push_back(make_wqe(0, WQE_OP_WRITE, rng.range(1, 64), 1'b1));
+        chains.push_back(make_wqe(0, WQE_OP_WRITE, rng.range(1, 64), 1'b1));
         interval.push_back(rng.range(12, 40));
         posted.push_back(0);
         left += writes;
@@ -73,11 +73,10 @@ package rcz_tb_tests_cover_pkg;
       end
       while (left > 0) begin
         next = -1;
-        foreach (pairs[i])
-        if (posted[i] < writes && (next < 0 || due[i] < due[next])) next = i;
+        foreach (pairs[i]) if (posted[i] < writes && (next < 0 || due[i] < due[next])) next = i;
         if (due[next] > env.cycle()) env.wait_cycles(due[next] - env.cycle());
         index = next * int'(writes) + int'(posted[next]);
-        wqe = chains[index];
+        wqe   = chains[index];
         post(0, pairs[next], wqe);
         ring(0, pairs[next]);
         posted[next]++;
@@ -93,8 +92,7 @@ package rcz_tb_tests_cover_pkg;
       do begin
         env.wait_cycles(256);
         short_of = 0;
-        foreach (pairs[i])
-        if (rnr_naks(pairs[i]) < naks_seen[i] + naks_per_round) short_of++;
+        foreach (pairs[i]) if (rnr_naks(pairs[i]) < naks_seen[i] + naks_per_round) short_of++;
       end while (short_of > 0 && env.cycle() - start < 400000);
       tb_check(short_of == 0, $sformatf(
                "rnr_release_walk: round %0d: %0d connections short of %0d RNR NAKs after %0d cycles",
@@ -219,7 +217,8 @@ package rcz_tb_tests_cover_pkg;
 
       // Three times the ring, posted as fast as space frees
       entries = 64;
-      tb_note($sformatf("sq_wrap: %0d Writes streamed into the %0d-entry SQ", 3 * entries, entries));
+      tb_note($sformatf("sq_wrap: %0d Writes streamed into the %0d-entry SQ", 3 * entries, entries
+              ));
       for (int n = 0; n < 3 * int'(entries); n++) begin
         post(0, pairs[1], make_wqe(0, WQE_OP_WRITE, rng.range(1, 256), rng.permille(500)));
         if (n % 8 == 7) ring(0, pairs[1]);
@@ -257,7 +256,7 @@ package rcz_tb_tests_cover_pkg;
       int next;
       bit [7:0] opcode;
       messages = 40;
-      latency = rng.range(50, 300);
+      latency  = rng.range(50, 300);
       env.mem_fixed(0, latency, 20);
       env.mem_fixed(1, 100, 20);
       setup_pairs(4, 7, 7, 1'b0, 3'd3);
@@ -287,8 +286,7 @@ package rcz_tb_tests_cover_pkg;
       end
       while (left > 0) begin
         next = -1;
-        foreach (pairs[i])
-        if (given[i] < sends[i] && (next < 0 || due[i] < due[next])) next = i;
+        foreach (pairs[i]) if (given[i] < sends[i] && (next < 0 || due[i] < due[next])) next = i;
         if (due[next] > env.cycle()) env.wait_cycles(due[next] - env.cycle());
         post_receives(1, pairs[next], 1, 64);
         given[next]++;

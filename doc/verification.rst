@@ -354,6 +354,19 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - two busy QPs go to ERR while a third recovers from an ACK timeout after its final ACK
        was lost
      - passes
+   * - rnr_release_walk
+     - six QPs send a Send to an empty RQ and up to 40 Writes behind it, with slow, uneven host
+       reads or a slow wire and one doorbell per WQE, and take two or four RNR NAKs a round
+       over six rounds, so RNR releases meet WQE fetches, starts and rebinds in flight
+     - passes
+   * - lsn_release_walk
+     - four QPs post 40 WQEs, mostly Sends, while the responder posts one receive at a time,
+       so each LSN block gives back WQEs whose fetch is still landing
+     - passes
+   * - sq_wrap
+     - an 8-entry SQ and RQ wrap six times in batches, and 192 Writes stream into a 64-entry
+       SQ, with every CQE's ring index checked
+     - fails at seeds 1 and 2 (see "Known issues" in the README)
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

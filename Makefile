@@ -198,7 +198,6 @@ include dv/top/top.mk
 # run, and their failures are reported but do not fail the target; every other run of the same
 # test must pass.
 TOP_KNOWN_FAIL := \
-  retry_exhaustion.2 \
   sq_wrap.1 \
   sq_wrap.2 \
   review_pool_hold.1 \

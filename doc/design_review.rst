@@ -443,12 +443,13 @@ assertion and one was a document error.
      - low
      - Not widened. Each release after the first needs a new NAK or timer expiry, and a NAK at
        a new PSN needs packets re-sent after the scheduler took the previous release. The
-       tracker's bound checker asserts that a start at its port trails the QP's bind epoch by
-       fewer than 8 releases.
-     - assertion start_epoch_lag_a in every unit and top-level run. It fires in the top-level
-       run retry_exhaustion seed 2 (a start of bind epoch 0 reaches the tracker at epoch 12
-       after the QP's RNR waits and retries), so the bound does not hold and the case is still open (known
-       issue)
+       tracker's bound checker asserts that every event at its port trails the QP's bind epoch
+       by fewer than 8 releases. The event that broke the bound was a flush hand-over, which
+       the scheduler built with bind epoch 0 whatever the QP's epoch. A flush hand-over now
+       carries the bind epoch of the QP's last release.
+     - assertion start_epoch_lag_a in every unit and top-level run, the top-level test
+       retry_exhaustion at seeds 1 and 2 (QP 3 flushes after 12 releases),
+       dv/unit/sq_sched phase err_after_release and dv/unit/retx scenario rnr_flush
    * - 4
      - The timer budget lines gave NUM_QP / 1,024 entries per cycle and 36 bits per entry.
      - low
@@ -460,8 +461,7 @@ assertion and one was a document error.
 Open findings of the same review
 --------------------------------
 
-The same review also reported the case below. It has no test yet and is in the known issues of
-the README.
+The same review also reported the case below. It was fixed later.
 
 .. list-table::
    :header-rows: 1
@@ -479,10 +479,20 @@ the README.
        completes with SUCCESS once go-back-N reads the payload again. A stale request payload
        and a response frame already aborted by an underrun behave the same way.
      - medium
-     - Suggested: report an error beat found in any discarded payload with the QPN,
-       generation and PSN of its descriptor, and let the tracker's and the read-response
-       engine's checks filter the reports. Not done.
-     - none yet
+     - The builder reports the first error beat found in a discarded payload, or taken by a
+       request frame found stale, with the QPN, generation and PSN (request) or job (Read
+       response) of its frame, and the tracker's and rcz_rresp's checks filter it like any
+       other report. A frame that ended on its own error beat gets no second report. A report
+       waits in a register of its payload client until a cycle without a frame report, and the
+       client starts no frame meanwhile. The builder holds rcz_rresp's job retirement while a
+       response error may still come, so the job slot it names is still held.
+     - dv/unit/tx_build phase discard_errors (a request, a re-sent packet and two Read
+       responses cut by an underrun with error beats in the discarded rest, stale requests with
+       error beats, the retirement hold, and in every phase error beats from the first one to
+       the end of the payload), the builder checker's assertions that no report is
+       overwritten, and dv/unit/rresp with the hold raised at random. Top-level test
+       host_err_discard (a Write at the requester and a Read response at the responder),
+       passes
 
 Review of the segmenter hold, the unstarted-WQE limit and the kept WQE read error
 ---------------------------------------------------------------------------------

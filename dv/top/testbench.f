@@ -11,6 +11,7 @@ tests/rcz_tb_tests_perf_pkg.sv
 tests/rcz_tb_tests_errors_pkg.sv
 tests/rcz_tb_tests_modes_pkg.sv
 tests/rcz_tb_tests_recovery_pkg.sv
+tests/rcz_tb_tests_fix_pkg.sv
 tests/rcz_tb_tests_cover_pkg.sv
 tests/rcz_tb_tests_review_pkg.sv
 tests/rcz_tb_tests_pkg.sv

@@ -52,6 +52,8 @@ TOP_TESTS := \
   rnr_multi_packet_send \
   long_visit_doorbell \
   err_pool_release \
+  host_err_discard \
+  modify_err_nak_race \
   review_pool_hold \
   rnr_release_walk \
   lsn_release_walk \

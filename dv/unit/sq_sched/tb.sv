@@ -72,6 +72,7 @@ module tb
     int sent;
     int tag;
     int error_from;
+    longint error_line;
     longint due;
   } wqe_read_t;
 
@@ -222,6 +223,7 @@ module tb
   int timeout_cycles;
   int host_error_permille;
   bit host_error_once;
+  int host_error_slow;
   int credits_initial;
   int credit_period;
   int sqd_since[NUM_QP];
@@ -744,6 +746,16 @@ module tb
         int status;
         flushes_seen++;
         if (!flushing[qpn]) fail($sformatf("QP %0d flush entry outside a flush", qpn));
+        // No release follows the change into ERR, so the hand-over carries the last one
+        if (int'(event_in.bind_epoch) != bind_epoch[qpn]) begin
+          fail($sformatf(
+               "QP %0d flush of WQE %0d with bind epoch %0d, expected %0d",
+               qpn,
+               e.wqe_idx,
+               event_in.bind_epoch,
+               bind_epoch[qpn]
+               ));
+        end
         if (int'(e.wqe_idx) != (flush_next[qpn] & 16'hFFFF)) begin
           fail($sformatf("QP %0d flush of WQE %0d, expected %0d", qpn, e.wqe_idx, flush_next[qpn]));
         end
@@ -1495,7 +1507,21 @@ module tb
         r.sent = 0;
         r.tag = int'(sched_dma_wqe_req.tag);
         r.error_from = -1;
+        r.error_line = -1;
         r.due = cycle + $urandom_range(wqe_latency_min, wqe_latency_max);
+        // A slow one-shot error belongs to the first read of its line, answered late
+        if (host_error_slow != 0) begin
+          for (int beat = 0; beat < r.beats; beat++) begin
+            longint line;
+            line = longint'(r.addr >> 6) + beat;
+            if (r.error_line < 0 && host_error_lines.exists(line)) begin
+              r.error_line = line;
+              r.due += host_error_slow;
+              host_error_lines.delete(line);
+              host_error_fired[line] = 1'b1;
+            end
+          end
+        end
         qp_wqe_reads[int'(sched_dma_wqe_req.addr[24+:QPN_W])]++;
         check_sq_read(sched_dma_wqe_req.addr, int'(sched_dma_wqe_req.length));
         if (sched_dma_wqe_req.addr[6:0] != 7'd0 || sched_dma_wqe_req.length == '0 ||
@@ -1524,7 +1550,9 @@ module tb
           beat.last = wqe_reads[pick].sent == wqe_reads[pick].beats - 1;
           beat.error = 1'b0;
           // A one-shot error answers only the first read of its line
-          if (host_error_lines.exists(line)) begin
+          if (line == wqe_reads[pick].error_line) begin
+            wqe_reads[pick].error_from = wqe_reads[pick].sent;
+          end else if (host_error_lines.exists(line)) begin
             wqe_reads[pick].error_from = wqe_reads[pick].sent;
             if (host_error_once) begin
               host_error_lines.delete(line);
@@ -1633,6 +1661,7 @@ module tb
     timeout_cycles = 0;
     host_error_permille = 0;
     host_error_once = 1'b0;
+    host_error_slow = 0;
     credits_initial = 1 << 20;
     credit_period = 0;
     global_cfg = '0;
@@ -1899,6 +1928,44 @@ module tb
     finish_phase(name);
   endtask
 
+  // A timeout gives back the slot of a WQE whose read fails while that read is still on its way,
+  // and the second read of the WQE succeeds and lands first. The WQE must still end in HOST_ERR.
+  task automatic phase_fetch_error_giveback(input string name);
+    int qpns[$];
+    int qpn;
+    longint start;
+    longint rewinds_before;
+    phase_name = name;
+    default_knobs();
+    host_error_once = 1'b1;
+    host_error_slow = 3000;
+    timeout_cycles  = 300;
+    drop_permille   = 1000;
+    reset_all();
+    error_refetches = 0;
+    pick_qpns(1, qpns);
+    qpn = qpns[0];
+    open_qp(qpn, 1, 4, 8);
+    post_wqe(qpn, int'(WQE_OP_WRITE), 600, 1'b0, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    start = cycle;
+    while (next_start[qpn] == 0 && cycle - start < 10000) @(posedge clk);
+    if (next_start[qpn] == 0) fail("the first WQE never started");
+    post_wqe(qpn, int'(WQE_OP_WRITE), 300, 1'b0, 1'b1);
+    post_wqe(qpn, int'(WQE_OP_WRITE), 300, 1'b0, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    rewinds_before = rewinds_sent;
+    start = cycle;
+    while (rewinds_sent == rewinds_before && cycle - start < 10000) @(posedge clk);
+    $display("[%0d] %s: timeout rewind with the failing read on its way", cycle, name);
+    if (rewinds_sent == rewinds_before) fail("no timeout rewind");
+    drop_permille = 0;
+    drain(400000);
+    $display("[%0d] %s: %0d reads of the failed WQE line answered without error", cycle, name,
+             error_refetches);
+    finish_phase(name);
+  endtask
+
   // Lost packets, sequence NAKs, timeouts and RNR waits
   task automatic phase_faults(input string name, input int drops, input int rnr, input int qps);
     int qpns[$];
@@ -2037,6 +2104,45 @@ module tb
     end
     wait fork;
     drain(1000000);
+    finish_phase(name);
+  endtask
+
+  // QPs that lost packets and timed out go to ERR: the flush hand-over of their unstarted WQEs
+  // carries the bind epoch of their last release
+  task automatic phase_err_after_release(input string name);
+    int qpns[$];
+    int released;
+    longint start;
+    longint flushes_before;
+    phase_name = name;
+    default_knobs();
+    drop_permille   = 250;
+    timeout_cycles  = 200;
+    wqe_latency_max = 100;
+    reset_all();
+    pick_qpns(4, qpns);
+    open_all(qpns, 9);
+    fork
+      post_and_ring(qpns, 200, 16, 0);
+    join_none
+    start = cycle;
+    released = 0;
+    while (released < qpns.size() && cycle - start < 100000) begin
+      @(posedge clk);
+      released = 0;
+      foreach (qpns[index]) if (bind_epoch[qpns[index]] != 0) released++;
+    end
+    $display("[%0d] %s: %0d of %0d QPs released slots before ERR", cycle, name, released,
+             qpns.size());
+    if (released == 0) fail("no QP released slots before ERR");
+    flushes_before = flushes_seen;
+    foreach (qpns[index]) begin
+      send_cfg(qpns[index], CFG_STATE, QPS_ERR);
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+    end
+    wait fork;
+    drain(1000000);
+    if (flushes_seen == flushes_before) fail("no WQE flushed after a release");
     finish_phase(name);
   endtask
 
@@ -3311,6 +3417,8 @@ module tb
     if (only == "all" || only == "limits") phase_limits("limits");
     if (only == "all" || only == "credits") phase_credits("credits");
     if (only == "all" || only == "fetch_error_once") phase_fetch_error_once("fetch_error_once");
+    // Run alone by dv/unit/sq_fetch_giveback
+    if (only == "fetch_error_giveback") phase_fetch_error_giveback("fetch_error_giveback");
     if (only == "all" || only == "faults") begin
       phase_faults("seq_naks", 20, 0, 6);
       phase_faults("rnr_timeouts", 15, 60, 6);
@@ -3320,6 +3428,7 @@ module tb
     if (only == "all" || only == "pool") phase_pool_pressure("pool_pressure");
     if (only == "all" || only == "flush") phase_flush("err_flush");
     if (only == "all" || only == "err_release") phase_err_release("err_release");
+    if (only == "all" || only == "err_after_release") phase_err_after_release("err_after_release");
     if (only == "all" || only == "bad") phase_bad("bad_wqe");
     if (only == "all" || only == "doorbells") phase_doorbells("doorbells");
     if (only == "all" || only == "visit_merge") phase_visit_merge("visit_merge");

@@ -54,7 +54,10 @@ TOP_TESTS := \
   err_pool_release \
   host_err_discard \
   modify_err_nak_race \
-  review_pool_hold
+  review_pool_hold \
+  rnr_release_walk \
+  lsn_release_walk \
+  sq_wrap
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -11,6 +11,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_modes_pkg::*;
   import rcz_tb_tests_recovery_pkg::*;
   import rcz_tb_tests_fix_pkg::*;
+  import rcz_tb_tests_cover_pkg::*;
   import rcz_tb_tests_review_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
@@ -198,6 +199,18 @@ package rcz_tb_tests_pkg;
       end
       "review_pool_hold": begin
         test_review_pool_hold test = new();
+        return test;
+      end
+      "rnr_release_walk": begin
+        test_rnr_release_walk test = new();
+        return test;
+      end
+      "lsn_release_walk": begin
+        test_lsn_release_walk test = new();
+        return test;
+      end
+      "sq_wrap": begin
+        test_sq_wrap test = new();
         return test;
       end
       default: return null;

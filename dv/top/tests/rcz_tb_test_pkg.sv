@@ -39,6 +39,7 @@ package rcz_tb_test_pkg;
     int unsigned quiet_limit = 200000;
     int unsigned receive_length = 4096;
     bit host_errors_injected[2];
+    int unsigned frames_to_inject;
 
     function new(string test_name);
       name = test_name;
@@ -284,10 +285,12 @@ package rcz_tb_test_pkg;
               gaps[1],
               frames
               ));
+      frames_to_inject += frames;
       fork
         for (int i = 0; i < int'(frames); i++) begin
           env.wait_cycles(knobs.range(200, 4000));
           env.inject(i % 2, qp1_frame(i % 2, knobs.range(0, 2000)), 1'b0);
+          frames_to_inject--;
         end
       join_none
     endtask
@@ -326,7 +329,8 @@ package rcz_tb_test_pkg;
       while (env.cycle() - last_change < quiet_cycles) begin
         env.wait_cycles(64);
         now = env.tx_frames(0) + env.tx_frames(1) + env.rx_frames(0) + env.rx_frames(1);
-        if (now != seen || !env.link_idle() || !env.inject_idle(0) || !env.inject_idle(1)) begin
+        if (now != seen || !env.link_idle() || !env.inject_idle(0) || !env.inject_idle(1) ||
+            frames_to_inject != 0) begin
           seen = now;
           last_change = env.cycle();
         end

@@ -200,7 +200,6 @@ include dv/top/top.mk
 # run, and their failures are reported but do not fail the target; every other run of the same
 # test must pass.
 TOP_KNOWN_FAIL := \
-  random_traffic.5 \
   sq_wrap.1 \
   sq_wrap.2
 

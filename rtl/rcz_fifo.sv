@@ -110,10 +110,16 @@ module rcz_fifo #(
     logic [             1:0] filled_hold;
     logic [             1:0] filled_pop;
     logic                    ram_empty;
+    logic                    bypass_room_hold;
+    logic                    bypass_room_pop;
     logic                    bypass_hold;
     logic                    bypass_pop;
     logic                    ram_rd_en_hold;
     logic                    ram_rd_en_pop;
+    logic [  CountWidth-1:0] ram_count_hold_push;
+    logic [  CountWidth-1:0] ram_count_hold_idle;
+    logic [  CountWidth-1:0] ram_count_pop_push;
+    logic [  CountWidth-1:0] ram_count_pop_idle;
     logic [  CountWidth-1:0] ram_count_hold;
     logic [  CountWidth-1:0] ram_count_pop;
     logic                    bypass;
@@ -134,17 +140,23 @@ module rcz_fifo #(
     assign filled_hold = prefetch_count_q + {1'b0, read_pending_q};
     assign filled_pop = filled_hold - 2'd1;
     assign ram_empty = ram_count_q == '0;
-    assign bypass_hold = push_fire && ram_empty && (filled_hold < 2'(PrefetchDepth));
-    assign bypass_pop = push_fire && ram_empty && (filled_pop < 2'(PrefetchDepth));
+    assign bypass_room_hold = ram_empty && (filled_hold < 2'(PrefetchDepth));
+    assign bypass_room_pop = ram_empty && (filled_pop < 2'(PrefetchDepth));
+    assign bypass_hold = push_fire && bypass_room_hold;
+    assign bypass_pop = push_fire && bypass_room_pop;
     assign ram_rd_en_hold = !ram_empty && (filled_hold < 2'(PrefetchDepth));
     assign ram_rd_en_pop = !ram_empty && (filled_pop < 2'(PrefetchDepth));
     assign bypass = pop_fire ? bypass_pop : bypass_hold;
     assign ram_wr_en = push_fire && !bypass;
     assign ram_rd_en = pop_fire ? ram_rd_en_pop : ram_rd_en_hold;
 
-    // Step the RAM count for both outcomes of the pop
-    assign ram_count_hold = ram_count_step(ram_count_q, push_fire && !bypass_hold, ram_rd_en_hold);
-    assign ram_count_pop = ram_count_step(ram_count_q, push_fire && !bypass_pop, ram_rd_en_pop);
+    // Step the RAM count for every outcome of the push and the pop, so both only select
+    assign ram_count_hold_push = ram_count_step(ram_count_q, !bypass_room_hold, ram_rd_en_hold);
+    assign ram_count_hold_idle = ram_count_step(ram_count_q, 1'b0, ram_rd_en_hold);
+    assign ram_count_pop_push = ram_count_step(ram_count_q, !bypass_room_pop, ram_rd_en_pop);
+    assign ram_count_pop_idle = ram_count_step(ram_count_q, 1'b0, ram_rd_en_pop);
+    assign ram_count_hold = push_fire ? ram_count_hold_push : ram_count_hold_idle;
+    assign ram_count_pop = push_fire ? ram_count_pop_push : ram_count_pop_idle;
 
     rcz_ram_1r1w #(
         .WIDTH(WIDTH),

@@ -307,6 +307,8 @@ package rcz_sq_pkg;
     len_t mask;
     logic known_opcode;
     logic too_long;
+    logic round_up;
+    logic packets_over;
 
     shift = pmtu_shift(pmtu);
     mask = (len_t'(1) << shift) - len_t'(1);
@@ -322,19 +324,21 @@ package rcz_sq_pkg;
     summary.remote_addr = ctrl.remote_addr;
     summary.rkey = ctrl.rkey;
 
-    // Count packets; a zero-length message is one packet
+    // Count packets; a zero-length message is one packet. The length check compares the
+    // whole packets before the round-up, so no increment sits in front of the compare.
+    round_up = (ctrl.length != '0) && (remainder != '0);
     if (ctrl.length == '0) begin
-      whole = 33'd1;
+      summary.packets = psn_t'(1);
       summary.last_length = '0;
-    end else if (remainder != '0) begin
-      whole = whole + 33'd1;
-      summary.last_length = pkt_len_t'(remainder);
+      packets_over = 1'b0;
     end else begin
-      summary.last_length = pkt_len_t'(len_t'(1) << shift);
+      summary.packets = psn_t'(whole) + psn_t'(round_up);
+      summary.last_length = round_up ? pkt_len_t'(remainder) : pkt_len_t'(len_t'(1) << shift);
+      packets_over = round_up ? (64'(whole) >= MESSAGE_PACKETS_MAX) :
+          (64'(whole) > MESSAGE_PACKETS_MAX);
     end
-    summary.packets = psn_t'(whole);
 
-    too_long = (64'(ctrl.length) > MESSAGE_BYTES_MAX) || (64'(whole) > MESSAGE_PACKETS_MAX) ||
+    too_long = (64'(ctrl.length) > MESSAGE_BYTES_MAX) || packets_over ||
         (summary.payload_inline && ctrl.length > len_t'(INLINE_MAX_BYTES));
     if (!known_opcode) begin
       summary.status = WC_LOC_QP_OP_ERR;

@@ -63,9 +63,10 @@ module rcz_fifo #(
     logic [PointerWidth-1:0] wr_ptr_q;
     logic [PointerWidth-1:0] rd_ptr_q;
 
-    // Store pushed words
+    // Store the push word in the free slot on every cycle with room. The write enable then
+    // waits for no late push valid, and the slot only counts once the pointer passes it.
     always_ff @(posedge clk) begin
-      if (push_fire) begin
+      if (push_ready) begin
         slots[wr_ptr_q] <= push_data;
       end
     end

@@ -95,6 +95,8 @@ module rcz_sq_modify
   logic fetch_more;
   logic send_fetched;
   logic send_ready;
+  logic send_before_fetch;
+  logic send_before_batch;
 
   assign doorbell = doorbell_t'(mod_op.data[$bits(doorbell_t)-1:0]);
   assign progress = progress_t'(mod_op.data[$bits(progress_t)-1:0]);
@@ -138,8 +140,12 @@ module rcz_sq_modify
       .plan_modify_fetchable        (fetchable),
       .plan_modify_fetch_more       (fetch_more),
       .plan_modify_ring_index       (ring_index),
+      .plan_modify_send_before      (send_before_batch),
       .plan_modify_chain            (chain)
   );
+
+  // Compare the send WQE with the fetch index before the late batch is known
+  assign send_before_fetch = idx_before(mod_row.send_wqe, mod_row.fetch_idx);
 
   function automatic sq_row_t with_chain(input sq_row_t r, input chain_t c);
     sq_row_t result;
@@ -442,7 +448,8 @@ module rcz_sq_modify
               modify_slot_wait_push = 1'b1;
             end
             if (row.park == PARK_SLOT) begin
-              row.park = (row.send_slot_valid && idx_before(row.send_wqe, row.fetch_idx)) ?
+              row.park = (row.send_slot_valid &&
+                          (fetch_go ? send_before_batch : send_before_fetch)) ?
                   PARK_FETCH : PARK_NONE;
             end
           end
@@ -510,7 +517,8 @@ module rcz_sq_modify
             end
 
             // Send now, fetch more, wait for the fetch, or wait for slots
-            send_fetched = row.send_slot_valid && idx_before(row.send_wqe, row.fetch_idx);
+            send_fetched = row.send_slot_valid &&
+                (fetch_go ? send_before_batch : send_before_fetch);
             send_ready = send_fetched && !(fetch_go && !mod_row.send_slot_valid) &&
                 (pool_modify_lookup_state == SLOT_FILLED);
             if (sched_modify_in_emitter) begin

@@ -19,8 +19,11 @@ module rcz_sq_plan
     output wqe_idx_t                  plan_modify_fetchable,
     output logic                      plan_modify_fetch_more,
     output wqe_idx_t                  plan_modify_ring_index,
+    output logic                      plan_modify_send_before,
     output chain_t                    plan_modify_chain
 );
+
+  localparam int LowW = $bits(batch_sat_t);
 
   wqe_idx_t fetchable;
   wqe_idx_t unstarted;
@@ -41,6 +44,10 @@ module rcz_sq_plan
   wqe_idx_t send_distance;
   logic send_in_batch;
   wqe_idx_t started_live;
+  logic [LowW:0] fetch_low_sum;
+  logic [WQE_IDX_W-LowW-1:0] fetch_high_next;
+  logic [LowW:0] send_low_diff;
+  logic send_high_zero;
 
   always_comb begin
     fetchable = idx_before(mod_row.fetch_idx, mod_row.pi) ?
@@ -111,7 +118,6 @@ module rcz_sq_plan
     batch = wqe_idx_t'(batch_small);
 
     send_distance = wqe_idx_t'(mod_row.send_wqe - mod_row.fetch_idx);
-    send_in_batch = send_distance < batch;
     plan_modify_fetch_more = (fetchable_sat > batch_small) && (room_sat > batch_small);
   end
 
@@ -141,7 +147,23 @@ module rcz_sq_plan
         plan_modify_chain.prev_slot = mod_row.tail_slot;
       end
     end
-    plan_modify_chain.fetch_idx = mod_row.fetch_idx + batch;
+    plan_modify_chain.fetch_idx = {
+      fetch_low_sum[LowW] ? fetch_high_next : mod_row.fetch_idx[WQE_IDX_W-1:LowW],
+      fetch_low_sum[LowW-1:0]
+    };
   end
+
+  // Add the batch to the fetch index with the high part stepped ahead, since only the low
+  // bits wait for the batch
+  assign fetch_low_sum = {1'b0, mod_row.fetch_idx[LowW-1:0]} + {1'b0, batch_small};
+  assign fetch_high_next = mod_row.fetch_idx[WQE_IDX_W-1:LowW] + 1'b1;
+
+  // Find whether the send WQE is before the fetch index after the batch. The borrow of the
+  // batch reaches the sign bit only through zero high distance bits.
+  assign send_low_diff = {1'b0, send_distance[LowW-1:0]} - {1'b0, batch_small};
+  assign send_high_zero = send_distance[WQE_IDX_W-2:LowW] == '0;
+  assign plan_modify_send_before = send_distance[WQE_IDX_W-1] ^
+      (send_low_diff[LowW] && send_high_zero);
+  assign send_in_batch = !send_distance[WQE_IDX_W-1] && send_high_zero && send_low_diff[LowW];
 
 endmodule

@@ -23,6 +23,9 @@ module rcz_fifo #(
   logic                  push_fire;
   logic                  pop_fire;
   logic [CountWidth-1:0] count_q;
+  logic [CountWidth-1:0] count_up;
+  logic [CountWidth-1:0] count_down;
+  logic [CountWidth-1:0] count_next;
 
   // Step a ring pointer
   function automatic logic [PointerWidth-1:0] pointer_next(input logic [PointerWidth-1:0] pointer);
@@ -49,12 +52,17 @@ module rcz_fifo #(
   assign pop_fire = pop_valid && pop_ready;
   assign count = count_q;
 
-  // Count stored words
+  // Count stored words. Both steps are worked out ahead and picked by AND-OR, so synthesis
+  // does not share one adder behind the late push and pop.
+  assign count_up = count_q + 1'b1;
+  assign count_down = count_q - 1'b1;
+  assign count_next = ({CountWidth{push_fire}} & count_up) | ({CountWidth{!push_fire}} & count_down);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
     end else if (push_fire != pop_fire) begin
-      count_q <= push_fire ? count_q + 1'b1 : count_q - 1'b1;
+      count_q <= count_next;
     end
   end
 
@@ -156,8 +164,11 @@ module rcz_fifo #(
     assign ram_count_hold_idle = ram_count_step(ram_count_q, 1'b0, ram_rd_en_hold);
     assign ram_count_pop_push = ram_count_step(ram_count_q, !bypass_room_pop, ram_rd_en_pop);
     assign ram_count_pop_idle = ram_count_step(ram_count_q, 1'b0, ram_rd_en_pop);
-    assign ram_count_hold = push_fire ? ram_count_hold_push : ram_count_hold_idle;
-    assign ram_count_pop = push_fire ? ram_count_pop_push : ram_count_pop_idle;
+    // Pick by AND-OR for the same reason as the word count
+    assign ram_count_hold = ({CountWidth{push_fire}} & ram_count_hold_push) |
+        ({CountWidth{!push_fire}} & ram_count_hold_idle);
+    assign ram_count_pop = ({CountWidth{push_fire}} & ram_count_pop_push) |
+        ({CountWidth{!push_fire}} & ram_count_pop_idle);
 
     rcz_ram_1r1w #(
         .WIDTH(WIDTH),
@@ -178,7 +189,8 @@ module rcz_fifo #(
       if (!rst_n) begin
         ram_count_q <= '0;
       end else begin
-        ram_count_q <= pop_fire ? ram_count_pop : ram_count_hold;
+        ram_count_q <= ({CountWidth{pop_fire}} & ram_count_pop) |
+            ({CountWidth{!pop_fire}} & ram_count_hold);
       end
     end
 

@@ -27,6 +27,7 @@ module rcz_retx_compl
   group_count_t              entry_q;
   group_entry_t              entry;
   logic                      cpl_fire;
+  wqe_idx_t                  ring_mask;
   // Read only by the bound checker, which asserts that no push finds the queue full
   /* verilator lint_off UNUSEDSIGNAL */
   logic                      group_push_ready;
@@ -63,13 +64,16 @@ module rcz_retx_compl
     end
   end
 
+  // Name the WQE by its SQ ring index, as its CQE does
+  assign ring_mask = ~(wqe_idx_t'('1) << group_head.sq_log_size);
+
   assign retx_cq_cpl_valid = group_valid;
   assign retx_cq_cpl = '{
           qpn: group_head.qpn,
           gen: group_head.gen,
           tag: entry.tag,
           receive_side: 1'b0,
-          wqe_idx: entry.wqe_idx,
+          wqe_idx: entry.wqe_idx & ring_mask,
           opcode: entry.opcode,
           status: entry.status,
           byte_len: entry.byte_len

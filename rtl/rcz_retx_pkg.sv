@@ -157,6 +157,7 @@ package rcz_retx_pkg;
   typedef struct packed {
     qpn_t                          qpn;
     gen_t                          gen;
+    logic [3:0]                    sq_log_size;
     group_count_t                  count;
     group_entry_t [GROUP_WQES-1:0] entries;
   } cpl_group_t;

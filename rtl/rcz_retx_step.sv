@@ -69,6 +69,7 @@ module rcz_retx_step
     group = '0;
     group.qpn = op_s3.qpn;
     group.gen = state.gen;
+    group.sq_log_size = state.sq_log_size;
     run = 1'b1;
     for (int step = 0; step < GROUP_WQES; step++) begin
       run = run && step_live[step] && (step_ok[step] || can_flush);

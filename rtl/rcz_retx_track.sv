@@ -165,7 +165,6 @@ module rcz_retx_track
   logic                       append_read_found;
   entry_t                     append_read_entry;
   wqe_idx_t                   append_last_wqe;
-  wqe_idx_t                   sq_mask;
 
   // Completion step
   group_count_t               done_count;
@@ -614,7 +613,7 @@ module rcz_retx_track
     end
   end
 
-  // WQE index after the newest appended one, modulo the SQ size
+  // Newest appended WQE
   always_comb begin
     append_last_wqe = '0;
     for (int entry = 0; entry < GROUP_WQES; entry++) begin
@@ -623,8 +622,6 @@ module rcz_retx_track
       end
     end
   end
-
-  assign sq_mask = wqe_idx_t'((17'd1 << st.sq_log_size) - 1'b1);
 
   // Complete WQEs from the head: acknowledged ones, then flushes in ERR
   rcz_retx_step #(
@@ -737,7 +734,7 @@ module rcz_retx_track
       st_new.read_psn = op_s3.x_next;
     end
     if (flush_ops && op_s3.kind == OP_START) begin
-      st_new.next_wqe = wqe_idx_t'(append_last_wqe + 1'b1) & sq_mask;
+      st_new.next_wqe = wqe_idx_t'(append_last_wqe + 1'b1);
       if (!st.read_valid && append_read_found) begin
         st_new.read_valid = 1'b1;
         st_new.read_pos   = tail_s3 + pos_t'(append_read_entry);

@@ -12,7 +12,7 @@ module rcz_retx_compl_chk
     // verilator lint_on SYNCASYNCNET
     input logic        cfg_valid,
     input logic        cfg_ready,
-    // The checker reads only the kind, QP, generation, state and send PSN of a broadcast
+    // The checker reads only the kind, QP, generation, state, send PSN and SQ size of a broadcast
     /* verilator lint_off UNUSEDSIGNAL */
     input qp_cfg_t     cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -54,6 +54,7 @@ module rcz_retx_compl_chk
   psn_t      ref_next_psn      [NUM_QP];
   psn_t      ref_acked         [NUM_QP];
   entry_t    ref_queue         [NUM_QP] [$];
+  wqe_idx_t  ref_ring_mask     [NUM_QP];
 
   qp_index_t cfg_qp;
   qp_index_t start_qp;
@@ -117,6 +118,7 @@ module rcz_retx_compl_chk
         ref_next_psn[qp] <= '0;
         ref_acked[qp] <= '0;
         ref_queue[qp].delete();
+        ref_ring_mask[qp] <= '0;
       end
     end else begin
       if (cpl_current && cpl_queued) begin
@@ -126,7 +128,7 @@ module rcz_retx_compl_chk
         for (int entry = 0; entry < WQE_PER_START; entry++) begin
           if (32'(entry) < 32'(start.count)) begin
             ref_queue[start_qp].push_back(
-                '{wqe_idx: start.entries[entry].wqe_idx,
+                '{wqe_idx: start.entries[entry].wqe_idx & ref_ring_mask[start_qp],
                 last: last_psn(start.entries[entry].first_psn, start.entries[entry].packets),
                 flush: start.flush});
             if (!start.flush) begin
@@ -145,6 +147,7 @@ module rcz_retx_compl_chk
       end
       if (cfg_fire) begin
         ref_state[cfg_qp] <= cfg.state;
+        ref_ring_mask[cfg_qp] <= ~(wqe_idx_t'('1) << cfg.queues.sq_log_size);
         if (cfg.kind == CFG_ROW_RESET) begin
           ref_gen[cfg_qp] <= cfg.gen;
           ref_next_psn[cfg_qp] <= psn_t'(cfg.attr.sq_psn);
@@ -159,8 +162,9 @@ module rcz_retx_compl_chk
     end
   end
 
-  // Completions of the current generation leave in SSN order, each for a started WQE, and one
-  // with success status only after a response acknowledged its WQE's last PSN
+  // Completions of the current generation leave in SSN order, each for a started WQE and named
+  // by its SQ ring index, and one with success status only after a response acknowledged its
+  // WQE's last PSN
   cpl_started_a :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_current |-> cpl_queued);
   cpl_ssn_order_a :

@@ -1124,6 +1124,32 @@ module tb #(
     retire_all();
   endtask
 
+  // Run an 8-entry SQ through three passes, four WQEs at a time, each batch done before the next
+  task automatic scenario_sq_wrap();
+    peer_qp p;
+    int qpn = qp(180);
+    bit in_order;
+    $display("scenario sq_wrap: 24 WQEs through an 8-entry SQ");
+    open_qp(qpn, 24'hFFFFF0, 1, 0, 7, 7, 3);
+    p = engine.qps[qpn];
+    engine_on = 1;
+    for (int batch = 0; batch < 6; batch++) begin
+      repeat (4) void'(engine.post_one(p, 1, 600));
+      run_traffic(20000);
+      wait_quiet(20000);
+      check_settled($sformatf("sq_wrap batch %0d", batch));
+    end
+
+    // Check each completion names WQE count modulo 8
+    in_order = cpl_log.exists(qpn) && cpl_log[qpn].size() == 24;
+    if (in_order) begin
+      foreach (cpl_log[qpn][i]) in_order &= int'(cpl_log[qpn][i].wqe_idx) == i % 8;
+    end
+    expect_true(in_order, "sq_wrap: 24 completions naming ring indexes 0 to 7 in turn expected");
+    expect_true(count_status(qpn, WC_SUCCESS) == 24, "sq_wrap: 24 successful completions expected");
+    retire_all();
+  endtask
+
   // Keep the response queue full of ACKs for announced WQEs, starting new WQEs as room frees
   task automatic blast(int qpns[$], int acks_per_qp);
     int acked[int];
@@ -1831,6 +1857,7 @@ module tb #(
     if (only == "all" || only == "timer_bound") scenario_timer_bound();
     if (only == "all" || only == "host_error") scenario_host_error();
     if (only == "all" || only == "sqd") scenario_sqd();
+    if (only == "all" || only == "sq_wrap") scenario_sq_wrap();
     if (only == "all" || only == "reset") scenario_reset();
     if (only == "all" || only == "lossy") scenario_lossy();
     if (only == "all" || only == "rate") scenario_rate();

@@ -139,10 +139,15 @@ package tb_retx_model_pkg;
       $display("MODEL ERROR: %s", text);
     endfunction
 
+    // A completion names its WQE by the SQ ring index, progress by the 16-bit WQE count
+    function int ring_index(m_qp q, int count);
+      return count & ((1 << q.sq_log_size) - 1);
+    endfunction
+
     // Queue a completion
     function void complete(m_qp q, m_wqe w, int status, int tag, longint tag_seq, bit exact);
       exp_cpl_t c;
-      c.wqe_idx = w.wqe_idx;
+      c.wqe_idx = ring_index(q, w.wqe_idx);
       c.status = status;
       c.opcode = (status == WC_SUCCESS) ? w.opcode : 0;
       c.byte_len = (status == WC_SUCCESS) ? w.length : 0;
@@ -360,7 +365,7 @@ package tb_retx_model_pkg;
       for (int e = 0; e < int'(s.count); e++) begin
         if (s.flush) begin
           exp_cpl_t c;
-          c.wqe_idx = s.entries[e].wqe_idx;
+          c.wqe_idx = ring_index(q, int'(s.entries[e].wqe_idx));
           c.opcode = 0;
           c.status = s.flush_status;
           c.byte_len = 0;
@@ -393,7 +398,7 @@ package tb_retx_model_pkg;
           w.local_addr = slot_addr[w.slot];
           q.wq.push_back(w);
           q.next_psn = pm(w.first + w.packets);
-          q.next_wqe = (w.wqe_idx + 1) & ((1 << q.sq_log_size) - 1);
+          q.next_wqe = (w.wqe_idx + 1) & 16'hffff;
         end
       end
       if (!s.flush && !s.rebind && s.count != 0) begin

@@ -189,7 +189,7 @@ package tb_retx_peer_pkg;
         w.packets = (w.length == 0) ? 1 : int'((w.length + p.pmtu_bytes() - 1) / p.pmtu_bytes());
         w.local_addr = {$urandom, $urandom} & 64'h0000_7FFF_FFFF_F000;
         w.wqe_idx = p.next_idx;
-        p.next_idx = (p.next_idx + 1) & ((1 << p.sq_log_size) - 1);
+        p.next_idx = (p.next_idx + 1) & 16'hffff;
         p.posted.push_back(w);
       end
     endfunction
@@ -202,7 +202,7 @@ package tb_retx_peer_pkg;
       w.packets = (length == 0) ? 1 : int'((length + p.pmtu_bytes() - 1) / p.pmtu_bytes());
       w.local_addr = {$urandom, $urandom} & 64'h0000_7FFF_FFFF_F000;
       w.wqe_idx = p.next_idx;
-      p.next_idx = (p.next_idx + 1) & ((1 << p.sq_log_size) - 1);
+      p.next_idx = (p.next_idx + 1) & 16'hffff;
       p.posted.push_back(w);
       return w;
     endfunction
@@ -474,7 +474,8 @@ package tb_retx_peer_pkg;
       if (!qps.exists(int'(c.qpn))) return;
       p = qps[int'(c.qpn)];
       if (c.gen != p.gen) return;
-      if (p.ring.size() != 0 && p.ring[0].wqe_idx == int'(c.wqe_idx)) begin
+      if (p.ring.size() != 0 &&
+          (p.ring[0].wqe_idx & ((1 << p.sq_log_size) - 1)) == int'(c.wqe_idx)) begin
         free_slot(p.ring[0].slot);
         void'(p.ring.pop_front());
       end else begin

@@ -636,3 +636,36 @@ not been run on the fixes.
        that the error takes effect when k would start, that k flushes with WR_FLUSH_ERR if the
        QP enters ERR first, and that HOST_RD_ERRS counts it in every case.
      - none, a document change
+
+Faults found by the top-level tests
+-----------------------------------
+
+These faults were found by top-level tests written from the interface specification after the
+reviews above, and are kept here with the unit case that now covers each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - An 8-entry SQ used four WQEs at a time, each batch completed before the next. The
+       tracker reduced the WQE after its newest start modulo the SQ size, and reported that as
+       the oldest incomplete WQE of an idle QP, while the scheduler counts WQEs in 16 bits. After
+       16 WQEs the scheduler saw 16 started and none complete, took the ring as full, and sent
+       nothing more. Send completions also carried the WQE count, so from the second pass the
+       CQEs named WQE 8, 9 and so on instead of ring indexes 0, 1.
+     - high
+     - Fixed. The tracker keeps the oldest incomplete WQE as a 16-bit count, and its
+       completion queue reduces each completion's WQE to the SQ ring index after the state
+       stage, with a mask taken from the SQ size that the completion group carries. The
+       rcz_retx checker asserts the ring index of every completion.
+     - dv/unit/retx (scenario sq_wrap, 24 WQEs through an 8-entry SQ, each CQE's ring index
+       and the progress checked after every batch), passes at seeds 1 to 3 with the default
+       parameters, NUM_QP 64 and 4,096, and WQE_INFLIGHT 4 and 64. Top-level sq_wrap passes its
+       batches on the 8-entry SQ and RQ at seeds 1 and 2 and fails later on its own stimulus,
+       as the known issues in the README say

@@ -166,7 +166,8 @@ output.
      - a peer and link model with loss and delay, mid-message NAK, RNR waits, lost ACK and Read
        response, error NAK, ghost ACKs, flush with a full ring, row reset, retry exhaustion,
        SQD, full-rate ACKs, reset in mid-traffic, stale starts and rebinds around releases,
-       timer bounds against a completion drain, request payload read errors
+       timer bounds against a completion drain, request payload read errors, an 8-entry SQ
+       through three passes
      - go-back-N model of the ring, window, counters and timers
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_sq_sched (dv/unit/sq_sched)
@@ -381,7 +382,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
    * - sq_wrap
      - an 8-entry SQ and RQ wrap six times in batches, and 192 Writes stream into a 64-entry
        SQ, with every CQE's ring index checked
-     - fails at seeds 1 and 2 (see "Known issues" in the README)
+     - fails at seeds 1 and 2 on its own stimulus, inline Writes longer than 64 bytes (see
+       "Known issues" in the README)
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -202,6 +202,8 @@ package rcz_tb_tests_cover_pkg;
     virtual task run();
       pair_t pair;
       int unsigned entries;
+      int unsigned length;
+      bit inline_data;
       for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
       setup_pair(attributes(3'd3, random_psn()), attributes(3'd3, random_psn()), 3, 3, pair);
       setup_pair(attributes(3'd3, random_psn()), attributes(3'd3, random_psn()), 6, 6, pair);
@@ -220,7 +222,10 @@ package rcz_tb_tests_cover_pkg;
       tb_note($sformatf("sq_wrap: %0d Writes streamed into the %0d-entry SQ", 3 * entries, entries
               ));
       for (int n = 0; n < 3 * int'(entries); n++) begin
-        post(0, pairs[1], make_wqe(0, WQE_OP_WRITE, rng.range(1, 256), rng.permille(500)));
+        // An inline Write holds at most INLINE_MAX_BYTES
+        length = rng.range(1, 256);
+        inline_data = rng.permille(500) && length <= INLINE_MAX_BYTES;
+        post(0, pairs[1], make_wqe(0, WQE_OP_WRITE, length, inline_data));
         if (n % 8 == 7) ring(0, pairs[1]);
       end
       ring(0, pairs[1]);

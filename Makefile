@@ -199,9 +199,7 @@ include dv/top/top.mk
 # named TEST.SEED and a unit run unit/NAME/SET.SEED (SET as in its result file name). They still
 # run, and their failures are reported but do not fail the target; every other run of the same
 # test must pass.
-TOP_KNOWN_FAIL := \
-  sq_wrap.1 \
-  sq_wrap.2
+TOP_KNOWN_FAIL :=
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

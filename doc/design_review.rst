@@ -666,6 +666,5 @@ reviews above, and are kept here with the unit case that now covers each one.
        rcz_retx checker asserts the ring index of every completion.
      - dv/unit/retx (scenario sq_wrap, 24 WQEs through an 8-entry SQ, each CQE's ring index
        and the progress checked after every batch), passes at seeds 1 to 3 with the default
-       parameters, NUM_QP 64 and 4,096, and WQE_INFLIGHT 4 and 64. Top-level sq_wrap passes its
-       batches on the 8-entry SQ and RQ at seeds 1 and 2 and fails later on its own stimulus,
-       as the known issues in the README say
+       parameters, NUM_QP 64 and 4,096, and WQE_INFLIGHT 4 and 64. Top-level sq_wrap passes
+       at seeds 1 and 2

@@ -382,8 +382,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
    * - sq_wrap
      - an 8-entry SQ and RQ wrap six times in batches, and 192 Writes stream into a 64-entry
        SQ, with every CQE's ring index checked
-     - fails at seeds 1 and 2 on its own stimulus, inline Writes longer than 64 bytes (see
-       "Known issues" in the README)
+     - passes
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

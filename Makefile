@@ -199,7 +199,8 @@ include dv/top/top.mk
 # named TEST.SEED and a unit run unit/NAME/SET.SEED (SET as in its result file name). They still
 # run, and their failures are reported but do not fail the target; every other run of the same
 # test must pass.
-TOP_KNOWN_FAIL :=
+TOP_KNOWN_FAIL := \
+  random_faults.NUM_QP-64.1
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

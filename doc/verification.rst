@@ -450,7 +450,7 @@ Each performance test measures at the stream ports and fails below its target.
    * - 1 packet per 4 cycles on one QP
      - perf_64b_1qp (perf_write64_one_qp)
      - 64-byte inline Writes, 2-cycle link each way, round trip reported
-     - measured 0.97, misses (known issue)
+     - measured 1.08 per 4 cycles, round trip 59.0 mean and 64 worst (budget 64), meets the target
    * - 64 cycles plus one read latency
      - perf_nak_retransmit (perf_nak_latency)
      - five-packet Write, NAK for packet 3, no other QP sending
@@ -458,7 +458,7 @@ Each performance test measures at the stream ports and fails below its target.
    * - none, reported only
      - perf_nak_loaded
      - as perf_nak_retransmit, with 63 other QPs sending 4 KiB Writes
-     - measured 734 and 753 cycles (seeds 1 and 2)
+     - measured 663 and 730 cycles (seeds 1 and 2)
 
 The unit testbenches of the read DMA, the builder, the receive unit, the responder, the tracker
 and the scheduler measure their own parts of these figures, and the README gives the results.

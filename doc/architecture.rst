@@ -822,14 +822,16 @@ responses put in their AETH.
 MSN advances when a message completes. The credit count is the number of free RQ WQEs, encoded
 with the AETH credit table. ACKs are coalesced. An accepted or duplicate Send or Write sets an
 ACK-pending flag and queues the QPN once, with a snapshot of ePSN, MSN and NAK state as of that
-frame. When the drain has passed the frame, the ACK op sends the snapshot and, if newer frames
-have marked the QP since, queues the QP again with the newer state. A continuous stream on one
-QP thus still gets ACKs. A sequence or RNR NAK snapshot that newer state has superseded is
-dropped, and a pending NAK takes the place of a pending ACK. The credit code is taken from the
-free RQ WQEs when the ACK is built. An accepted Read request sets no ACK-pending, because its
-responses carry their own AETH. While a QP has read jobs outstanding, its ACKs and NAKs are held
-so that they cannot leave ahead of read responses with lower PSNs. A read job stays outstanding
-until the builder has sent its last response frame.
+frame. When the drain has passed the frame, the ACK op sends the snapshot if newer frames have
+marked the QP since, and queues the QP again with the newer state. If none has, it sends the
+state as it stands when the ACK is built, which can include a Read request executed after the
+frame, and the hold behind read jobs below keeps that ACK behind the Read's responses. A
+continuous stream on one QP thus still gets ACKs. A sequence or RNR NAK snapshot that newer
+state has superseded is dropped, and a pending NAK takes the place of a pending ACK. The credit
+code is taken from the free RQ WQEs when the ACK is built. An accepted Read request sets no
+ACK-pending, because its responses carry their own AETH. While a QP has read jobs outstanding,
+its ACKs and NAKs are held so that they cannot leave ahead of read responses with lower PSNs. A
+read job stays outstanding until the builder has sent its last response frame.
 
 After a responder error, or a read error on an RQ WQE, the responder drops the QP's later
 requests until the broadcast of its ERR state arrives. An error NAK is still sent, after the

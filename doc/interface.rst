@@ -2794,11 +2794,12 @@ their Read.
 
 ACKs are coalesced. Each executed or duplicate Send or Write packet marks the QP for an ACK.
 An executed Read Request marks no ACK, because its responses carry their own. An ACK carries
-PSN e - 1 and the MSN as they stood right after one of the frames that marked the QP. If
-frames marked the QP after that one, a further ACK follows with their state, so a continuous
-stream of requests on one QP keeps drawing ACKs. The PSN and MSN of a QP's successive ACKs
-never go backwards. The credit code counts the receive WQEs posted and not consumed when the
-ACK is built.
+PSN e - 1 and the MSN as they stood right after one of the frames that marked the QP, or after
+a Read Request executed later, whose responses then all leave before the ACK. If frames marked
+the QP after that one, a further ACK follows with their state, so a continuous stream of
+requests on one QP keeps drawing ACKs. The PSN and MSN of a QP's successive ACKs never go
+backwards. The credit code counts the receive WQEs posted and not consumed when the ACK is
+built.
 
 Every NAK carries the value of e at the time it leaves. A sequence or RNR NAK that has not left
 when e advances is cancelled, and the ACK that follows carries the new e. When a NAK and an ACK

@@ -1221,6 +1221,10 @@ several units count events of one kind in the same cycle.
      - ``TX_STALE_DROPS``
      - Request packets discarded before transmission because a rewind made them stale.
 
+A frame of a QP that arrives after a datapath error and before the QP is in ERR is dropped or
+ignored, and whether ``RX_STATE_DROPS``, ``RNR_NAKS_RCVD`` or ``SEQ_NAKS_RCVD`` counts it is
+free.
+
 
 Commands
 --------

@@ -2965,7 +2965,9 @@ unanswered and runs out of retries.
      - That receive WQE completes with ``HOST_ERR`` and the others not yet completed flush.
        The QP goes to ERR when the read fails, also if the WQE was read ahead and no Send has
        needed it yet. The Send that needed it, and every later request, is dropped without a
-       response.
+       response. If reads of several receive WQEs fail, each of them completes with
+       ``HOST_ERR`` or ``WR_FLUSH_ERR``, at least the one whose error returned first with
+       ``HOST_ERR``, and one ``QP_FATAL`` is raised.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of data for a Read response
      - The response packet is not sent, or its frame is aborted if it has started. The QP

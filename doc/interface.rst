@@ -2552,7 +2552,9 @@ and it uses as many PSNs as it has response packets, max(1, ceil(L / PMTU)).
 Each packet gets the next PSN, starting from ``sq_psn``, modulo 2\ :sup:`24`. Each WQE gets
 the next SSN, starting from 1 after the QP left RST, modulo 2\ :sup:`24`. A WQE that is sent
 again keeps its PSNs and its SSN. Request packets of one QP leave with consecutive PSNs
-between rewinds, and a rewind to PSN p makes p the PSN of the QP's next request packet.
+between rewinds, and a rewind to PSN p makes p the PSN of the QP's next request packet. If ACKs
+or Read responses move the oldest unacknowledged PSN u past p before that packet is built, the
+next packet takes PSN u instead.
 
 Limits
 ~~~~~~

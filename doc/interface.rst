@@ -3024,9 +3024,10 @@ backpressure on MAC transmit or receive.
        cycles after the first 2,000.
    * - 64-byte Writes on one QP
      - as above
-     - One QP in each direction, ``WQE_INFLIGHT`` 16, otherwise as above. The test also
-       reports the round trip, from the first beat of PSN n on ``mac_tx`` to the first beat
-       of PSN n + 16, which must not exceed 64 cycles.
+     - One QP in each direction, ``WQE_INFLIGHT`` 16, at least 240 WQEs posted and not
+       completed on each QP throughout, otherwise as above. The test also reports the round
+       trip, from the first beat of PSN n on ``mac_tx`` to the first beat of PSN n + 16, which
+       must not exceed 64 cycles.
    * - Sequence NAK to first re-sent packet
      - at most 464 cycles (64 plus one host read latency)
      - A 20 KiB Write at PMTU 4,096 (five packets), WQE not inline, the link drops the third

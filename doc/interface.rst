@@ -2977,7 +2977,8 @@ unanswered and runs out of retries.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Write of payload (received Send or Write data, or Read response data)
      - The QP goes to ERR. CQEs already queued stand, even ``SUCCESS`` for the failed
-       buffer, and the rest flush.
+       buffer, and the rest flush. Requests that arrive before the QP is in ERR may still be
+       executed.
      - ``QP_FATAL``, ``HOST_WR_ERRS``
    * - Write of a CQE
      - The CQE is lost. ``STATUS.FATAL`` is set. The QP's state is unchanged and the engine

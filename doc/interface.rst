@@ -2809,8 +2809,9 @@ built.
 
 Every NAK carries the value of e at the time it leaves. A sequence or RNR NAK that has not left
 when e advances is cancelled, and the ACK that follows carries the new e. When a NAK and an ACK
-are both due for a QP, only the NAK is sent. ACKs and NAKs of a QP never leave before a Read
-response of that QP with a lower PSN.
+are both due for a QP, only the NAK is sent. An ACK already made when the NAK becomes due may
+still leave, before or after it. ACKs and NAKs of a QP never leave before a Read response of
+that QP with a lower PSN.
 
 Duplicates
 ~~~~~~~~~~

@@ -2907,6 +2907,9 @@ This section states the outcome wherever two requests meet on one address or res
        old state, and one written after ``DONE`` in the new state. One written in between is
        judged in either. A WQE posted by an accepted doorbell is sent or flushed, and one
        behind a refused doorbell is neither.
+   * - RQ doorbell and a Send First or Only of the same QP that needs the WQE it posts
+     - A Send whose last beat arrives after the doorbell's write response uses the WQE. One
+       that arrives before may use it or draw an RNR NAK.
    * - Modify into ERR or RST during traffic
      - Frames that arrive after the change are dropped. Frames that arrived before are
        executed or dropped. No payload write of the QP is made after its first flush CQE or

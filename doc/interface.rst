@@ -794,7 +794,9 @@ Global registers
 
 For the MAC address 02:00:00:00:00:01 you write 0x0200 to ``LOCAL_MAC_HI`` and 0x00000001 to
 ``LOCAL_MAC_LO``. For 10.0.0.1 you write 0x0A000001 to ``LOCAL_IP``. A change of a global
-register affects frames built or received after the write response.
+register affects frames built or received after the write response. A frame whose last beat
+arrives from 8 cycles before the write is accepted until its write response may be received
+with either value.
 
 Doorbells
 ~~~~~~~~~

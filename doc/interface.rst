@@ -2718,13 +2718,14 @@ Timeouts
 ~~~~~~~~
 
 The local ACK timer of a QP runs while any PSN is unacknowledged or any Read response is
-outstanding, except in RNR wait. It restarts whenever a new PSN is acknowledged and at every
-rewind. With code ``timeout`` = t from 1 to 31 it expires after ceil(2\ :sup:`t+3` / 5) ticks
-(4.096 us times 2\ :sup:`t`, rounded up to ticks of 1,024 cycles). Code 0 disables it. The
-timer is checked twice per tick, so it fires between T and T + 2 ticks after its last restart,
-where T is the tick count, also when the expiry meets completions of the QP that are still
-being issued. The RNR wait has the same resolution. On expiry the engine counts
-``TIMEOUTS`` and rewinds to u, which counts as a sequence error.
+outstanding, except in RNR wait. A PSN counts from when the engine assigns it to a packet, which
+can be before its frame leaves, for example while ``mac_tx_tready`` is low. The timer restarts
+whenever a new PSN is acknowledged and at every rewind. With code ``timeout`` = t from 1 to 31
+it expires after ceil(2\ :sup:`t+3` / 5) ticks (4.096 us times 2\ :sup:`t`, rounded up to ticks
+of 1,024 cycles). Code 0 disables it. The timer is checked twice per tick, so it fires between T
+and T + 2 ticks after its last restart, where T is the tick count, also when the expiry meets
+completions of the QP that are still being issued. The RNR wait has the same resolution. On
+expiry the engine counts ``TIMEOUTS`` and rewinds to u, which counts as a sequence error.
 
 
 Responder

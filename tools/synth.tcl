@@ -77,6 +77,9 @@ read_liberty $lib_files
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_design_rules -same_polarity
 read_rtl -top $top_name -define $define {*}$files
+
+# Tell the constraints that this run is before placement, so they leave the reset pins untimed
+set rcz_pre_placement 1
 read_sdc $sdc_file
 
 # Build the buffer trees into the netlist, so the path report times them, and aim at 95% of the

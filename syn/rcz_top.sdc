@@ -13,6 +13,8 @@ set_input_delay -min $port_delay_min -clock clk $data_inputs
 set_output_delay -max $port_delay_max -clock clk [all_outputs]
 set_output_delay -min $port_delay_min -clock clk [all_outputs]
 
-# Leave the reset pins untimed until placement, because the synchronized reset is not yet
-# buffered and its recovery check would only measure an unbuilt tree
-set_false_path -to [all_registers -async_pins]
+# Leave reset recovery and removal untimed only in synthesis before placement, which sets
+# rcz_pre_placement, because the reset tree is not built until placement
+if {[info exists rcz_pre_placement] && $rcz_pre_placement} {
+  set_false_path -to [all_registers -async_pins]
+}

@@ -20,7 +20,7 @@ module rcz_rresp
     input  logic           [WRITE_COUNT_W-1:0] dma_wr_fence_responded,
     input  logic                               qpc_rresp_cfg_valid,
     output logic                               rresp_qpc_cfg_ready,
-    // Jobs stop on the generation and the state alone
+    // Jobs stop on the generation, the state and whether a command made the change
     /* verilator lint_off UNUSEDSIGNAL */
     input  qp_cfg_t                            qpc_rresp_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -190,9 +190,11 @@ module rcz_rresp
     endcase
   endfunction
 
-  // Responses go out in RTR, RTS and SQD
-  function automatic logic state_live(input qp_state_e state);
-    return state == QPS_RTR || state == QPS_RTS || state == QPS_SQD;
+  // Responses go out in RTR, RTS and SQD. A change into ERR made by an error event stops no job,
+  // because the error NAK the responder holds must follow every response of the jobs it found.
+  function automatic logic state_live(input qp_state_e state, input logic by_command);
+    return state == QPS_RTR || state == QPS_RTS || state == QPS_SQD ||
+        (state == QPS_ERR && !by_command);
   endfunction
 
   // A frame count has reached a target no more than half the count range ahead
@@ -292,7 +294,10 @@ module rcz_rresp
   assign cfg_open = accept_en_q && init_done_q;
   assign cfg_seen = qpc_rresp_cfg_valid && cfg_open;
   assign cfg_fire = cfg_seen && rresp_qpc_cfg_ready;
-  assign cfg_view = '{gen: qpc_rresp_cfg.gen, live: state_live(qpc_rresp_cfg.state)};
+  assign cfg_view = '{
+          gen: qpc_rresp_cfg.gen,
+          live: state_live(qpc_rresp_cfg.state, qpc_rresp_cfg.by_command)
+      };
   assign view_wr_en = cfg_seen || !init_done_q;
   assign view_wr_addr = init_done_q ? qp_addr_t'(qpc_rresp_cfg.qpn) : init_addr_q;
   assign view_wr_data = init_done_q ? cfg_view : '0;

@@ -82,7 +82,8 @@ module rcz_rresp_chk
   assign outstanding = emit_count - report_count;
   assign cfg_fire = qpc_rresp_cfg_valid && rresp_qpc_cfg_ready;
   assign cfg_stop = !(qpc_rresp_cfg.state == QPS_RTR || qpc_rresp_cfg.state == QPS_RTS ||
-      qpc_rresp_cfg.state == QPS_SQD);
+      qpc_rresp_cfg.state == QPS_SQD || (qpc_rresp_cfg.state == QPS_ERR &&
+      !qpc_rresp_cfg.by_command));
 
   // Record each response frame handed out, by its place in the frame count
   always_ff @(posedge clk) begin

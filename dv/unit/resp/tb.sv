@@ -2856,6 +2856,48 @@ module tb
     end
   endtask
 
+  // A Read, then a second Read beyond max_dest_rd_atomic. The invalid request NAK waits for the
+  // first Read's job, also across the error event's change into ERR, and leaves once it is done.
+  task automatic phase_nak_after_read();
+    int slot;
+    int pmtu;
+    int max_rd;
+    phase = "error NAK after a Read";
+    finish_messages();
+    settle("error NAK after a Read start");
+    $display(
+        "[%0d] phase error NAK after a Read: a second Read beyond the limit meets an error event's change into ERR",
+        cycle);
+    slot   = 1;
+    pmtu   = m_pmtu[slot];
+    max_rd = m_max_rd[slot];
+    open_qp(slot, slot_qpn[slot], 1, $urandom_range(1000, 0), m_rq_log[slot], 1);
+    clear_case_logs(slot);
+    done_hold = 1;
+    send_message(slot, MsgNone, 2000, va_base[slot], slot_rkey[slot]);
+    send_message(slot, MsgNone, 100, va_base[slot] + 4096, slot_rkey[slot]);
+    while (req_q.size() > 0) @(negedge clk);
+    wait_cycles(60);
+    error_qp(slot);
+    wait_cycles(200);
+    if (nak_log[slot].size() != 0) fail("the error NAK left before the first Read's job was done");
+    done_hold = 0;
+    settle("error NAK after a Read flush");
+    if (!m_fatal[slot]) fail("the second Read was accepted");
+    if (nak_log[slot].size() != 1 || nak_log[slot][0] != SyndromeInvalidRequest) begin
+      fail($sformatf(
+           "%0d error NAKs, first syndrome 0x%02x, expected one with 0x%02x",
+           nak_log[slot].size(),
+           nak_log[slot].size() > 0 ? nak_log[slot][0] : 8'h00,
+           SyndromeInvalidRequest
+           ));
+    end
+    open_qp(slot, slot_qpn[slot], pmtu, $urandom_range(1000, 0), m_rq_log[slot], max_rd);
+    post_wqes(slot, 2, wqe_length[slot], -1);
+    while (db_q.size() > 0) @(negedge clk);
+    settle("error NAK after a Read reopened");
+  endtask
+
   // Request and ACK rates with always-ready neighbours
   task automatic phase_rate();
     longint start;
@@ -3122,6 +3164,7 @@ module tb
     phase_ack_stop();
     phase_nak_cancel();
     phase_nak_command();
+    phase_nak_after_read();
     phase_rate();
     phase_random("random again", 10000, 30, 20, 20, 10);
 

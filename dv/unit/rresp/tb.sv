@@ -461,8 +461,10 @@ module tb
     s_cfg_wait = qpc_rresp_cfg_valid && !rresp_qpc_cfg_ready;
   end
 
-  function automatic bit state_live(input qp_state_e state);
-    return state == QPS_RTR || state == QPS_RTS || state == QPS_SQD;
+  // Responses go on in RTR, RTS and SQD, and in ERR unless a command made the change
+  function automatic bit cfg_live(input qp_cfg_t cfg);
+    return cfg.state == QPS_RTR || cfg.state == QPS_RTS || cfg.state == QPS_SQD ||
+        (cfg.state == QPS_ERR && !cfg.by_command);
   endfunction
 
   // A stop is taken only once every frame of the QP handed out has been reported; a change that
@@ -471,7 +473,7 @@ module tb
     int index;
     int pending;
     index = int'(qpc_rresp_cfg.qpn) - FirstQpn;
-    if (state_live(qpc_rresp_cfg.state)) begin
+    if (cfg_live(qpc_rresp_cfg)) begin
       if (cfg_wait != 0) begin
         fail($sformatf(
              "change of qpn %0d to a live state waited %0d cycles", qpc_rresp_cfg.qpn, cfg_wait));
@@ -627,13 +629,16 @@ module tb
     end
   endtask
 
-  task automatic send_cfg(input cfg_kind_e kind, input int index, input qp_state_e state);
+  // Send a command's change, or with by_command clear the change an error event made
+  task automatic send_cfg(input cfg_kind_e kind, input int index, input qp_state_e state,
+                          input bit by_command = 1'b1);
     qp_cfg_t cfg;
     cfg = '0;
     cfg.kind = kind;
     cfg.qpn = qpn_t'(FirstQpn + index);
     cfg.gen = qp_gen[index];
     cfg.state = state;
+    cfg.by_command = by_command;
     @(negedge clk);
     qpc_rresp_cfg = cfg;
     qpc_rresp_cfg_valid = 1'b1;
@@ -783,6 +788,7 @@ module tb
             qpn: qpn_t'(FirstQpn),
             gen: qp_gen[0],
             state: QPS_ERR,
+            by_command: 1'b1,
             default: '0
         };
         qpc_rresp_cfg_valid = 1'b1;
@@ -798,6 +804,69 @@ module tb
     end
     if (stops_seen != 2)
       fail($sformatf("%0d jobs stopped by a change in the judging cycle", stops_seen));
+
+    // A change into ERR made by an error event is taken at once and stops no job: the job in
+    // mid-stream, the one queued behind it and one that arrives after the change send every
+    // response
+    stops_seen = 0;
+    build_percent = 5;
+    offer_one(1, 24 * 256, PMTU_256, 1'b0);
+    stop_job = jobs_offered - 1;
+    offer_one(1, 700, PMTU_256, 1'b0);
+    offer_one(2, 300, PMTU_256, 1'b0);
+    wait (jobs[stop_job].desc_next >= 3);
+    send_cfg(CFG_STATE, 1, QPS_ERR, 1'b0);
+    offer_one(1, 1000, PMTU_512, 1'b0);
+    build_percent = 70;
+    wait_idle("error's change into ERR");
+    if (stops_seen != 0) fail("a job of a QP that an error moved to ERR was stopped");
+    open_qp(1);
+
+    // The same change in the cycle a waiting job is judged, and in the cycle after
+    for (int variant = 0; variant < 2; variant++) begin
+      fence_frozen = 1'b1;
+      offer_one(0, 300, PMTU_256, 1'b0);
+      repeat (50) @(negedge clk);
+      if (jobs[jobs_offered-1].desc_next != 0) fail("job passed a frozen write fence");
+      if (variant == 0) begin
+        @(negedge clk);
+        qpc_rresp_cfg = '{
+            kind: CFG_STATE,
+            qpn: qpn_t'(FirstQpn),
+            gen: qp_gen[0],
+            state: QPS_ERR,
+            by_command: 1'b0,
+            default: '0
+        };
+        qpc_rresp_cfg_valid = 1'b1;
+        dma_wr_fence_responded = dma_wr_fence_issued;
+        wait (!qpc_rresp_cfg_valid);
+      end else begin
+        send_cfg(CFG_STATE, 0, QPS_ERR, 1'b0);
+        dma_wr_fence_responded = dma_wr_fence_issued;
+      end
+      fence_frozen = 1'b0;
+      wait_idle($sformatf("judged with an error's change, variant %0d", variant));
+      open_qp(0);
+    end
+    if (stops_seen != 0) fail("a job judged with an error's change into ERR was stopped");
+
+    // A command's change from ERR into ERR still stops the jobs that an error's change let go on
+    stops_seen = 0;
+    build_percent = 5;
+    offer_one(1, 40 * 256, PMTU_256, 1'b0);
+    stop_job = jobs_offered - 1;
+    jobs[stop_job].stop_allowed = 1'b1;
+    offer_one(1, 512, PMTU_256, 1'b0);
+    jobs[jobs_offered-1].stop_allowed = 1'b1;
+    wait (jobs[stop_job].desc_next >= 2);
+    send_cfg(CFG_STATE, 1, QPS_ERR, 1'b0);
+    wait (jobs[stop_job].desc_next >= 5);
+    send_cfg(CFG_STATE, 1, QPS_ERR);
+    build_percent = 70;
+    wait_idle("command's change after an error's");
+    if (stops_seen != 2) fail("a command's change into ERR did not stop both jobs");
+    open_qp(1);
 
     // A change into ERR waits for the reports of the QP's frames already in the builder, while
     // another QP's job goes on
@@ -840,6 +909,7 @@ module tb
         qpn: qpn_t'(FirstQpn + 3),
         gen: qp_gen[3],
         state: QPS_RST,
+        by_command: 1'b1,
         default: '0
     };
     qpc_rresp_cfg_valid = 1'b1;

@@ -299,7 +299,8 @@ Datapath units do not write the state field. They send an error event (QPN, gene
 to the command engine, which moves the QP to ERR, broadcasts the new state and pushes one async
 event chosen by the cause. The broadcast's ``by_command`` flag is set when a command made the
 change and clear when an error event did, so the responder can tell whether a Modify waits on
-the change (see `Responder`_).
+the change (see `Responder`_), and the read-response engine whether to stop the QP's read jobs
+(see `Read-response engine`_).
 
 .. list-table::
    :header-rows: 1
@@ -1004,18 +1005,20 @@ reports every response frame as it leaves, aborted ones included, in order. Once
 emitted its last descriptor and every one of its frames is reported, the engine reports the job
 done to the responder, which then releases the held ACKs of that QP.
 
-rcz_rresp also receives the context broadcast. On a row reset or a change out of RTR, RTS or SQD
-it stops the QP's jobs at the next packet boundary, but accepts the broadcast only once every
-response frame of that QP handed to the builder before it has been reported. The command
-therefore completes only after the QP's last response frame has left, and no Read response of
-the QP follows the completion. When the builder reports a response frame aborted by a host
-read error, rcz_rresp marks the frame's job slot, and the mark becomes a QP error with cause
-HOST_READ to the command engine. The builder cannot be held, so the mark is kept in the slot,
-and the slot is not retired until the error has been queued. An error on discarded payload of
-a response frame comes after that frame's report and names its job. While the builder may
-still send one, it holds the retirement, and rcz_rresp offers no job to the responder unless
-the offer had already begun. At most one mark per slot can
-wait, so no error is lost while the command engine is busy with a long command.
+rcz_rresp also receives the context broadcast. On a row reset or a command's change out of RTR, RTS
+or SQD it stops the QP's jobs at the next packet boundary, but accepts the broadcast only once every
+response frame of that QP handed to the builder before it has been reported. The command therefore
+completes only after the QP's last response frame has left, and no Read response of the QP follows
+the completion. A change into ERR made by an error event stops no job and is accepted at once,
+because the responder holds its error NAK until the jobs that the error found have sent every
+response. A later command into ERR or RST still stops them. When the builder reports a response
+frame aborted by a host read error, rcz_rresp marks the frame's job slot, and the mark becomes a QP
+error with cause HOST_READ to the command engine. The builder cannot be held, so the mark is kept in
+the slot, and the slot is not retired until the error has been queued. An error on discarded payload
+of a response frame comes after that frame's report and names its job. While the builder may still
+send one, it holds the retirement, and rcz_rresp offers no job to the responder unless the offer had
+already begun. At most one mark per slot can wait, so no error is lost while the command engine is
+busy with a long command.
 
 The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A
 write counts as issued when its request is taken into the write queue, on the same edge as the

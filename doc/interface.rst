@@ -1584,8 +1584,10 @@ in SSN order:
 A Modify into ERR by software follows the same rule with no WQE k. The send CQEs and the
 receive CQEs are independent and may interleave in any order.
 
-When a QP moves into ERR or RST, it stops sending Read responses at the next packet boundary, so
-no response frame is cut short, and its queued read jobs send nothing.
+A Modify into ERR or RST stops the QP's Read responses at the next packet boundary, so no
+response frame is cut short, and its queued read jobs send nothing. When an error moves the QP
+into ERR, its outstanding read jobs still send all their responses unless such a Modify stops
+them (see "Responder errors").
 
 In RST no completion is generated for outstanding WQEs. CQEs generated before the change may
 still be written, always as an in-order prefix. After the Modify into RST has completed, the
@@ -2964,7 +2966,7 @@ unanswered and runs out of retries.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of data for a Read response
      - The response packet is not sent, or its frame is aborted if it has started. The QP
-       goes to ERR. Later response packets of the QP can still leave until it is in ERR.
+       goes to ERR. The QP's read jobs still send their later response packets.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Write of payload (received Send or Write data, or Read response data)
      - The QP goes to ERR. CQEs already queued stand, even ``SUCCESS`` for the failed

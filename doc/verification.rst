@@ -156,7 +156,8 @@ output.
    * - rcz_resp (dv/unit/resp)
      - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch
        returns at 17 offsets around a Send, WQE read errors, stale events, a command's change
-       into ERR 0 to 23 cycles after a request that draws an error NAK, rates
+       into ERR 0 to 23 cycles after a request that draws an error NAK, an error NAK held behind
+       a Read job across an error event's change into ERR, rates
      - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
        credits, read jobs, completions, dispositions, counters). Each directed error case is
        also held to the specification's AETH syndrome byte, error cause and receive completion
@@ -200,9 +201,10 @@ output.
      - ring model per QP (address, phase bit, CQE fields), drain order, rate
      - three seeds
    * - rcz_rresp (dv/unit/rresp)
-     - random jobs, frozen drain and fence, a change into ERR in mid-job, row reset, read errors
-       from the builder on four QPs while the error port is held, back-to-back one-packet Reads,
-       the builder's hold on job retirement raised at random
+     - random jobs, frozen drain and fence, a command's change into ERR in mid-job, an error
+       event's change into ERR in mid-job and in the cycle a job is judged, which stops no job,
+       row reset, read errors from the builder on four QPs while the error port is held,
+       back-to-back one-packet Reads, the builder's hold on job retirement raised at random
      - expected packets of each job, fence order, done order, QP errors, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)

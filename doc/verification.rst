@@ -137,7 +137,7 @@ output.
        buffer space, a second payload client taking beats beside a running frame, aligned and
        unaligned 4 KiB runs
      - memory contents and error map as functions of the address, per-client order, burst
-       rules, ROB accounting, ready-beat counts, payload rate
+       rules and attributes, ROB accounting, ready-beat counts, payload rate
      - three seeds
    * - rcz_tx_build (dv/unit/tx_build)
      - descriptors of every queue and opcode, queue order, underruns, stale epochs, read errors,
@@ -192,8 +192,8 @@ output.
    * - rcz_dma_wr (dv/unit/dma_wr)
      - payload and CQE writes of random length and alignment, backpressure, error responses,
        reset in mid-traffic
-     - byte-level memory model, burst shapes, status order, error reports, fence counters, beat
-       rate
+     - byte-level memory model, burst shapes and attributes, status order, error reports, fence
+       counters, beat rate
      - three seeds
    * - rcz_cq (dv/unit/cq)
      - both producers with backpressure, failures, stale generations, ring wraps, a frozen

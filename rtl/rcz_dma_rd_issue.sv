@@ -259,6 +259,6 @@ module rcz_dma_rd_issue
   assign m_axi_arsize = 3'(OffsetWidth);
   assign m_axi_arburst = 2'b01;
   assign m_axi_arcache = 4'b0011;
-  assign m_axi_arprot = 3'b000;
+  assign m_axi_arprot = 3'b010;
 
 endmodule

@@ -545,6 +545,8 @@ module tb
     if (m_axi_arlen > 8'd63) fail($sformatf("burst length %0d over 64 beats", m_axi_arlen + 1));
     if (m_axi_arsize != 3'd6) fail($sformatf("burst size %0d", m_axi_arsize));
     if (m_axi_arburst != 2'b01) fail("burst type is not INCR");
+    if (m_axi_arcache != 4'b0011) fail($sformatf("ARCACHE %b, expected 0011", m_axi_arcache));
+    if (m_axi_arprot != 3'b010) fail($sformatf("ARPROT %b, expected 010", m_axi_arprot));
     if (m_axi_araddr[5:0] != 6'd0)
       fail($sformatf("burst address %0h not line aligned", m_axi_araddr));
     if (int'(m_axi_araddr[11:6]) + int'(m_axi_arlen) > 63) begin

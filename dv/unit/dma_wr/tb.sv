@@ -205,6 +205,11 @@ module tb
   bit                                s_aw_fire;
   logic           [            63:0] s_awaddr;
   logic           [             7:0] s_awlen;
+  logic           [             3:0] s_awid;
+  logic           [             2:0] s_awsize;
+  logic           [             1:0] s_awburst;
+  logic           [             3:0] s_awcache;
+  logic           [             2:0] s_awprot;
   bit                                s_w_fire;
   w_t                                s_w;
   bit                                s_b_fire;
@@ -370,6 +375,17 @@ module tb
   // -------------------------------------------------------------------------
   // Memory model
   // -------------------------------------------------------------------------
+
+  // Hold every write address to the host memory port table
+  task automatic check_aw();
+    if (s_awid != 4'd0) fail($sformatf("AWID %0d, expected 0", s_awid));
+    if (s_awaddr[5:0] != 6'd0) fail($sformatf("burst address %h not line aligned", s_awaddr));
+    if (s_awlen > 8'd63) fail($sformatf("burst length %0d over 64 beats", s_awlen + 1));
+    if (s_awsize != 3'd6) fail($sformatf("AWSIZE %0d, expected 6", s_awsize));
+    if (s_awburst != 2'b01) fail($sformatf("AWBURST %b, expected INCR", s_awburst));
+    if (s_awcache != 4'b0011) fail($sformatf("AWCACHE %b, expected 0011", s_awcache));
+    if (s_awprot != 3'b010) fail($sformatf("AWPROT %b, expected 010", s_awprot));
+  endtask
 
   task automatic take_burst();
     aw_t           burst;
@@ -574,6 +590,11 @@ module tb
     s_aw_fire = m_axi_awvalid && m_axi_awready;
     s_awaddr = m_axi_awaddr;
     s_awlen = m_axi_awlen;
+    s_awid = m_axi_awid;
+    s_awsize = m_axi_awsize;
+    s_awburst = m_axi_awburst;
+    s_awcache = m_axi_awcache;
+    s_awprot = m_axi_awprot;
     s_w_fire = m_axi_wvalid && m_axi_wready;
     s_w = '{data: m_axi_wdata, strb: m_axi_wstrb, last: m_axi_wlast};
     s_b_fire = m_axi_bvalid && m_axi_bready;
@@ -673,6 +694,7 @@ module tb
 
     // Address and data channels
     if (s_aw_fire) begin
+      check_aw();
       aw_queue.push_back(aw_t'{addr: s_awaddr, beats: int'(s_awlen) + 1});
     end
     if (s_w_fire) begin

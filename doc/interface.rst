@@ -1107,12 +1107,12 @@ entered it.
      - A host read or write error moved the QP to ERR (see "Host errors").
    * - 2
      - ``QP_REQ_ERR``
-     - The responder found an invalid request, sent an invalid request NAK and moved the QP
-       to ERR.
+     - The responder found an invalid request and moved the QP to ERR. Its invalid request
+       NAK can leave after the event (see "Responder errors").
    * - 3
      - ``QP_ACCESS_ERR``
-     - The responder found a memory-region violation, sent a remote access error NAK and
-       moved the QP to ERR.
+     - The responder found a memory-region violation and moved the QP to ERR. Its remote
+       access error NAK can leave after the event.
    * - 4
      - ``SQ_DRAINED``
      - The QP is in SQD and no send WQE is in flight. Raised once per entry into SQD, no

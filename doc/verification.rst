@@ -235,8 +235,8 @@ make test does not include it yet.
        frames bad through tuser
      - exists
    * - host memory model
-     - AXI4 slave with random read and write latency, ready backpressure, per-ID interleaving
-       and injected error responses
+     - AXI4 slave with random read and write latency, ready backpressure, per-ID interleaving,
+       injected error responses and AWREADY held low on command
      - exists
    * - register driver
      - AXI4-Lite master for commands, doorbells, counter reads and event pops

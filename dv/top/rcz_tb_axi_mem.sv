@@ -94,6 +94,7 @@ module rcz_tb_axi_mem #(
   int unsigned max_reads_outstanding = 32;
   int unsigned max_writes_outstanding = 32;
   int unsigned read_rate_permille = 1000;
+  bit aw_hold;
   bit verbose;
 
   // Statistics
@@ -244,6 +245,11 @@ module rcz_tb_axi_mem #(
     read_rate_credit += read_rate_permille;
     if (read_rate_credit > 1000 + read_rate_permille) read_rate_credit = 1000 + read_rate_permille;
     return read_rate_credit >= 1000;
+  endfunction
+
+  // Hold AWREADY low in either mode until cleared
+  function automatic void set_aw_hold(bit enable);
+    aw_hold = enable;
   endfunction
 
   function automatic void set_verbose(bit enable);
@@ -775,7 +781,7 @@ module rcz_tb_axi_mem #(
       // Drive readies
       if (fixed_mode) begin
         s_axi_arready <= 1'b1;
-        s_axi_awready <= 1'b1;
+        s_axi_awready <= !aw_hold;
         s_axi_wready  <= 1'b1;
       end else begin
         s_axi_arready <= reads_outstanding < max_reads_outstanding && !rng.permille(
@@ -784,7 +790,7 @@ module rcz_tb_axi_mem #(
         s_axi_awready <= write_address_queue.size() + write_response_queue.size() <
             max_writes_outstanding && !rng.permille(
             aw_ready_gap_permille
-        );
+        ) && !aw_hold;
         s_axi_wready <= write_data_queue.size() < MAX_BUFFERED_WRITE_BEATS && !rng.permille(
             w_ready_gap_permille
         );

@@ -66,6 +66,7 @@ package rcz_tb_env_pkg;
     pure virtual function void mem_random(int side, int unsigned ready_gap, int unsigned valid_gap,
                                           int unsigned latency_min, int unsigned latency_max);
     pure virtual function void mem_write_gap(int side, int unsigned permille);
+    pure virtual function void mem_aw_hold(int side, bit enable);
     pure virtual function int mem_arm_error(int side, bit is_write, longint unsigned address,
                                             longint unsigned length, bit [1:0] resp);
     pure virtual function void mem_read_interleave(int side, bit enable);

@@ -869,6 +869,7 @@ module tb_top #(
         tb_note($sformatf("pending completions A:%s", env.model.pending_text(0)));
         tb_note($sformatf("pending completions B:%s", env.model.pending_text(1)));
       end
+      if (test != null) test.report_hang();
       tb_finish(test == null ? "tb_top" : test.name);
     end
   end

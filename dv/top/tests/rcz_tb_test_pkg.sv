@@ -59,6 +59,10 @@ package rcz_tb_test_pkg;
     virtual function void check_final();
     endfunction
 
+    // What a test still waits for when the watchdog fires
+    virtual function void report_hang();
+    endfunction
+
     task start_pollers();
       fork
         env.sw[0].poller();

@@ -76,7 +76,8 @@ writes, the posted work and the frames each engine sends and receives.
      - state after each command, refused doorbells, the events software must see
      - exists, used by every top-level test
    * - requester
-     - send completions (order, status, byte count), flush completions in SSN order
+     - send completions (order, status, byte count, no Send or Write succeeding before a
+       response covering its last PSN has reached the engine), flush completions in SSN order
      - exists, used by every top-level test
    * - responder
      - receive completions, remote access and invalid request outcomes, RNR behaviour

@@ -918,6 +918,17 @@ package rcz_tb_ref_pkg;
                ),
                wqe.text()
                ));
+        else if (wqe.opcode != WQE_OP_READ && !acknowledged(
+                entry, psn_add(wqe.first_psn, int'(wqe.packets) - 1)
+            ))
+          fail($sformatf(
+               "%s: SUCCESS before a response covering PSN 0x%06x reached the engine for %s",
+               where,
+               psn_add(
+                   wqe.first_psn, int'(wqe.packets) - 1
+               ),
+               wqe.text()
+               ));
       end else begin
         mark_wqe_unknown(wqe);
         if (cqe.status == WC_WR_FLUSH_ERR) begin

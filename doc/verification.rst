@@ -384,6 +384,27 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - an 8-entry SQ and RQ wrap six times in batches, and 192 Writes stream into a 64-entry
        SQ, with every CQE's ring index checked
      - passes
+   * - flush_wait_send
+     - five QPs at PMTU 256, X and Y1 to Y4. The link loses X's eight one-packet Writes, the
+       host holds AWREADY low, Y1 to Y4 post 16 one-packet Writes each that are acknowledged at
+       once, X is modified into ERR 1,500 cycles later and AWREADY rises 200 cycles after that.
+       The Modify completes with OK and ``CMD_DONE``, X's Writes flush in order, the other 64
+       succeed, all within 60,000 cycles of the release
+     - fails at seeds 1 and 2 (known issue)
+   * - flush_wait_recv
+     - X posts 8 receive WQEs and Y1 to Y4 16 each, one Write to each Y gives the peer 16
+       credits, the host holds AWREADY low, the peer sends 16 Send Only packets of 16 to 64 bytes to each Y, X is modified into ERR 1,500
+       cycles later and AWREADY rises 200 cycles after that. X's receive WQEs flush in order,
+       every Send completes with ``RECV`` and ``SUCCESS``, all within 60,000 cycles of the
+       release
+     - fails at seeds 1 and 2 (known issue)
+   * - flush_wait_error
+     - as flush_wait_recv, but X has eight lost Writes in flight and 16 receive WQEs, and a
+       Write with a bad rkey reaches X between the Sends to Y1 and Y2 and those to Y3 and Y4
+       while AWREADY is low. X goes to ERR on the remote access error and flushes all 24 WQEs,
+       the peer's Write fails with ``REM_ACCESS_ERR``, and every Send succeeds, all within
+       60,000 cycles of the release
+     - fails at seeds 1 and 2 (known issue)
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

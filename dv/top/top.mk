@@ -57,7 +57,10 @@ TOP_TESTS := \
   review_pool_hold \
   rnr_release_walk \
   lsn_release_walk \
-  sq_wrap
+  sq_wrap \
+  flush_wait_send \
+  flush_wait_recv \
+  flush_wait_error
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -645,6 +645,12 @@ module tb_top #(
       end
     endfunction
 
+    // AWREADY low while enable is set, leaving every other knob as it is
+    virtual function void mem_aw_hold(int side, bit enable);
+      if (side == 0) g_side[0].u_mem.set_aw_hold(enable);
+      else g_side[1].u_mem.set_aw_hold(enable);
+    endfunction
+
     virtual function int mem_arm_error(int side, bit is_write, longint unsigned address,
                                        longint unsigned length, bit [1:0] resp);
       if (side == 0) return g_side[0].u_mem.arm_error(is_write, address, length, resp);
@@ -863,6 +869,7 @@ module tb_top #(
         tb_note($sformatf("pending completions A:%s", env.model.pending_text(0)));
         tb_note($sformatf("pending completions B:%s", env.model.pending_text(1)));
       end
+      if (test != null) test.report_hang();
       tb_finish(test == null ? "tb_top" : test.name);
     end
   end

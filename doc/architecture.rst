@@ -392,7 +392,9 @@ Active list and deficit round robin
 
 The scheduler keeps an active list of QPNs, a FIFO in RAM that holds each QP at most once. A QP
 is active while it has posted or partly sent WQEs and no limit blocks it. Deficit round robin
-pops one QP per visit and grants it up to DRR_QUANTUM bytes (4,096 after reset). A QP that still
+pops one QP per visit and grants it up to DRR_QUANTUM bytes (4,096 after reset). A QP is popped
+only while the visit FIFO has a place for its visit beside the visits still in the op pipeline,
+so a QP that is ready to send is never sent back to the tail for want of room. A QP that still
 has work after its visit returns to the tail of the list. The list and the visit FIFO bypass
 their RAM when empty, which the one-QP 64-byte figure needs.
 

@@ -24,13 +24,13 @@ module rcz_sq_post_proof
     input logic                         cfg_waiting,
     input logic                         load_in_flight,
     input logic                         visit_empty,
-    input logic                         visit_space,
     input logic                         slot_waiters,
     input logic                         load_free,
     input logic                         active_pop,
     input logic                         visit_pop,
     input logic                         rewind_pop,
     input logic                         slot_pop,
+    input logic        [           1:0] visit_flight,
     input logic                         event_ready,
     input logic                         err_ready
 );
@@ -94,6 +94,7 @@ module rcz_sq_post_proof
   logic                                 visit_valid;
   qpn_t                                 visit_qpn;
   logic                                 lists_visit_space;
+  logic                                 lists_visit_room;
   logic                                 rewind_valid;
   qpn_t                                 rewind_qpn;
   logic                                 rewind_space;
@@ -210,7 +211,6 @@ module rcz_sq_post_proof
       .sched_modify_cfg_waiting     (cfg_waiting),
       .sched_modify_load_in_flight  (load_in_flight),
       .sched_modify_visit_empty     (visit_empty),
-      .sched_modify_visit_space     (visit_space),
       .sched_modify_slot_waiters    (slot_waiters),
       .emit_modify_load_free        (load_free),
       .modify_active_push           (active_push),
@@ -261,12 +261,14 @@ module rcz_sq_post_proof
       .sched_lists_visit_pop   (visit_pop),
       .sched_lists_rewind_pop  (rewind_pop),
       .sched_lists_slot_pop    (slot_pop),
+      .sched_lists_visit_flight(visit_flight),
       .lists_sched_active_valid(active_valid),
       .lists_sched_active_qpn  (active_qpn),
       .lists_sched_active_count(active_count),
       .lists_sched_visit_valid (visit_valid),
       .lists_sched_visit_qpn   (visit_qpn),
       .lists_sched_visit_space (lists_visit_space),
+      .lists_sched_visit_room  (lists_visit_room),
       .lists_sched_rewind_valid(rewind_valid),
       .lists_sched_rewind_qpn  (rewind_qpn),
       .lists_sched_rewind_space(rewind_space),

@@ -22,12 +22,14 @@ module rcz_sq_lists
     input  logic                                 sched_lists_visit_pop,
     input  logic                                 sched_lists_rewind_pop,
     input  logic                                 sched_lists_slot_pop,
+    input  logic          [                 1:0] sched_lists_visit_flight,
     output logic                                 lists_sched_active_valid,
     output qpn_t                                 lists_sched_active_qpn,
     output logic          [$clog2(NUM_QP+1)-1:0] lists_sched_active_count,
     output logic                                 lists_sched_visit_valid,
     output qpn_t                                 lists_sched_visit_qpn,
     output logic                                 lists_sched_visit_space,
+    output logic                                 lists_sched_visit_room,
     output logic                                 lists_sched_rewind_valid,
     output qpn_t                                 lists_sched_rewind_qpn,
     output logic                                 lists_sched_rewind_space,
@@ -52,6 +54,7 @@ module rcz_sq_lists
   localparam int RewindDepth = 8;
   localparam int EventDepth = 4;
   localparam int ErrDepth = 4;
+  localparam int VisitCountWidth = $clog2(VisitDepth + 1);
 
   logic [$clog2(RewindDepth+1)-1:0] rewind_count;
   logic [$clog2(EventDepth+1)-1:0] event_count;
@@ -66,8 +69,8 @@ module rcz_sq_lists
   logic event_push_ready;
   logic err_push_ready;
   logic [$clog2(NUM_QP+1)-1:0] slot_count;
-  logic [$clog2(VisitDepth+1)-1:0] visit_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [VisitCountWidth-1:0] visit_count;
 
   // Active list, a FIFO in RAM that bypasses its RAM when empty
   rcz_fifo #(
@@ -164,6 +167,10 @@ module rcz_sq_lists
       .pop_data  (sched_qpc_err),
       .count     (err_count)
   );
+
+  // Room for one more visit op beside the visit ops still on their way to the list
+  assign lists_sched_visit_room = visit_count <
+      VisitCountWidth'(VisitDepth) - VisitCountWidth'(sched_lists_visit_flight);
 
   // Space for the three ops that may push before the next issue
   assign lists_sched_rewind_space = rewind_count <= ($clog2(RewindDepth + 1))'(RewindDepth - 3);

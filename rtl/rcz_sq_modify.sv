@@ -32,7 +32,6 @@ module rcz_sq_modify
     input  logic                          sched_modify_cfg_waiting,
     input  logic                          sched_modify_load_in_flight,
     input  logic                          sched_modify_visit_empty,
-    input  logic                          sched_modify_visit_space,
     input  logic                          sched_modify_slot_waiters,
     input  logic                          emit_modify_load_free,
     output logic                          modify_active_push,
@@ -533,13 +532,12 @@ module rcz_sq_modify
               row.sched = 1'b0;
               row.park  = PARK_WINDOW;
             end else if (send_ready) begin
+              // Load at once, or queue in the place kept for the op when it issued
               if (emit_modify_load_free && !sched_modify_load_in_flight &&
                   sched_modify_visit_empty) begin
                 modify_emit_load_valid = 1'b1;
-              end else if (sched_modify_visit_space) begin
-                modify_visit_push = 1'b1;
               end else begin
-                modify_active_push = 1'b1;
+                modify_visit_push = 1'b1;
               end
               // Keep fetching ahead through the slot-wait list while the QP sends; room for more
               // opens as the segmenter starts WQEs

@@ -118,7 +118,7 @@ module rcz_sq_sched
   logic active_pop_valid;
   qpn_t active_pop_qpn;
   logic visit_push;
-  logic visit_push_ready;
+  logic visit_room;
   logic visit_pop_valid;
   qpn_t visit_pop_qpn;
   logic rewind_push;
@@ -131,7 +131,8 @@ module rcz_sq_sched
   logic err_push;
   qp_err_t err_data;
 
-  // Read by the bound checker only: the slice echo of each op, the emit strobe and idle flags
+  // Read by the bound checker only: the slice echo of each op, the emit strobe, idle flags and
+  // the visit list's push ready
   /* verilator lint_off UNUSEDSIGNAL */
   qpn_t mod_qpn;
   logic [3:0] mod_tag;
@@ -140,6 +141,7 @@ module rcz_sq_sched
   logic fetch_idle;
   logic walk_idle;
   logic flush_idle;
+  logic visit_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Reservations and admission
@@ -153,6 +155,7 @@ module rcz_sq_sched
   logic cfg_in_flight;
   logic cfg_busy;
   logic visit_in_flight;
+  logic [1:0] visit_flight;
   logic load_in_flight;
   logic rewind_loadable;
   logic visit_loadable;
@@ -256,6 +259,8 @@ module rcz_sq_sched
       (stage_s2_q.valid && stage_s2_q.op.kind == OPK_VISIT);
   assign load_in_flight = (stage_s1_q.valid && stage_s1_q.op.kind == OPK_LOAD) ||
       (stage_s2_q.valid && stage_s2_q.op.kind == OPK_LOAD);
+  assign visit_flight = 2'(stage_s1_q.valid && stage_s1_q.op.kind == OPK_VISIT) +
+      2'(stage_s2_q.valid && stage_s2_q.op.kind == OPK_VISIT);
 
   // A command waits until no visit of its QP is queued for or inside the segmenter
   always_comb begin
@@ -295,8 +300,10 @@ module rcz_sq_sched
       entry_free && fetch_space && (slot_wake_gap_q == '0);
 
   // Pick one op per cycle; a visit waiting behind an event takes the next turn, so a stream of
-  // progress events cannot hold back the visit it just made possible
-  assign visit_ready = active_pop_valid && fetch_space && !load_ready;
+  // progress events cannot hold back the visit it just made possible. A visit op issues only
+  // while the visit list has a place for it beside the visit ops already on their way, because
+  // a QP that is ready to send must never go back to the tail of the round for want of room.
+  assign visit_ready = active_pop_valid && fetch_space && visit_room && !load_ready;
 
   // Only a write-back that reports a bad WQE needs room for a QP error, so a command that waits
   // for the segmenter never waits for the command engine to take errors
@@ -500,7 +507,6 @@ module rcz_sq_sched
       .sched_modify_cfg_waiting     (qpc_sched_cfg_valid && qpc_sched_cfg.qpn == stage_s2_q.op.qpn),
       .sched_modify_load_in_flight  (stage_s1_q.valid && stage_s1_q.op.kind == OPK_LOAD),
       .sched_modify_visit_empty     (!visit_pop_valid),
-      .sched_modify_visit_space     (visit_push_ready),
       .sched_modify_slot_waiters    (slot_wait_pop_valid),
       .emit_modify_load_free        (load_free),
       .modify_active_push           (active_push),
@@ -554,12 +560,14 @@ module rcz_sq_sched
       .sched_lists_visit_pop   (issue && source == SRC_LOAD && !load_rewind),
       .sched_lists_rewind_pop  (issue && source == SRC_LOAD && load_rewind),
       .sched_lists_slot_pop    (issue && source == SRC_SLOT_WAKE),
+      .sched_lists_visit_flight(visit_flight),
       .lists_sched_active_valid(active_pop_valid),
       .lists_sched_active_qpn  (active_pop_qpn),
       .lists_sched_active_count(active_count),
       .lists_sched_visit_valid (visit_pop_valid),
       .lists_sched_visit_qpn   (visit_pop_qpn),
       .lists_sched_visit_space (visit_push_ready),
+      .lists_sched_visit_room  (visit_room),
       .lists_sched_rewind_valid(rewind_pop_valid),
       .lists_sched_rewind_qpn  (rewind_pop_qpn),
       .lists_sched_rewind_space(rewind_space),

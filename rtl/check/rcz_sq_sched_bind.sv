@@ -73,6 +73,8 @@ bind rcz_sq_sched rcz_sq_sched_chk #(
     .fetch_request_ready         (u_fetch.request_push_ready),
     .walk_push_valid             (walk_push_valid),
     .walk_job_ready              (u_walk.job_push_ready),
+    .visit_push                  (visit_push),
+    .visit_push_ready            (visit_push_ready),
     .take_qpn                    (stage_s2_q.op.qpn),
     .plan_head                   (u_modify.mod_row.head_wqe),
     .plan_fetch_after            (u_modify.chain.fetch_idx),

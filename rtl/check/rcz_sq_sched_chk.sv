@@ -79,6 +79,8 @@ module rcz_sq_sched_chk
     input logic                          fetch_request_ready,
     input logic                          walk_push_valid,
     input logic                          walk_job_ready,
+    input logic                          visit_push,
+    input logic                          visit_push_ready,
     input qpn_t                          take_qpn,
     input wqe_idx_t                      plan_head,
     input wqe_idx_t                      plan_fetch_after,
@@ -264,13 +266,16 @@ module rcz_sq_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     free_push_valid && init_done |-> !in_free_q[free_push_slot]);
 
-  // Fetches and walks issue only into queue room reserved before their op issued, since the
-  // queues drop a push they have no room for
+  // Fetches, walks and visits issue only into queue room reserved before their op issued, since
+  // the queues drop a push they have no room for
   fetch_request_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_issue_valid |-> fetch_request_ready);
 
   walk_job_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) walk_push_valid |-> walk_job_ready);
+
+  visit_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) visit_push |-> visit_push_ready);
 
   ring_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) ring_count <= (RING_PTR_W + 1)'(RING_SLOTS));

@@ -176,9 +176,11 @@ output.
        RTS after them, a doorbell in mid-visit, stale rewinds, starts and rebinds of an old bind
        epoch, a releasing rewind that progress overtook, also after a late ACK completed its
        WQE, a timeout rewind overtaken by an RNR entry, row reset, reset in mid-traffic, the lag
-       of a WQE started event behind the WQE's first packet, latency and rate phases
+       of a WQE started event behind the WQE's first packet, 60 QPs sending one packet per visit
+       behind a full visit FIFO, latency and rate phases
      - independent segmentation of each WQE, a tracker and peer model in the testbench, no read
-       of the SQ entry of a completed WQE, rate and latency targets
+       of the SQ entry of a completed WQE, no QP with fetched work passed over in a round, rate
+       and latency targets
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_qpc, rcz_csr (dv/unit/qpc)
      - every register, doorbells, every command and transition, SQD drain, flush wait on the

@@ -209,6 +209,7 @@ module tb
   bit model_on;
   int sink_ready_percent;
   bit sink_paced;
+  int sink_pace_cycles;
   int pay_ready_percent;
   int start_ready_percent;
   int wqe_req_ready_percent;
@@ -1480,7 +1481,7 @@ module tb
       end else if (sink_paced) begin
         if ((sched_build_new_valid && build_sched_new_ready) ||
             (sched_build_retx_valid && build_sched_retx_ready)) begin
-          sink_gap = 3;
+          sink_gap = sink_pace_cycles - 1;
         end else if (sink_gap != 0) begin
           sink_gap--;
         end
@@ -1647,6 +1648,7 @@ module tb
   task automatic default_knobs();
     sink_ready_percent = 70;
     sink_paced = 1'b0;
+    sink_pace_cycles = 4;
     pay_ready_percent = 80;
     start_ready_percent = 80;
     wqe_req_ready_percent = 80;
@@ -3113,6 +3115,90 @@ module tb
     finish_phase(name);
   endtask
 
+  // Count the packets of other QPs between two packets of each QP whose WQEs came in one read.
+  // With one packet per visit, a QP that sees another QP send twice has lost its turn.
+  task automatic check_turns(input int qpns[$], input longint reads_before[int]);
+    int last_index[int];
+    bit reported  [int];
+    int pairs;
+    int worst;
+    int worst_qpn;
+    pairs = 0;
+    worst = 0;
+    worst_qpn = -1;
+    foreach (order_qpn[index]) begin
+      int qpn;
+      qpn = order_qpn[index];
+      if (!(qpn inside {qpns})) continue;
+      if (!order_current[index]) fail($sformatf("QP %0d request %0d is stale", qpn, index));
+      if (last_index.exists(qpn) && qp_wqe_reads[qpn] - reads_before[qpn] == 1) begin
+        int others  [int];
+        int between;
+        between = index - last_index[qpn] - 1;
+        for (int other = last_index[qpn] + 1; other < index; other++) others[order_qpn[other]]++;
+        pairs++;
+        if (between > worst) begin
+          worst = between;
+          worst_qpn = qpn;
+        end
+        foreach (others[other]) begin
+          if (others[other] > 1 && !reported.exists(qpn)) begin
+            reported[qpn] = 1'b1;
+            fail($sformatf(
+                 "QP %0d waited with fetched work between requests %0d and %0d while QP %0d sent %0d packets and %0d packets of others left",
+                 qpn,
+                 last_index[qpn],
+                 index,
+                 other,
+                 others[other],
+                 between
+                 ));
+          end
+        end
+      end
+      last_index[qpn] = index;
+    end
+    $display(
+        "[%0d] %s: %0d pairs of packets checked, at most %0d packets of others between two of QP %0d",
+        cycle, phase_name, pairs, worst, worst_qpn);
+    if (pairs == 0) fail("no QP had its WQEs fetched in one read");
+  endtask
+
+  // Sixty QPs post four Writes of one PMTU each, which are fetched in one read, at a quantum of
+  // one PMTU and at the builder's pace. The segmenter sends one packet per visit and the visit
+  // list stays full, yet every QP with fetched work must get its turn in each round.
+  task automatic phase_visit_turns(input string name);
+    int qpns[$];
+    longint reads_before[int];
+    phase_name = name;
+    default_knobs();
+    sink_paced = 1'b1;
+    // A 4,170-byte frame takes 66 beats
+    sink_pace_cycles = 66;
+    sink_ready_percent = 100;
+    pay_ready_percent = 100;
+    start_ready_percent = 100;
+    wqe_req_ready_percent = 100;
+    wqe_beat_gap_percent = 0;
+    wqe_latency_min = 400;
+    wqe_latency_max = 400;
+    global_cfg.drr_quantum = 16'd4096;
+    reset_all();
+    pick_qpns(60, qpns);
+    foreach (qpns[index]) begin
+      open_qp(qpns[index], 5, 16, 6);
+      reads_before[qpns[index]] = qp_wqe_reads[qpns[index]];
+    end
+    order_on = 1'b1;
+    foreach (qpns[index]) begin
+      for (int k = 0; k < 4; k++) post_wqe(qpns[index], int'(WQE_OP_WRITE), 4096, 1'b0, 1'b0);
+      ring_doorbell(qpns[index], posted[qpns[index]]);
+    end
+    drain(200000);
+    check_turns(qpns, reads_before);
+    finish_phase(name);
+  endtask
+
   // Send count inline 64-byte Sends on one QP and wait for their completions
   task automatic run_sends(input int qpn, input int count, output longint cycles);
     longint start;
@@ -3456,6 +3542,7 @@ module tb
       phase_quantum("drr_quantum");
       phase_abort_other("drr_abort_other");
     end
+    if (only == "all" || only == "visit_turns") phase_visit_turns("visit_turns");
     // Run only by name, from the dv/unit/sq_review_* folders
     if (only == "hold_pool") phase_hold_pool("hold_pool");
     if (only == "hold_abort") phase_hold_abort("hold_abort");

@@ -460,7 +460,7 @@ Each performance test measures at the stream ports and fails below its target.
    * - none, reported only
      - perf_nak_loaded
      - as perf_nak_retransmit, with 63 other QPs sending 4 KiB Writes
-     - measured 663 and 730 cycles (seeds 1 and 2)
+     - measured 727 and 735 cycles (seeds 1 and 2)
 
 The unit testbenches of the read DMA, the builder, the receive unit, the responder, the tracker
 and the scheduler measure their own parts of these figures, and the README gives the results.

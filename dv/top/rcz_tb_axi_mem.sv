@@ -133,6 +133,7 @@ module rcz_tb_axi_mem #(
 
   error_arm_t error_arms[$];
   read_hold_t read_holds[$];
+  int unsigned read_watches[bit [57:0]][$];
   int unsigned read_rate_credit;
   fence_t fences[$];
 
@@ -236,6 +237,19 @@ module rcz_tb_axi_mem #(
                   ));
       end
     end
+  endfunction
+
+  // Record the cycle of every later read beat of the line that holds an address
+  function automatic void watch_read(longint unsigned address);
+    int unsigned none[$];
+    read_watches[58'(address>>6)] = none;
+  endfunction
+
+  // Cycle of the nth read beat of a watched line since its watch began, 0 if none yet
+  function automatic int unsigned watched_read_cycle(longint unsigned address, int unsigned nth);
+    bit [57:0] line = 58'(address >> 6);
+    if (nth == 0 || !read_watches.exists(line) || read_watches[line].size() < nth) return 0;
+    return read_watches[line][nth-1];
   endfunction
 
   // Credit of the read rate limit; a beat spends 1,000
@@ -474,7 +488,12 @@ module rcz_tb_axi_mem #(
 
   function automatic void retire_read_beat();
     rcz_tb_axi_burst burst = read_presented;
+    bit [57:0] line;
     read_beats++;
+    if (read_watches.num() > 0) begin
+      line = 58'(axi_beat_address(burst.address, burst.size, burst.beat) >> 6);
+      if (read_watches.exists(line)) read_watches[line].push_back(cycle);
+    end
     burst.beat++;
     if (burst.beat > burst.len) begin
       if (read_queue[burst.id].size() == 0 || read_queue[burst.id][0] != burst)

@@ -76,6 +76,9 @@ package rcz_tb_env_pkg;
     pure virtual function int mem_arm_read_hold(int side, longint unsigned address,
                                                 int unsigned nth, int unsigned cycles);
     pure virtual function int unsigned mem_read_hold_fired(int side, int handle);
+    pure virtual function void mem_watch_read(int side, longint unsigned address);
+    pure virtual function int unsigned mem_read_cycle(int side, longint unsigned address,
+                                                      int unsigned nth);
 
     // Register port
     pure virtual function void axil_delay(int side, int unsigned cycles);

@@ -683,6 +683,18 @@ module tb_top #(
       return g_side[1].u_mem.read_hold_fired(handle);
     endfunction
 
+    // Read beats of one line, recorded from the watch on; nth counts from 1
+    virtual function void mem_watch_read(int side, longint unsigned address);
+      if (side == 0) g_side[0].u_mem.watch_read(address);
+      else g_side[1].u_mem.watch_read(address);
+    endfunction
+
+    virtual function int unsigned mem_read_cycle(int side, longint unsigned address,
+                                                 int unsigned nth);
+      if (side == 0) return g_side[0].u_mem.watched_read_cycle(address, nth);
+      return g_side[1].u_mem.watched_read_cycle(address, nth);
+    endfunction
+
     virtual function void axil_delay(int side, int unsigned cycles);
       if (side == 0) g_side[0].u_axil.set_max_delay(cycles);
       else g_side[1].u_axil.set_max_delay(cycles);

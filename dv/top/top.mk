@@ -57,7 +57,9 @@ TOP_TESTS := \
   review_pool_hold \
   rnr_release_walk \
   lsn_release_walk \
-  sq_wrap
+  sq_wrap \
+  drr_round_fairness \
+  drr_rewind_fairness
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \
@@ -69,6 +71,7 @@ TOP_PERF_TESTS := \
 $(foreach test,$(TOP_TESTS),$(eval top_seeds.$(test) := $(TOP_SEEDS)))
 top_seeds.random_traffic := 1 2 3 4 5 6
 top_seeds.random_faults := 1 2 3 4
+top_seeds.drr_rewind_fairness := 1 2 3 4
 $(foreach test,$(TOP_PERF_TESTS),$(eval top_seeds.$(test) := 1))
 top_seeds.perf_nak_loaded := 1 2
 

@@ -13,6 +13,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_fix_pkg::*;
   import rcz_tb_tests_cover_pkg::*;
   import rcz_tb_tests_review_pkg::*;
+  import rcz_tb_tests_sched_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -211,6 +212,14 @@ package rcz_tb_tests_pkg;
       end
       "sq_wrap": begin
         test_sq_wrap test = new();
+        return test;
+      end
+      "drr_round_fairness": begin
+        test_drr_round_fairness test = new();
+        return test;
+      end
+      "drr_rewind_fairness": begin
+        test_drr_rewind_fairness test = new();
         return test;
       end
       default: return null;

@@ -383,6 +383,16 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - an 8-entry SQ and RQ wrap six times in batches, and 192 Writes stream into a 64-entry
        SQ, with every CQE's ring index checked
      - passes
+   * - drr_round_fairness
+     - 60 QPs at PMTU 4,096 with a quantum of one packet post four 4 KiB Writes each and ring
+       in turn. Between two Writes of a QP whose next WQE has been read, the other QPs send at
+       most one round and 10 frames at the edges (69), and no other QP more than 2
+     - fails at seeds 1 to 8 and at NUM_QP 64 and 4,096, with gaps of up to 179 frames
+   * - drr_rewind_fairness
+     - 64 QPs (62 at NUM_QP 64) send 4 KiB Writes with retry_cnt 1, and eight lose their last
+       Write to the link. Once the WQE that the ACK timeout reads again has landed, its QP
+       re-sends within the same bound, no loss takes a second timeout, and every WQE succeeds
+     - fails at seeds 1, 3 and 4 and at NUM_QP 64 and 4,096, passes at seed 2
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

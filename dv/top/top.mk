@@ -60,7 +60,9 @@ TOP_TESTS := \
   sq_wrap \
   flush_wait_send \
   flush_wait_recv \
-  flush_wait_error
+  flush_wait_error \
+  drr_round_fairness \
+  drr_rewind_fairness
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \
@@ -72,6 +74,7 @@ TOP_PERF_TESTS := \
 $(foreach test,$(TOP_TESTS),$(eval top_seeds.$(test) := $(TOP_SEEDS)))
 top_seeds.random_traffic := 1 2 3 4 5 6
 top_seeds.random_faults := 1 2 3 4
+top_seeds.drr_rewind_fairness := 1 2 3 4
 $(foreach test,$(TOP_PERF_TESTS),$(eval top_seeds.$(test) := 1))
 top_seeds.perf_nak_loaded := 1 2
 

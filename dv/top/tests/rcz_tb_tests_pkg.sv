@@ -14,6 +14,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_cover_pkg::*;
   import rcz_tb_tests_review_pkg::*;
   import rcz_tb_tests_flush_pkg::*;
+  import rcz_tb_tests_sched_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -224,6 +225,14 @@ package rcz_tb_tests_pkg;
       end
       "flush_wait_error": begin
         test_flush_wait_error test = new();
+        return test;
+      end
+      "drr_round_fairness": begin
+        test_drr_round_fairness test = new();
+        return test;
+      end
+      "drr_rewind_fairness": begin
+        test_drr_rewind_fairness test = new();
         return test;
       end
       default: return null;

@@ -236,7 +236,8 @@ make test does not include it yet.
      - exists
    * - host memory model
      - AXI4 slave with random read and write latency, ready backpressure, per-ID interleaving
-       and injected error responses
+       and injected error responses. It holds every AR and AW burst to the 64-byte alignment,
+       size, burst type, cache and protection values of the host memory port table
      - exists
    * - register driver
      - AXI4-Lite master for commands, doorbells, counter reads and event pops

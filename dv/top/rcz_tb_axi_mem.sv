@@ -1,7 +1,9 @@
 // Host memory model behind one AXI4 master port
 
 module rcz_tb_axi_mem #(
-    parameter string NAME = "mem"
+    parameter string NAME = "mem",
+    // Hold every burst to the attribute values of the engine's host memory port
+    parameter bit CHECK_ATTRIBUTES = 1'b0
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -48,6 +50,11 @@ module rcz_tb_axi_mem #(
   localparam int NUM_IDS = 16;
   localparam int MAX_LEN = 63;
   localparam int MAX_BUFFERED_WRITE_BEATS = 256;
+
+  // Attribute values the host memory port table fixes for both channels
+  localparam bit [2:0] FIXED_SIZE = 3'd6;
+  localparam bit [3:0] FIXED_CACHE = 4'b0011;
+  localparam bit [2:0] FIXED_PROT = 3'b010;
 
   typedef struct {
     bit is_write;
@@ -110,6 +117,7 @@ module rcz_tb_axi_mem #(
   int unsigned b_stall_cycles;
   int unsigned errors_returned;
   int unsigned unwritten_line_reads;
+  int unsigned attribute_faults[string];
 
   rcz_tb_host_memory store;
   rcz_tb_checker checks;
@@ -385,6 +393,52 @@ module rcz_tb_axi_mem #(
       tb_note($sformatf("%s: %s id %0d addr 0x%0h len %0d", NAME, channel, id, address, len));
   endfunction
 
+  // Report the first burst with each wrong attribute and count the rest, so that a fault on
+  // every burst does not use up the error limit of a test
+  function automatic void attribute_fault(string kind, string message);
+    if (!attribute_faults.exists(kind)) attribute_faults[kind] = 0;
+    attribute_faults[kind]++;
+    if (attribute_faults[kind] == 1)
+      checks.report(kind, {message, " (later bursts with this fault are only counted)"});
+  endfunction
+
+  // Compare the attributes of a burst with the values of the host memory port table
+  function automatic void check_attributes(string channel, bit [63:0] address, bit [2:0] size,
+                                           bit [3:0] cache, bit [2:0] prot);
+    string prefix = channel == "AR" ? "ar" : "aw";
+    if (!CHECK_ATTRIBUTES) return;
+    if (address[5:0] != 6'd0)
+      attribute_fault({prefix, "addr"}, $sformatf(
+                      "%s burst at 0x%0h is not on a 64-byte boundary", channel, address));
+    if (size != FIXED_SIZE)
+      attribute_fault({prefix, "size"}, $sformatf(
+                      "%s burst at 0x%0h has %sSIZE %0d, expected %0d",
+                      channel,
+                      address,
+                      channel,
+                      size,
+                      FIXED_SIZE
+                      ));
+    if (cache != FIXED_CACHE)
+      attribute_fault({prefix, "cache"}, $sformatf(
+                      "%s burst at 0x%0h has %sCACHE 0b%04b, expected 0b%04b",
+                      channel,
+                      address,
+                      channel,
+                      cache,
+                      FIXED_CACHE
+                      ));
+    if (prot != FIXED_PROT)
+      attribute_fault({prefix, "prot"}, $sformatf(
+                      "%s burst at 0x%0h has %sPROT 0b%03b, expected 0b%03b",
+                      channel,
+                      address,
+                      channel,
+                      prot,
+                      FIXED_PROT
+                      ));
+  endfunction
+
   function automatic bit [1:0] take_error(bit is_write, rcz_tb_axi_burst burst);
     longint unsigned first = burst.address;
     longint unsigned last = axi_last_byte(burst.address, burst.size, burst.len);
@@ -451,6 +505,7 @@ module rcz_tb_axi_mem #(
     rcz_tb_axi_burst burst = new();
     bit [57:0] line;
     check_address("AR", s_axi_araddr, s_axi_arid, s_axi_arlen, s_axi_arsize, s_axi_arburst);
+    check_attributes("AR", s_axi_araddr, s_axi_arsize, s_axi_arcache, s_axi_arprot);
     burst.sequence_number = read_sequence++;
     burst.id = s_axi_arid;
     burst.address = s_axi_araddr;
@@ -492,6 +547,7 @@ module rcz_tb_axi_mem #(
   function automatic void accept_write_address();
     rcz_tb_axi_burst burst = new();
     check_address("AW", s_axi_awaddr, s_axi_awid, s_axi_awlen, s_axi_awsize, s_axi_awburst);
+    check_attributes("AW", s_axi_awaddr, s_axi_awsize, s_axi_awcache, s_axi_awprot);
     if (s_axi_awid != 4'd0)
       checks.report("awid", $sformatf("AWID %0d at 0x%0h", s_axi_awid, s_axi_awaddr));
     burst.sequence_number = write_sequence++;
@@ -790,6 +846,14 @@ module rcz_tb_axi_mem #(
         );
       end
     end
+  end
+
+  // Count the bursts whose faults were not reported one by one
+  final begin
+    foreach (attribute_faults[kind])
+    if (attribute_faults[kind] > 1)
+      tb_note($sformatf("%s: %0d bursts with a %s fault in all", NAME, attribute_faults[kind], kind
+              ));
   end
 
   /* verilator lint_on BLKSEQ */

@@ -230,7 +230,8 @@ module tb_top #(
     );
 
     rcz_tb_axi_mem #(
-        .NAME({"mem_", SIDE_NAME})
+        .NAME({"mem_", SIDE_NAME}),
+        .CHECK_ATTRIBUTES(1'b1)
     ) u_mem (
         .clk          (clk),
         .rst_n        (model_rst_n[side_index]),

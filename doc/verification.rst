@@ -76,14 +76,16 @@ writes, the posted work and the frames each engine sends and receives.
      - state after each command, refused doorbells, the events software must see
      - exists, used by every top-level test
    * - requester
-     - send completions (order, status, byte count), flush completions in SSN order
+     - send completions (order, status, byte count), flush completions in SSN order, SUCCESS
+       for a Read whose last response arrived before an error NAK
      - exists, used by every top-level test
    * - responder
      - receive completions, remote access and invalid request outcomes, RNR behaviour
      - exists, used by every top-level test
    * - wire
      - headers and payload of every request, Read response and acknowledgement sent, aborted
-       frames, rewinds seen on the wire
+       frames, rewinds seen on the wire, no error NAK before the last response of a read job
+       that has started
      - exists, used by every top-level test
    * - receive classification
      - the fate of every received frame, exception frames with their reason codes

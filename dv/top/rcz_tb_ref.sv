@@ -78,6 +78,8 @@ package rcz_tb_ref_pkg;
     int unsigned requests_seen;
     int unsigned responses_seen;
     int unsigned rx_response_next;
+    bit response_job_open;
+    bit must_succeed;
 
     function bit [7:0] completion_opcode();
       case (opcode)
@@ -920,6 +922,15 @@ package rcz_tb_ref_pkg;
                ));
       end else begin
         mark_wqe_unknown(wqe);
+        if (wqe.must_succeed)
+          fail($sformatf(
+               "%s: %s for %s, whose last Read response arrived before the error NAK",
+               where,
+               status_name(
+                   cqe.status
+               ),
+               wqe.text()
+               ));
         if (cqe.status == WC_WR_FLUSH_ERR) begin
           if (!entry.flushing && !entry.flush_allowed && !error_ahead(entry, entry.send_cqes - 1))
             fail($sformatf("%s: unexpected WR_FLUSH_ERR for %s", where, wqe.text()));
@@ -1294,6 +1305,7 @@ package rcz_tb_ref_pkg;
       offset = psn_distance(wqe.first_psn, info.psn);
       requester.wire_read_responses++;
       wqe.responses_seen++;
+      note_read_job(wqe, info);
 
       // A replay from a rewound request starts with First or Only at its own offset
       if (wqe.packets == 1) opcode_ok = info.opcode == OPC_READ_RESPONSE_ONLY;
@@ -1319,6 +1331,29 @@ package rcz_tb_ref_pkg;
              info.payload_length,
              payload_length
              ));
+    endfunction
+
+    // A read job sends First or Only first and is outstanding until its last response frame
+    function void note_read_job(rcz_ref_wqe wqe, frame_info_t info);
+      if (info.opcode inside {OPC_READ_RESPONSE_FIRST, OPC_READ_RESPONSE_ONLY})
+        wqe.response_job_open = 1'b1;
+      if (info.psn == psn_add(wqe.first_psn, int'(wqe.packets) - 1)) wqe.response_job_open = 1'b0;
+    endfunction
+
+    // An aborted Read response still ends its packet of the job
+    function void track_aborted_response(rcz_ref_engine engine, rcz_tb_frame frame);
+      frame_info_t info = frame.info;
+      rcz_ref_qp   entry;
+      rcz_ref_wqe  wqe;
+      if (!check_wire || !info.is_roce || info.opcode < OPC_READ_RESPONSE_FIRST ||
+          info.opcode > OPC_READ_RESPONSE_ONLY || !engine.by_dest.exists(
+              int'(info.dqpn)
+          ))
+        return;
+      entry = engine.by_dest[int'(info.dqpn)];
+      if (entry.peer == null) return;
+      wqe = entry.peer.wqe_of_psn(info.psn);
+      if (wqe != null && wqe.opcode == WQE_OP_READ) note_read_job(wqe, info);
     endfunction
 
     function void check_acknowledge(rcz_ref_engine engine, rcz_ref_qp entry, rcz_tb_frame frame,
@@ -1349,6 +1384,21 @@ package rcz_tb_ref_pkg;
       bit [7:0] expected;
       engine.error_naks.push_back($sformatf(
                                   "%0d %0d %0d", info.dqpn, info.psn, info.aeth_syndrome[4:0]));
+
+      // The NAK waits for the last response of every read job before its PSN that has started
+      if (entry.peer != null) begin
+        foreach (entry.peer.wqes[i]) begin
+          if (entry.peer.wqes[i].response_job_open && psn_before(
+                  entry.peer.wqes[i].first_psn, info.psn
+              ))
+            fail($sformatf(
+                 "%s: error NAK with PSN 0x%06x before the last response of %s",
+                 where,
+                 info.psn,
+                 entry.peer.wqes[i].text()
+                 ));
+        end
+      end
       if (wqe == null) begin
         fail($sformatf("%s: error NAK for PSN 0x%06x, which holds no WQE", where, info.psn));
         return;
@@ -1397,6 +1447,28 @@ package rcz_tb_ref_pkg;
       if (!entry.acked_valid || psn_before(entry.acked_psn, covered)) begin
         entry.acked_psn   = covered;
         entry.acked_valid = 1'b1;
+      end
+    endfunction
+
+    // A Read whose last response arrived in order before an error NAK was processed before the
+    // QP entered ERR, so it must complete with SUCCESS (interface, "QP states"). The rule is kept
+    // to QPs whose requests were never rewound, where arrival order is the processing order.
+    function void note_error_nak(rcz_ref_qp entry, frame_info_t info);
+      rcz_ref_wqe wqe;
+      if (entry == null || !check_wire || info.opcode != OPC_ACKNOWLEDGE || !info.has_aeth) return;
+      if (info.aeth_syndrome[6:5] inside {AETH_TYPE_ACK, AETH_TYPE_RNR}) return;
+      if (info.aeth_syndrome[6:5] == AETH_TYPE_NAK && info.aeth_syndrome[4:0] == NAK_PSN_SEQUENCE)
+        return;
+      if (!(entry.state inside {QPS_RTS, QPS_SQD}) || entry.flush_allowed ||
+          entry.allowed_errors.size() > 0 || entry.wire_rewinds > 0)
+        return;
+      foreach (entry.wqes[i]) begin
+        wqe = entry.wqes[i];
+        if (wqe.opcode == WQE_OP_READ && !wqe.completed && wqe.packets > 0 &&
+            wqe.rx_response_next >= wqe.packets && psn_before(
+                wqe.first_psn, info.psn
+            ))
+          wqe.must_succeed = 1'b1;
       end
     endfunction
 
@@ -1631,6 +1703,7 @@ package rcz_tb_ref_pkg;
       if (frame.user[0]) begin
         engine.wire_aborts++;
         track_aborted(engine, frame);
+        track_aborted_response(engine, frame);
         return;
       end
       if (!check_wire) return;
@@ -1745,6 +1818,7 @@ package rcz_tb_ref_pkg;
       if (outcome == RX_TO_QP && frame.info.opcode >= OPC_READ_RESPONSE_FIRST &&
           frame.info.opcode <= OPC_ACKNOWLEDGE) begin
         note_rewind_causes(engine.qps[int'(frame.info.dqpn)], frame.info, frame.last_cycle);
+        note_error_nak(engine.qps[int'(frame.info.dqpn)], frame.info);
         note_acknowledge(engine.qps[int'(frame.info.dqpn)], frame.info);
         note_progress(engine.qps[int'(frame.info.dqpn)], frame.last_cycle);
       end

@@ -386,6 +386,17 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - an 8-entry SQ and RQ wrap six times in batches, and 192 Writes stream into a 64-entry
        SQ, with every CQE's ring index checked
      - passes
+   * - read_then_responder_error
+     - a 2,000-byte Read at PMTU 256 with a request right behind it that draws an invalid
+       request NAK: a second Read while the responder's max_dest_rd_atomic is 1, a Send longer
+       than its receive WQE, and a Write Middle without a First. All 8 Read responses leave
+       before the NAK, the Read completes with SUCCESS and its data, the failing WQE with
+       REM_INV_REQ_ERR, and both QPs end in ERR with their events
+     - exists. Fails on the current engine, which sends 6 of the 8 responses
+   * - read_then_access_error
+     - as read_then_responder_error, with a Write with a bad rkey and a Read past the end of
+       its region behind the Read, each drawing a remote access error NAK
+     - exists. Fails on the current engine, which sends 6 of the 8 responses
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -14,6 +14,7 @@ tests/rcz_tb_tests_recovery_pkg.sv
 tests/rcz_tb_tests_fix_pkg.sv
 tests/rcz_tb_tests_cover_pkg.sv
 tests/rcz_tb_tests_review_pkg.sv
+tests/rcz_tb_tests_checks_pkg.sv
 tests/rcz_tb_tests_pkg.sv
 rcz_tb_frame_monitor.sv
 rcz_tb_rx_mux.sv

@@ -57,7 +57,9 @@ TOP_TESTS := \
   review_pool_hold \
   rnr_release_walk \
   lsn_release_walk \
-  sq_wrap
+  sq_wrap \
+  read_then_responder_error \
+  read_then_access_error
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

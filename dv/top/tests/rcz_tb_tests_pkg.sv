@@ -13,6 +13,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_fix_pkg::*;
   import rcz_tb_tests_cover_pkg::*;
   import rcz_tb_tests_review_pkg::*;
+  import rcz_tb_tests_checks_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -211,6 +212,14 @@ package rcz_tb_tests_pkg;
       end
       "sq_wrap": begin
         test_sq_wrap test = new();
+        return test;
+      end
+      "read_then_responder_error": begin
+        test_read_then_responder_error test = new();
+        return test;
+      end
+      "read_then_access_error": begin
+        test_read_then_access_error test = new();
         return test;
       end
       default: return null;

@@ -77,14 +77,16 @@ writes, the posted work and the frames each engine sends and receives.
      - exists, used by every top-level test
    * - requester
      - send completions (order, status, byte count, no Send or Write succeeding before a
-       response covering its last PSN has reached the engine), flush completions in SSN order
+       response covering its last PSN has reached the engine), flush completions in SSN order,
+       SUCCESS for a Read whose last response arrived before an error NAK
      - exists, used by every top-level test
    * - responder
      - receive completions, remote access and invalid request outcomes, RNR behaviour
      - exists, used by every top-level test
    * - wire
      - headers and payload of every request, Read response and acknowledgement sent, aborted
-       frames, rewinds seen on the wire
+       frames, rewinds seen on the wire, no error NAK before the last response of a read job
+       that has started
      - exists, used by every top-level test
    * - receive classification
      - the fate of every received frame, exception frames with their reason codes
@@ -241,7 +243,9 @@ make test does not include it yet.
      - exists
    * - host memory model
      - AXI4 slave with random read and write latency, ready backpressure, per-ID interleaving,
-       injected error responses and AWREADY held low on command
+       injected error responses and AWREADY held low on command. It holds every AR and AW burst
+       to the 64-byte alignment, size, burst type, cache and protection values of the host
+       memory port table
      - exists
    * - register driver
      - AXI4-Lite master for commands, doorbells, counter reads and event pops
@@ -419,6 +423,17 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        Write to the link. Once the WQE that the ACK timeout reads again has landed, its QP
        re-sends within the same bound, no loss takes a second timeout, and every WQE succeeds
      - fails at seeds 1, 3 and 4 and at NUM_QP 64 and 4,096, passes at seed 2
+   * - read_then_responder_error
+     - a 2,000-byte Read at PMTU 256 with a request right behind it that draws an invalid
+       request NAK: a second Read while the responder's max_dest_rd_atomic is 1, a Send longer
+       than its receive WQE, and a Write Middle without a First. All 8 Read responses leave
+       before the NAK, the Read completes with SUCCESS and its data, the failing WQE with
+       REM_INV_REQ_ERR, and both QPs end in ERR with their events
+     - exists. Fails on the current engine, which sends 6 of the 8 responses
+   * - read_then_access_error
+     - as read_then_responder_error, with a Write with a bad rkey and a Read past the end of
+       its region behind the Read, each drawing a remote access error NAK
+     - exists. Fails on the current engine, which sends 6 of the 8 responses
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -62,7 +62,9 @@ TOP_TESTS := \
   flush_wait_recv \
   flush_wait_error \
   drr_round_fairness \
-  drr_rewind_fairness
+  drr_rewind_fairness \
+  read_then_responder_error \
+  read_then_access_error
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

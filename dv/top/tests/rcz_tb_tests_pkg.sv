@@ -15,6 +15,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_review_pkg::*;
   import rcz_tb_tests_flush_pkg::*;
   import rcz_tb_tests_sched_pkg::*;
+  import rcz_tb_tests_checks_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -233,6 +234,14 @@ package rcz_tb_tests_pkg;
       end
       "drr_rewind_fairness": begin
         test_drr_rewind_fairness test = new();
+        return test;
+      end
+      "read_then_responder_error": begin
+        test_read_then_responder_error test = new();
+        return test;
+      end
+      "read_then_access_error": begin
+        test_read_then_access_error test = new();
         return test;
       end
       default: return null;

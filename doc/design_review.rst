@@ -668,3 +668,94 @@ reviews above, and are kept here with the unit case that now covers each one.
        and the progress checked after every batch), passes at seeds 1 to 3 with the default
        parameters, NUM_QP 64 and 4,096, and WQE_INFLIGHT 4 and 64. Top-level sq_wrap passes
        at seeds 1 and 2
+
+Review of the read jobs kept in ERR and the visit list place taken at pop
+-------------------------------------------------------------------------
+
+This review covers two later changes, with only the requirements and the plan: a change into ERR
+made by an error event no longer stops the QP's read jobs, and the scheduler pops the active list
+for a visit only while the visit list has a place for it. Rows 1 to 3 are faults of the first
+change and are open, and rows 4 to 6 are cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QP X serves a 1 MiB Read (256 responses at PMTU 4,096), and the peer's next request is a
+       Read past max_dest_rd_atomic. With the drain idle it passes that request within a few
+       cycles, so the ACK op builds the invalid request NAK and holds it behind the read job
+       before the error event's broadcast reaches the responder. The responder hands that
+       broadcast to the builder only once every ACK and NAK made before it has gone to the
+       builder, and the command engine waits for every owner before its next step. The broadcast
+       no longer stops the job, so the engine takes no command and no other error event until
+       the job's last response has left. That is at least 86 ms for one 2 GiB job at one frame
+       per 66 cycles, and a QP can hold 32 jobs. A Modify of X into ERR or RST, which is how
+       software stops the jobs, cannot even start. A Write ACK built before the broadcast and
+       held behind a Read job does the same on any error event of X, such as retry exceeded at
+       its requester. If a response frame of such a job, or of an earlier job of any QP, then
+       meets a payload read error, rcz_rresp keeps that job until the engine takes its HOST_READ
+       error, which the engine, still waiting for the builder, never does. Jobs retire and
+       report done in order, so the held NAK never leaves, and the command engine and the read-
+       response engine hang.
+     - high
+     - open
+     - open
+   * - 2
+     - A retry exceeded error moves QP X to ERR while a 1 MiB read job of X runs, and software
+       then runs a Modify of X into ERR. The stop rule in "Read-response engine" names a row
+       reset or a command's change out of RTR, RTS or SQD. This change is ERR to ERR, so the
+       job is not stopped and nothing makes the command wait for its frames. The Modify
+       completes after the drain and the write fence while the job still sends, although the
+       ordering rules of the interface specification put no frame of the QP on mac_tx after
+       DONE. A Modify from RTS into ERR that the engine starts just after an error event of
+       the QP meets the same rule. The next sentence of the same paragraph ("A later command
+       into ERR or RST still stops them") and "QP states" in the interface specification say
+       that such a Modify stops the jobs, so the paragraph disagrees with itself and with the
+       specification.
+     - medium
+     - open
+     - open
+   * - 3
+     - QP X serves a 16-packet Read at PSNs 100 to 115, and an invalid request at PSN 116 moves
+       X to ERR by an error event. The host slows and response 104 underruns, so the builder
+       aborts its frame. The aborted frame counts as reported, so the job is done after
+       response 115 and the invalid request NAK follows. The peer rewinds to 104 and sends the
+       Read Request again, which X drops because it drops every request after the error and
+       every frame in ERR. The NAK for PSN 116, past the Read's expected response PSN, then
+       completes the peer's valid Read with REM_INV_REQ_ERR. An underrun is ordinary under a
+       slow host, so a responder error behind a Read can still cut the Read short.
+     - low
+     - open
+     - open
+   * - 4
+     - Software's Modify of X from RTS into ERR reaches the command engine a few cycles before
+       the error event of an invalid request behind a read job of X.
+     - none
+     - No fault. The command's change stops the job at the next packet boundary and clears the
+       held NAK, rcz_rresp takes the broadcast once the job's frames are reported, and DONE
+       follows the last response. The error event then finds X in ERR and raises nothing.
+     - none, shown by reading
+   * - 5
+     - The visit list is full and pops wait, the segmenter holds QP A at its full ring, and a
+       command, a rewind or an RNR entry is aimed at QP B, whose visit waits in the list.
+     - none
+     - No fault. Nothing that empties the visit list waits for a pop. A's hold ends because a
+       visit waits in the loader, a visit whose fetch has not landed parks, rewinds have their
+       own queue, and B's visit loads the row as the slice now holds it, so it sends nothing
+       that the command or the rewind forbids.
+     - none, shown by reading
+   * - 6
+     - QP Z rings its first doorbell while 60 QPs with fetched work keep the visit list full, so
+       Z's first fetch waits for Z's pop.
+     - none
+     - No fault. Z's visit op issues the fetch and takes the place reserved for it. If the
+       visits ahead drain before the fetch lands, Z parks and the landing wakes it, so Z sends
+       one round later. Z had no fetched work at its turn, which "Limits" in the interface
+       specification allows, and the QPs with fetched work still send once per round.
+     - none, shown by reading

@@ -15,6 +15,7 @@ module rcz_retx_compl_proof
     input wqe_start_t   start_any,
     input logic         hdr_valid,
     input rx_rsp_hdr_t  hdr_any,
+    input logic         arrival_any,
     input logic         host_error_valid,
     input host_error_t  host_error_in,
     input logic         timer_valid,
@@ -121,6 +122,9 @@ module rcz_retx_compl_proof
   logic                              drain_front_valid;
   logic                              front_drain_ready;
   drain_op_t                         drain_front_op;
+  logic                              flush_front_valid;
+  logic                              front_flush_ready;
+  qpn_t                              flush_front_qpn;
   logic                              emit_compl_group_valid;
   cpl_group_t                        emit_compl_group;
   logic          [              3:0] group_count_q;
@@ -158,7 +162,8 @@ module rcz_retx_compl_proof
 
   // Inputs as the tracker sees them. Tags, MSNs, pool slots and the upper length bits reach no
   // completion decision, so they are tied to zero to keep the search small, as are the tick
-  // count and the slot addresses.
+  // count and the slot addresses. The arrival tag is 0 or 1, so a change into ERR finds its
+  // flush tag passed or not and a waiting flush may start in any cycle.
   qp_cfg_t                           cfg_in;
   wqe_start_t                        start_in;
   rx_rsp_hdr_t                       hdr_in;
@@ -286,9 +291,13 @@ module rcz_retx_compl_proof
       .rx_retx_hdr_valid     (hdr_valid),
       .retx_rx_hdr_ready     (hdr_ready),
       .rx_retx_hdr           (hdr_in),
+      .rx_retx_arrival_next  (tag_t'(arrival_any)),
       .drain_front_valid     (drain_front_valid),
       .front_drain_ready     (front_drain_ready),
       .drain_front_op        (drain_front_op),
+      .flush_front_valid     (flush_front_valid),
+      .front_flush_ready     (front_flush_ready),
+      .flush_front_qpn       (flush_front_qpn),
       .timer_front_valid     (timer_valid),
       .front_timer_ready     (timer_ready),
       .timer_front_event     (timer_in),
@@ -377,6 +386,7 @@ module rcz_retx_compl_proof
   end
 
   rcz_retx_emit #(
+      .NUM_QP    (NUM_QP),
       .INFLIGHT_W(InflightW)
   ) u_emit (
       .clk                      (clk),
@@ -396,6 +406,9 @@ module rcz_retx_compl_proof
       .drain_front_valid        (drain_front_valid),
       .front_drain_ready        (front_drain_ready),
       .drain_front_op           (drain_front_op),
+      .flush_front_valid        (flush_front_valid),
+      .front_flush_ready        (front_flush_ready),
+      .flush_front_qpn          (flush_front_qpn),
       .emit_compl_group_valid   (emit_compl_group_valid),
       .emit_compl_group         (emit_compl_group),
       .group_open               (group_open),

@@ -10,12 +10,14 @@
 # shortens the search. It follows the scheduler's rules: new WQEs start in RTS or SQD in index order on PSNs
 # that follow on, within the 8-packet window and the ring, and flushed WQEs are handed over in
 # ERR once every completion has left. Other QPs are unconstrained. Tags, MSNs, slots, addresses
-# and the upper length bits are tied to zero. The tracker completes on PSN coverage alone, so
-# the MSN takes no part. Bounded: checked by BMC to a depth of 10 cycles (steps 0 to 9). Reset,
-# the first issue slot and the change to RTS take the first 3, a start and its ACK follow, and
-# the ACK's completions enter the queue 4 cycles after it issues, so completions are checked
-# in steps 8 and 9 only, after at most two responses behind the first starts. A single run to
-# 11 cycles also passed, but its last step took longer than the first ten together.
+# and the upper length bits are tied to zero, and the arrival tag is 0 or 1, so a change into ERR
+# flushes at once or waits and a waiting flush may start in any cycle. The tracker completes on
+# PSN coverage alone, so the MSN takes no part. Bounded: checked by BMC to a depth of 10 cycles
+# (steps 0 to 9). Reset, the first issue slot and the change to RTS take the first 3, a start
+# and its ACK follow, and the ACK's completions enter the queue 4 cycles after it issues, so
+# completions are checked in steps 8 and 9 only, after at most two responses behind the first
+# starts. A single run to 11 cycles also passed, but its last step took longer than the first
+# ten together.
 # Property-directed reachability did not close the proof: without abstraction it was stopped
 # at 50 minutes in frame 8, and with abstraction (-t) at 41 minutes in frame 8, neither having
 # proved any assertion.

@@ -20,6 +20,7 @@ module rcz_retx
     input  logic                            rx_retx_hdr_valid,
     output logic                            retx_rx_hdr_ready,
     input  rx_rsp_hdr_t                     rx_retx_hdr,
+    input  tag_t                            rx_retx_arrival_next,
     input  logic                            build_retx_error_valid,
     input  host_error_t                     build_retx_error,
     output logic                            retx_rx_disp_valid,
@@ -136,6 +137,9 @@ module rcz_retx
   logic                          timer_front_valid;
   logic                          front_timer_ready;
   timer_event_t                  timer_front_event;
+  logic                          flush_front_valid;
+  logic                          front_flush_ready;
+  qpn_t                          flush_front_qpn;
 
   // Host read errors of request frames, reported without backpressure
   logic                          host_error_push_ready;
@@ -192,9 +196,13 @@ module rcz_retx
       .rx_retx_hdr_valid     (rx_retx_hdr_valid),
       .retx_rx_hdr_ready     (retx_rx_hdr_ready),
       .rx_retx_hdr           (rx_retx_hdr),
+      .rx_retx_arrival_next  (rx_retx_arrival_next),
       .drain_front_valid     (drain_front_valid),
       .front_drain_ready     (front_drain_ready),
       .drain_front_op        (drain_front_op),
+      .flush_front_valid     (flush_front_valid),
+      .front_flush_ready     (front_flush_ready),
+      .flush_front_qpn       (flush_front_qpn),
       .timer_front_valid     (timer_front_valid),
       .front_timer_ready     (front_timer_ready),
       .timer_front_event     (timer_front_event),
@@ -330,6 +338,7 @@ module rcz_retx
   end
 
   rcz_retx_emit #(
+      .NUM_QP    (NUM_QP),
       .INFLIGHT_W(InflightW)
   ) u_emit (
       .clk                      (clk),
@@ -349,6 +358,9 @@ module rcz_retx
       .drain_front_valid        (drain_front_valid),
       .front_drain_ready        (front_drain_ready),
       .drain_front_op           (drain_front_op),
+      .flush_front_valid        (flush_front_valid),
+      .front_flush_ready        (front_flush_ready),
+      .flush_front_qpn          (flush_front_qpn),
       .emit_compl_group_valid   (emit_compl_group_valid),
       .emit_compl_group         (emit_compl_group),
       .group_open               (group_open),

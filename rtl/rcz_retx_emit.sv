@@ -4,9 +4,10 @@ module rcz_retx_emit
   import rcz_pkg::*;
   import rcz_retx_pkg::*;
 #(
+    parameter int NUM_QP = NUM_QP_DEFAULT,
     parameter int QUEUE_DEPTH = 16,
     parameter int EVENT_DEPTH = 8,
-    parameter int INFLIGHT_W  = 4
+    parameter int INFLIGHT_W = 4
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -25,6 +26,9 @@ module rcz_retx_emit
     output logic                             drain_front_valid,
     input  logic                             front_drain_ready,
     output drain_op_t                        drain_front_op,
+    output logic                             flush_front_valid,
+    input  logic                             front_flush_ready,
+    output qpn_t                             flush_front_qpn,
     output logic                             emit_compl_group_valid,
     output cpl_group_t                       emit_compl_group,
     input  logic                             group_open,
@@ -53,6 +57,7 @@ module rcz_retx_emit
 
   localparam int QueueCountW = $clog2(QUEUE_DEPTH + 1);
   localparam int EventCountW = $clog2(EVENT_DEPTH + 1);
+  localparam int FlushCountW = $clog2(NUM_QP + 1);
 
   typedef struct packed {
     qpn_t qpn;
@@ -70,7 +75,8 @@ module rcz_retx_emit
   logic                           queues_open;
   // Read only by the bound checker, which asserts that no push finds its queue full
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [            6:0] queue_push_ready;
+  logic         [            7:0] queue_push_ready;
+  logic         [FlushCountW-1:0] flush_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Stage s4 records
@@ -205,6 +211,22 @@ module rcz_retx_emit
       .pop_ready (front_drain_ready),
       .pop_data  (drain_front_op),
       .count     (drain_count)
+  );
+
+  // Flushes waiting for the response input. A QP waits at most once, so the queue never fills.
+  rcz_fifo #(
+      .WIDTH(QPN_W),
+      .DEPTH(NUM_QP)
+  ) u_flush_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(result_valid_s4 && result_s4.flushq_valid),
+      .push_ready(queue_push_ready[7]),
+      .push_data (result_s4.qpn),
+      .pop_valid (flush_front_valid),
+      .pop_ready (front_flush_ready),
+      .pop_data  (flush_front_qpn),
+      .count     (flush_count)
   );
 
   // SQ drained and ring flushed events

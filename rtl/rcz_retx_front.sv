@@ -23,9 +23,13 @@ module rcz_retx_front
     /* verilator lint_off UNUSEDSIGNAL */
     input  rx_rsp_hdr_t  rx_retx_hdr,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  tag_t         rx_retx_arrival_next,
     input  logic         drain_front_valid,
     output logic         front_drain_ready,
     input  drain_op_t    drain_front_op,
+    input  logic         flush_front_valid,
+    output logic         front_flush_ready,
+    input  qpn_t         flush_front_qpn,
     input  logic         timer_front_valid,
     output logic         front_timer_ready,
     input  timer_event_t timer_front_event,
@@ -46,6 +50,7 @@ module rcz_retx_front
   // Source choice
   logic pick_cfg;
   logic pick_drain;
+  logic pick_flush;
   logic pick_timer;
   logic pick_host_error;
   logic pick_rsp;
@@ -64,22 +69,31 @@ module rcz_retx_front
   op_t  op_s1;
   op_t  decoded_s1;
 
-  // Choose a source: commands first, then drains, host errors and timers, responses and starts
-  // in turn. Only a drain may issue while the drain queue is full, so admission is part of the
-  // choice.
+  // Oldest header not taken, or the next tag to arrive, and the newest flush tag taken
+  tag_t frontier_q;
+  tag_t arrival_q;
+  tag_t flush_newest_q;
+  logic flush_gate_q;
+  logic cfg_err_take;
+
+  // Choose a source: commands first, then drains, flush starts, host errors and timers,
+  // responses and starts in turn. Only a drain may issue while the drain queue is full, so
+  // admission is part of the choice.
   always_comb begin
     pick_cfg = qpc_retx_cfg_valid && issue_open;
     pick_drain = !pick_cfg && drain_front_valid && drain_issue_open;
-    pick_host_error = !pick_cfg && !pick_drain && host_error_valid && issue_open;
-    pick_timer = !pick_cfg && !pick_drain && !pick_host_error && timer_front_valid && issue_open;
-    pick_rsp   = !pick_cfg && !pick_drain && !pick_host_error && !pick_timer &&
+    pick_flush = !pick_cfg && !pick_drain && flush_front_valid && flush_gate_q && issue_open;
+    pick_host_error = !pick_cfg && !pick_drain && !pick_flush && host_error_valid && issue_open;
+    pick_timer = !pick_cfg && !pick_drain && !pick_flush && !pick_host_error &&
+        timer_front_valid && issue_open;
+    pick_rsp = !pick_cfg && !pick_drain && !pick_flush && !pick_host_error && !pick_timer &&
         rx_retx_hdr_valid && issue_open && (rsp_turn_q || !sched_retx_start_valid);
-    pick_start = !pick_cfg && !pick_drain && !pick_host_error && !pick_timer && !pick_rsp &&
-        sched_retx_start_valid && issue_open;
+    pick_start = !pick_cfg && !pick_drain && !pick_flush && !pick_host_error && !pick_timer &&
+        !pick_rsp && sched_retx_start_valid && issue_open;
   end
 
-  assign pick_valid = pick_cfg || pick_drain || pick_host_error || pick_timer || pick_rsp ||
-      pick_start;
+  assign pick_valid = pick_cfg || pick_drain || pick_flush || pick_host_error || pick_timer ||
+      pick_rsp || pick_start;
 
   // Issue to the PSN slice once the state slice takes the op ahead of it
   assign state_take = state_pending_q && state_front_op_ready;
@@ -89,10 +103,35 @@ module rcz_retx_front
 
   assign retx_qpc_cfg_ready = front_accept && pick_cfg;
   assign front_drain_ready = front_accept && pick_drain;
+  assign front_flush_ready = front_accept && pick_flush;
   assign front_timer_ready = front_accept && pick_timer;
   assign front_host_error_ready = front_accept && pick_host_error;
   assign retx_rx_hdr_ready = front_accept && pick_rsp;
   assign retx_sched_start_ready = front_accept && pick_start;
+
+  // A flush starts only once every header up to its tag has been taken. Its completions wait in
+  // the completion writer until the drain passes that tag, and a header that this front cannot
+  // take while they wait would hold the drain. Waiting flushes start once the newest flush tag
+  // taken is passed, which covers the older ones. The gate stays shut in the cycle after a
+  // change into ERR is taken, before its tag is in the register.
+  assign cfg_err_take = retx_qpc_cfg_ready && qpc_retx_cfg.kind == CFG_STATE &&
+      qpc_retx_cfg.state == QPS_ERR;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frontier_q <= '0;
+      arrival_q <= '0;
+      flush_newest_q <= '0;
+      flush_gate_q <= 1'b0;
+    end else begin
+      frontier_q <= rx_retx_hdr_valid ? rx_retx_hdr.tag : rx_retx_arrival_next;
+      arrival_q  <= rx_retx_arrival_next;
+      if (cfg_err_take) begin
+        flush_newest_q <= qpc_retx_cfg.flush_tag;
+      end
+      flush_gate_q <= !cfg_err_take && tag_passed(flush_newest_q, frontier_q, arrival_q);
+    end
+  end
 
   // Alternate responses and starts when both wait
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,6 +165,9 @@ module rcz_retx_front
       pick_op.gen  = drain_front_op.gen;
       pick_op.tag  = drain_front_op.tag;
       pick_op.psn  = drain_front_op.psn;
+    end else if (pick_flush) begin
+      pick_op.kind = OP_FLUSH;
+      pick_op.qpn  = flush_front_qpn;
     end else if (pick_host_error) begin
       pick_op.kind = OP_HOST_ERR;
       pick_op.qpn  = host_error.qpn;
@@ -253,6 +295,9 @@ module rcz_retx_front
                  op_s1.opcode == OP_READ_RESP_LAST || op_s1.opcode == OP_READ_RESP_ONLY) begin
       decoded_s1.rsp = RSP_READ;
     end
+
+    // A change into ERR flushes at once if every header up to its tag was taken before it
+    decoded_s1.flush_open = tag_passed(op_s1.tag, frontier_q, arrival_q);
 
     // An ACK covers its own PSN, so compare one past it
     decoded_s1.x = op_s1.psn;

@@ -21,7 +21,8 @@ package rcz_retx_pkg;
     OP_RSP = 3'd2,
     OP_TIMER = 3'd3,
     OP_DRAIN = 3'd4,
-    OP_HOST_ERR = 3'd5
+    OP_HOST_ERR = 3'd5,
+    OP_FLUSH = 3'd6
   } op_kind_e;
 
   typedef enum logic [2:0] {
@@ -91,6 +92,7 @@ package rcz_retx_pkg;
     pmtu_e                         cfg_pmtu;
     logic [3:0]                    cfg_sq_log_size;
     psn_t                          cfg_sq_psn;
+    logic                          flush_open;
     timer_seq_t                    timer_seq;
     logic                          timer_rnr;
   } op_t;
@@ -131,6 +133,8 @@ package rcz_retx_pkg;
     wc_status_e fail_status;
     logic       flush_reported;
     tag_t       flush_tag;
+    logic       flush_wait;
+    logic       flush_queued;
     logic       drain_queued;
     logic       timer_armed;
     logic       timer_rnr;
@@ -227,6 +231,7 @@ package rcz_retx_pkg;
     logic [4:0]     timer_code;
     logic           drained_valid;
     logic           flushed_valid;
+    logic           flushq_valid;
     logic           count_retransmit;
     logic           count_timeout;
     logic           count_rnr_nak;

@@ -43,9 +43,9 @@ module rcz_retx_step
   logic                  more_flush;
   logic                  drain_stale;
 
-  // In ERR a fresh drain, the ERR command or a start flushes, unless a drain is still owed
+  // In ERR a fresh drain, the flush start or a start flushes, unless a drain is still owed
   assign head_index = state.head[IndexW-1:0];
-  assign can_flush = state_new.state == QPS_ERR && !stale &&
+  assign can_flush = state_new.state == QPS_ERR && !state_new.flush_wait && !stale &&
       ((op_s3.kind == OP_DRAIN && op_s3.psn == state.una) ||
        (flush_ops && !state.drain_queued));
 

@@ -398,6 +398,9 @@ module rcz_retx_track
       OP_DRAIN: begin
         use_cover = !stale;
       end
+      OP_FLUSH: begin
+        flush_ops = st.flush_wait;
+      end
       OP_HOST_ERR: begin
         // A payload read failed for a packet still unacknowledged: its WQE fails
         if (!stale && in_send && !st.failed && in_window && contain_any) begin
@@ -423,7 +426,7 @@ module rcz_retx_track
           enter_err = op_s3.cfg_state == QPS_ERR && st.state != QPS_ERR;
           if (enter_err) begin
             timer_plan = TIMER_STOP;
-            flush_ops  = 1'b1;
+            flush_ops  = op_s3.flush_open;
           end
         end else if (op_s3.cfg_kind == CFG_ROW_RESET) begin
           timer_plan = TIMER_STOP;
@@ -678,11 +681,22 @@ module rcz_retx_track
         st_new.next_wqe = '0;
         st_new.drain_queued = 1'b0;
         st_new.bind_epoch = '0;
+        st_new.flush_wait = 1'b0;
       end
       if (enter_err) begin
         st_new.flush_tag = op_s3.tag;
         st_new.rnr_wait  = 1'b0;
+        if (!op_s3.flush_open) begin
+          st_new.flush_wait   = 1'b1;
+          st_new.flush_queued = 1'b1;
+        end
       end
+    end
+
+    // Flush start. The queue entry of a QP reset since it waited serves its next wait.
+    if (op_s3.kind == OP_FLUSH) begin
+      st_new.flush_wait   = 1'b0;
+      st_new.flush_queued = 1'b0;
     end
 
     // Acknowledgement and counters
@@ -761,7 +775,7 @@ module rcz_retx_track
     end else if (drain_spawn) begin
       row_new.state.drain_queued = 1'b1;
     end
-    if (st_new.state == QPS_ERR && live_after == '0 && !stale &&
+    if (st_new.state == QPS_ERR && !st_new.flush_wait && live_after == '0 && !stale &&
         op_s3.kind != OP_RSP && op_s3.kind != OP_TIMER) begin
       row_new.state.flush_reported = 1'b1;
     end
@@ -828,8 +842,10 @@ module rcz_retx_track
 
     result_s3.drained_valid = !stale && st_new.state == QPS_SQD && live_after == '0 &&
         (enter_sqd || done_count != '0);
-    result_s3.flushed_valid = st_new.state == QPS_ERR && live_after == '0 && !stale &&
-        !st.flush_reported && op_s3.kind != OP_RSP && op_s3.kind != OP_TIMER;
+    result_s3.flushed_valid = st_new.state == QPS_ERR && !st_new.flush_wait &&
+        live_after == '0 && !stale && !st.flush_reported && op_s3.kind != OP_RSP &&
+        op_s3.kind != OP_TIMER;
+    result_s3.flushq_valid = enter_err && !op_s3.flush_open && !st.flush_queued;
 
     result_s3.count_retransmit = rewind_now;
     result_s3.count_timeout = timeout_fire;

@@ -749,6 +749,7 @@ module rcz_top
       .rx_retx_hdr_valid        (rx_retx_hdr_valid),
       .retx_rx_hdr_ready        (retx_rx_hdr_ready),
       .rx_retx_hdr              (rx_retx_hdr),
+      .rx_retx_arrival_next     (rx_all_arrival_next),
       .build_retx_error_valid   (build_retx_error_valid),
       .build_retx_error         (build_retx_error),
       .retx_rx_disp_valid       (retx_rx_disp_valid),

@@ -15,6 +15,7 @@ bind rcz_retx rcz_retx_chk #(
     .hdr_valid       (rx_retx_hdr_valid),
     .hdr_ready       (retx_rx_hdr_ready),
     .hdr             (rx_retx_hdr),
+    .arrival_next    (rx_retx_arrival_next),
     .host_error_valid(build_retx_error_valid),
     .host_error_room (host_error_push_ready),
     .disp_valid      (retx_rx_disp_valid),

@@ -21,6 +21,7 @@ module rcz_retx_chk
     input logic                hdr_valid,
     input logic                hdr_ready,
     input rx_rsp_hdr_t         hdr,
+    input tag_t                arrival_next,
     input logic                host_error_valid,
     input logic                host_error_room,
     input logic                disp_valid,
@@ -60,7 +61,7 @@ module rcz_retx_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input track_result_t       result_s4,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          [6:0] queue_push_ready,
+    input logic          [7:0] queue_push_ready,
     input logic                disp_push_valid,
     input logic                group_push_ready,
     input logic                track_stale,
@@ -75,7 +76,8 @@ module rcz_retx_chk
 
   logic       ring_ahead_q;
   int         disp_owed_q;
-  logic [6:0] queue_push_valid;
+  logic [7:0] queue_push_valid;
+  tag_t       frontier;
 
   // Track ops taken by the PSN slice but not yet by the state stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -199,6 +201,31 @@ module rcz_retx_chk
       drained_qpn
   ));
 
+  // A completion names a frame the tracker has taken, so the completion writer releases it
+  // once the drain reaches the oldest header not taken
+  assign frontier = hdr_valid ? hdr.tag : arrival_next;
+
+  cpl_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> tag_passed(
+      cpl.tag, frontier, arrival_next
+  ))
+  else
+    $error(
+        "QP %0d completion of WQE %0d names tag %0d, not taken before tag %0d",
+        $sampled(
+            cpl.qpn
+        ),
+        $sampled(
+            cpl.wqe_idx
+        ),
+        $sampled(
+            cpl.tag
+        ),
+        $sampled(
+            frontier
+        )
+    );
+
   // A failed completion carries no opcode and no length
   cpl_error_fields_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -220,8 +247,10 @@ module rcz_retx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       psn_mod_valid |-> !ring_ahead_q || state_mod_valid);
 
-  // Every queue push finds room, because issue counts the ops in flight
+  // Every queue push finds room, because issue counts the ops in flight and a QP waits for
+  // its flush at most once
   assign queue_push_valid = {
+    result_valid_s4 && result_s4.flushq_valid,
     disp_push_valid,
     result_valid_s4 && result_s4.flushed_valid,
     result_valid_s4 && result_s4.drained_valid,
@@ -270,7 +299,7 @@ module rcz_retx_chk
   flush_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_mod_valid && !track_stale && op_s3.kind == OP_START && op_s3.start_flush |->
-      live_count == '0 && track_state.state == QPS_ERR);
+      live_count == '0 && track_state.state == QPS_ERR && !track_state.flush_wait);
   done_live_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_mod_valid && op_s3.kind != OP_CFG && !(op_s3.kind == OP_START && op_s3.start_flush) |->
@@ -306,6 +335,8 @@ module rcz_retx_chk
   // Cover the paths the unit test must reach
   cover_flush_c :
   cover property (@(posedge clk) result_valid_s4 && result_s4.flushed_valid);
+  cover_flush_wait_c :
+  cover property (@(posedge clk) result_valid_s4 && result_s4.flushq_valid);
   cover_drain_c :
   cover property (@(posedge clk) result_valid_s4 && result_s4.drain_valid);
   cover_hold_c :

@@ -32,6 +32,7 @@ module tb #(
   logic                            hdr_valid;
   logic                            hdr_ready;
   rx_rsp_hdr_t                     hdr;
+  tag_t                            arrival_next;
   logic                            host_error_valid;
   host_error_t                     host_error;
   logic                            disp_valid;
@@ -95,6 +96,15 @@ module tb #(
   int                              checked;
   int                              quiet_run;
 
+  // Completion writer model: an intake of four that holds its head until the drain has passed
+  // the head's tag, and releases nothing while the host holds its write channel
+  bit                              cq_model;
+  bit                              cq_frozen;
+  tag_t                            cq_intake        [           $];
+  int                              drain_tag;
+  bit                              drain_disposed   [int];
+  longint                          cq_last_move;
+
   // Cycles in which the state slice held back the op behind the PSN slice
   longint                          state_stalls;
   longint                          psn_stalls;
@@ -128,6 +138,7 @@ module tb #(
       .rx_retx_hdr_valid        (hdr_valid),
       .retx_rx_hdr_ready        (hdr_ready),
       .rx_retx_hdr              (hdr),
+      .rx_retx_arrival_next     (arrival_next),
       .build_retx_error_valid   (host_error_valid),
       .build_retx_error         (host_error),
       .retx_rx_disp_valid       (disp_valid),
@@ -336,9 +347,15 @@ module tb #(
     end
 
     // Outputs
-    if (cpl_valid && cpl_ready) check_completion(cpl);
+    if (cpl_valid && cpl_ready) begin
+      check_completion(cpl);
+      if (cq_model) cq_intake.push_back(cpl.tag);
+    end
     if (rewind_valid && rewind_ready) check_rewind(rewind);
-    if (disp_valid && disp_ready) check_disposition(disp);
+    if (disp_valid && disp_ready) begin
+      check_disposition(disp);
+      if (cq_model) drain_disposed[int'(disp.tag)] = 1;
+    end
     if (err_valid && err_ready) check_error(err);
     if (progress_valid && progress_ready) begin
       int qpn;
@@ -399,7 +416,10 @@ module tb #(
       start_q.push_back(engine.start_out.pop_front());
       void'(engine.start_qpn.pop_front());
     end
-    while (engine.rsp_out.size() != 0) begin
+    // A response waits before it arrives, never once it has a tag
+    while (engine.rsp_out.size() != 0 && $urandom_range(
+        0, 99
+    ) >= gap_pct) begin
       rx_rsp_hdr_t h;
       h = engine.rsp_out.pop_front();
       push_rsp(h);
@@ -423,6 +443,22 @@ module tb #(
           model.qps[qpn].armed = 0;
         end
       end
+    end
+  endfunction
+
+  // Move the drain over disposed tags and release the intake head once the drain passed it
+  function automatic void cq_step();
+    while (drain_tag != tag_next && drain_disposed.exists(
+        drain_tag
+    )) begin
+      drain_disposed.delete(drain_tag);
+      drain_tag = (drain_tag + 1) % 65536;
+    end
+    if (cq_model && !cq_frozen && cq_intake.size() != 0 && tag_passed(
+            cq_intake[0], tag_t'(drain_tag), tag_t'(tag_next)
+        )) begin
+      void'(cq_intake.pop_front());
+      cq_last_move = cycle;
     end
   endfunction
 
@@ -463,6 +499,7 @@ module tb #(
       start <= '0;
       hdr_valid <= rsp_q.size() != 0;
       hdr <= (rsp_q.size() != 0) ? rsp_q[0] : '0;
+      arrival_next <= tag_t'(tag_next);
       host_error_valid <= 1'b0;
       host_error <= '0;
       disp_ready <= 1'b0;
@@ -477,21 +514,22 @@ module tb #(
       cycle++;
       observe();
       step();
+      cq_step();
       cfg_valid <= cfg_q.size() != 0;
       cfg <= (cfg_q.size() != 0) ? cfg_q[0] : '0;
       start_valid <= start_q.size() != 0;
       start <= (start_q.size() != 0) ? start_q[0] : '0;
-      hdr_valid <= rsp_q.size() != 0 && ((hdr_valid && !hdr_ready) || $urandom_range(
-          0, 99
-      ) >= gap_pct);
+      // Every tag given has arrived, so its header is offered until taken
+      hdr_valid <= rsp_q.size() != 0;
       hdr <= (rsp_q.size() != 0) ? rsp_q[0] : '0;
+      arrival_next <= tag_t'(tag_next);
       host_error_valid <= host_error_q.size() != 0;
       host_error <= (host_error_q.size() != 0) ? host_error_q.pop_front() : '0;
       disp_ready <= $urandom_range(0, 99) < ready_pct;
       progress_ready <= $urandom_range(0, 99) < ready_pct;
       rewind_ready <= $urandom_range(0, 99) < ready_pct;
       flushed_ready <= $urandom_range(0, 99) < ready_pct;
-      cpl_ready <= $urandom_range(0, 99) < ready_pct;
+      cpl_ready <= cq_model ? cq_intake.size() < 4 : $urandom_range(0, 99) < ready_pct;
       err_ready <= $urandom_range(0, 99) < ready_pct;
       drained_ready <= $urandom_range(0, 99) < ready_pct;
       if (slot_read) slot_addr <= addr_t'(engine.slot_addr[int'(slot)]);
@@ -545,7 +583,8 @@ module tb #(
              rewind_valid || flushed_valid || cpl_valid || err_valid || drained_valid) &&
         cfg_q.size() == 0 && start_q.size() == 0 && rsp_q.size() == 0 && engine.idle() &&
         host_error_q.size() == 0 && !host_error_valid &&
-        dut.inflight_q == '0 && !dut.drain_front_valid && err_due.size() == 0;
+        dut.inflight_q == '0 && !dut.drain_front_valid && !dut.flush_front_valid &&
+        err_due.size() == 0;
   endfunction
 
   // Wait until nothing moves for a while
@@ -1042,6 +1081,78 @@ module tb #(
     retire_all();
   endtask
 
+  // Modify to ERR while the host holds the completion writes: the completions of eight other QPs
+  // fill the completion writer and the tracker's output, and their later ACKs queue at the
+  // tracker's input, at or before the flush tag. The completion writer releases a completion
+  // only once the drain has passed its tag, so the flush must not start before the tracker has
+  // taken those ACKs. Every WQE completes once the host writes again.
+  task automatic scenario_flush_held();
+    peer_qp p;
+    int x = qp(150);
+    int ys[8] = '{qp(151), qp(152), qp(153), qp(154), qp(155), qp(156), qp(157), qp(158)};
+    int in_ring;
+    longint start_cycle;
+    $display(
+        "scenario flush_held: ERR while completions are held and ACKs wait before the flush tag");
+    open_qp(x, 2000, 1, 0, 7, 7, 4);
+    p = engine.qps[x];
+    repeat (8) void'(engine.post_one(p, 1, 64));
+    p.drop_all_req = 1;
+    foreach (ys[i]) open_qp(ys[i], 5000 + 1000 * i, 1, 0, 7, 7, 5);
+    engine_on = 1;
+    in_ring = (WQE_INFLIGHT < 8) ? WQE_INFLIGHT : 8;
+    start_cycle = cycle;
+    while (p.ring.size() < in_ring && cycle - start_cycle < 10000) @(posedge clk);
+    wait_quiet(20000);
+
+    // Hold the completion writes, then let every WQE of the other QPs be acknowledged at once
+    drain_tag = tag_next;
+    drain_disposed.delete();
+    cq_intake.delete();
+    cq_frozen = 1;
+    cq_model  = 1;
+    foreach (ys[i]) begin
+      peer_qp q;
+      q = engine.qps[ys[i]];
+      repeat (16) void'(engine.post_one(q, 1, 64));
+      q.ack_every  = 1;
+      q.link_delay = 2;
+    end
+    repeat (1500) @(posedge clk);
+    expect_true(rsp_q.size() > 12, $sformatf(
+                "flush_held: %0d ACKs wait at the input, more than 12 expected", rsp_q.size()));
+    push_state(x, QPS_ERR);
+    repeat (200) @(posedge clk);
+    cq_frozen = 0;
+    cq_last_move = cycle;
+
+    // The host writes again: everything must drain
+    start_cycle = cycle;
+    while (!(cq_intake.size() == 0 && dut_quiet()) && cycle - start_cycle < 20000) begin
+      @(posedge clk);
+      if (cycle - cq_last_move > 2000) begin
+        error($sformatf(
+              "flush_held: completion writer stuck for 2000 cycles, head tag %0d, drain at %0d, %0d ACKs not taken",
+              cq_intake.size() != 0 ? int'(cq_intake[0]) : -1,
+              drain_tag,
+              rsp_q.size()
+              ));
+        break;
+      end
+    end
+    run_traffic(20000);
+    wait_quiet(20000);
+    cq_model = 0;
+    expect_true(count_status(x, WC_WR_FLUSH_ERR) == 8, $sformatf(
+                "flush_held: qp %0d flushed %0d of 8 WQEs", x, count_status(x, WC_WR_FLUSH_ERR)));
+    foreach (ys[i]) begin
+      expect_true(engine.qps[ys[i]].completed_ok == 16, $sformatf(
+                  "flush_held: qp %0d completed %0d of 16", ys[i], engine.qps[ys[i]].completed_ok));
+    end
+    check_settled("flush_held");
+    retire_all();
+  endtask
+
   // Row reset while responses and starts of the old generation still travel
   task automatic scenario_reset();
     peer_qp p;
@@ -1057,6 +1168,8 @@ module tb #(
     p.link_delay = 30;
     engine_on = 1;
     repeat (150) @(posedge clk);
+    // Stop with responses of the old generation still on the link
+    while (p.rsp_link.size() == 0 && p.to_post > 0) @(posedge clk);
     engine_on = 0;
     old = engine.qps[qpn];
     stale_before = count_total[CNT_STALE_EVENTS];
@@ -1831,6 +1944,9 @@ module tb #(
     gap_pct = 10;
     engine_on = 0;
     auto_err = 0;
+    cq_model = 0;
+    cq_frozen = 0;
+    drain_tag = 0;
     measure = 0;
     state_stalls = 0;
     psn_stalls = 0;
@@ -1848,6 +1964,7 @@ module tb #(
     if (only == "all" || only == "lost_read") scenario_lost_read();
     if (only == "all" || only == "ghost") scenario_ghost();
     if (only == "all" || only == "flush") scenario_flush();
+    if (only == "all" || only == "flush_held") scenario_flush_held();
     if (only == "all" || only == "error_nak") scenario_error_nak();
     if (only == "all" || only == "retry") scenario_retry();
     if (only == "all" || only == "rnr") scenario_rnr();

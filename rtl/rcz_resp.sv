@@ -91,6 +91,8 @@ module rcz_resp
   logic           [       RING_INDEX_W-1:0] ring_issue_slot;
   logic                                     ring_epoch;
   req_info_t                                ring_load_info;
+  logic                                     ring_commit_valid;
+  tag_t                                     ring_commit_tag;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                     ring_stalled;
@@ -132,6 +134,12 @@ module rcz_resp
   logic                                     flush_active_q;
   logic                                     flush_busy_q;
   qpn_t                                     flush_qpn_q;
+  tag_t                                     flush_tag_q;
+  tag_t                                     flush_newest_q;
+  logic                                     flush_tag_change;
+  logic                                     flush_gate_q;
+  tag_t                                     frontier_q;
+  tag_t                                     arrival_q;
 
   // Fetch
   logic                                     fetch_op_valid;
@@ -228,6 +236,7 @@ module rcz_resp
       .rx_resp_req_valid     (rx_resp_req_valid),
       .resp_rx_req_ready     (resp_rx_req_ready),
       .rx_resp_req_qpn       (rx_resp_req.qpn),
+      .rx_resp_req_tag       (rx_resp_req.tag),
       .ring_decode_valid     (ring_decode_valid),
       .ring_decode_slot      (ring_decode_slot),
       .decode_ring_valid     (decode_ring_valid),
@@ -241,6 +250,8 @@ module rcz_resp
       .load_ring_slot        (op_s1_q.slot),
       .ring_load_info        (ring_load_info),
       .modify_ring_commit    (modify_ring_commit),
+      .ring_commit_valid     (ring_commit_valid),
+      .ring_commit_tag       (ring_commit_tag),
       .modify_ring_squash    (modify_ring_squash),
       .modify_ring_squash_qpn(op_s2_q.qpn),
       .modify_ring_wake      (modify_ring_wake),
@@ -453,6 +464,43 @@ module rcz_resp
     end
   end
 
+  // A flush op issues only once every request up to its tag has committed. Its completion waits
+  // in the completion writer until the drain passes that tag, and a request that waits for room
+  // behind it would hold the drain. The op completes nothing if the row holds another tag, and
+  // the row's tag is waited for next; the first tag tried is the newest one taken.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_newest_q <= '0;
+    end else if (cfg_take && qpc_resp_cfg.kind == CFG_STATE && qpc_resp_cfg.state == QPS_ERR) begin
+      flush_newest_q <= qpc_resp_cfg.flush_tag;
+    end
+  end
+
+  assign flush_tag_change = flush_queue_pop || (valid_s2_q && op_s2_q.kind == KIND_FLUSH &&
+                                                modify_fx.cmp_tag != flush_tag_q);
+
+  always_ff @(posedge clk) begin
+    if (flush_queue_pop) begin
+      flush_tag_q <= flush_newest_q;
+    end else if (valid_s2_q && op_s2_q.kind == KIND_FLUSH) begin
+      flush_tag_q <= modify_fx.cmp_tag;
+    end
+  end
+
+  // Sample the oldest request not committed, or the next tag to arrive
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frontier_q <= '0;
+      arrival_q <= '0;
+      flush_gate_q <= 1'b0;
+    end else begin
+      frontier_q <= ring_commit_valid ? ring_commit_tag :
+          (rx_resp_req_valid ? rx_resp_req.tag : rx_resp_arrival_next);
+      arrival_q <= rx_resp_arrival_next;
+      flush_gate_q <= !flush_tag_change && tag_passed(flush_tag_q, frontier_q, arrival_q);
+    end
+  end
+
   // Leave room in every output queue for the ops already in flight
   assign inflight = 2'(valid_s1_q) + 2'(valid_s2_q) + 2'(valid_s3_q);
   assign room_disp = (CountWidth + 1)'(disp_count) + (CountWidth + 1)'(inflight) <
@@ -477,7 +525,7 @@ module rcz_resp
   assign want_ack = init_done && ack_queue_valid && ack_head_passed && room_ack;
   assign want_request = init_done && ring_issue_valid && room_disp && room_cmp && room_job &&
       room_fetch && room_err;
-  assign want_flush = init_done && flush_active_q && !flush_busy_q && room_cmp;
+  assign want_flush = init_done && flush_active_q && !flush_busy_q && room_cmp && flush_gate_q;
 
   // Pick by fixed priority, without looking at the slice's ready
   always_comb begin
@@ -508,6 +556,7 @@ module rcz_resp
     end else if (want_flush) begin
       pick_op.kind = KIND_FLUSH;
       pick_op.qpn  = flush_qpn_q;
+      pick_op.tag  = flush_tag_q;
     end else begin
       pick_valid = 1'b0;
     end

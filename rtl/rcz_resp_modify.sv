@@ -580,7 +580,12 @@ module rcz_resp_modify
 
         KIND_FLUSH: begin
           modify_fx.cmp_tag = row.flush_tag;
-          if (row.state == QPS_ERR && row.msg == MSG_SEND) begin
+          if (row.state == QPS_ERR && (row.msg == MSG_SEND || !posted_zero) &&
+              op.tag != row.flush_tag) begin
+            // Let through for another tag: the flush waits for the row's tag instead
+            modify_write = 1'b0;
+            modify_flush_continue = 1'b1;
+          end else if (row.state == QPS_ERR && row.msg == MSG_SEND) begin
             modify_row_new.msg = MSG_NONE;
             modify_fx.cmp_valid = 1'b1;
             modify_fx.cmp_wqe_idx = row.rq_ci - 1'b1;

@@ -12,6 +12,7 @@ module rcz_resp_ring
     input  logic                         rx_resp_req_valid,
     output logic                         resp_rx_req_ready,
     input  qpn_t                         rx_resp_req_qpn,
+    input  tag_t                         rx_resp_req_tag,
     output logic                         ring_decode_valid,
     output logic      [RING_INDEX_W-1:0] ring_decode_slot,
     input  logic                         decode_ring_valid,
@@ -25,6 +26,8 @@ module rcz_resp_ring
     input  logic      [RING_INDEX_W-1:0] load_ring_slot,
     output req_info_t                    ring_load_info,
     input  logic                         modify_ring_commit,
+    output logic                         ring_commit_valid,
+    output tag_t                         ring_commit_tag,
     input  logic                         modify_ring_squash,
     input  qpn_t                         modify_ring_squash_qpn,
     input  logic                         modify_ring_wake,
@@ -48,6 +51,7 @@ module rcz_resp_ring
   logic                         stall_q;
   qpn_t                         stall_qpn_q;
   qpn_t                         ring_qpn    [DEPTH];
+  tag_t                         ring_tag    [DEPTH];
   req_info_t                    ring_info   [DEPTH];
 
   // Take headers while a slot is free
@@ -68,6 +72,7 @@ module rcz_resp_ring
   always_ff @(posedge clk) begin
     if (accept) begin
       ring_qpn[write_q[IndexWidth-1:0]] <= rx_resp_req_qpn;
+      ring_tag[write_q[IndexWidth-1:0]] <= rx_resp_req_tag;
     end
   end
 
@@ -102,6 +107,10 @@ module rcz_resp_ring
       commit_q <= commit_q + 1'b1;
     end
   end
+
+  // Oldest request not committed yet
+  assign ring_commit_valid = commit_q != write_q;
+  assign ring_commit_tag   = ring_tag[commit_q[IndexWidth-1:0]];
 
   // Flip the epoch so younger request ops already issued are ignored
   always_ff @(posedge clk or negedge rst_n) begin

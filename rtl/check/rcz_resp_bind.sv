@@ -10,6 +10,7 @@ bind rcz_resp rcz_resp_chk #(
     .rx_resp_req_valid     (rx_resp_req_valid),
     .resp_rx_req_ready     (resp_rx_req_ready),
     .rx_resp_req           (rx_resp_req),
+    .rx_resp_arrival_next  (rx_resp_arrival_next),
     .resp_rx_disp_valid    (resp_rx_disp_valid),
     .rx_resp_disp_ready    (rx_resp_disp_ready),
     .resp_rx_disp          (resp_rx_disp),

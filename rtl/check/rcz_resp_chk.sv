@@ -18,6 +18,7 @@ module rcz_resp_chk
     input logic                         rx_resp_req_valid,
     input logic                         resp_rx_req_ready,
     input rx_req_hdr_t                  rx_resp_req,
+    input tag_t                         rx_resp_arrival_next,
     input logic                         resp_rx_disp_valid,
     input logic                         rx_resp_disp_ready,
     input disposition_t                 resp_rx_disp,
@@ -80,6 +81,10 @@ module rcz_resp_chk
 
   // Tags accepted and not yet given a disposition, oldest first
   tag_t pending_tags[$];
+
+  // Tags accepted and not yet committed, oldest first
+  tag_t uncommitted_tags[$];
+  tag_t frontier;
   localparam int QpIndexWidth = $clog2(NUM_QP);
 
   logic [WQE_IDX_W-1:0] next_cmp_idx[NUM_QP];
@@ -305,6 +310,54 @@ module rcz_resp_chk
     end
   end
 
+
+  // Requests commit in the order they were accepted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uncommitted_tags.delete();
+    end else begin
+      if (ring_commit) begin
+        if (uncommitted_tags.size() == 0 || uncommitted_tags[0] != info_s2.tag) begin
+          $error("commit of tag %0d out of acceptance order", info_s2.tag);
+        end
+        if (uncommitted_tags.size() != 0) void'(uncommitted_tags.pop_front());
+      end
+      if (rx_resp_req_valid && resp_rx_req_ready) begin
+        uncommitted_tags.push_back(rx_resp_req.tag);
+      end
+    end
+  end
+
+  // A completion names a committed request, so the completion writer releases it once the
+  // drain reaches the oldest request not committed
+  always_comb begin
+    if (uncommitted_tags.size() != 0) begin
+      frontier = uncommitted_tags[0];
+    end else begin
+      frontier = rx_resp_req_valid ? rx_resp_req.tag : rx_resp_arrival_next;
+    end
+  end
+
+  cmp_committed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_cq_cmp_valid |-> tag_passed(
+      resp_cq_cmp.tag, frontier, rx_resp_arrival_next
+  ))
+  else
+    $error(
+        "QP %0d completion of WQE %0d names tag %0d, not committed before tag %0d",
+        $sampled(
+            resp_cq_cmp.qpn
+        ),
+        $sampled(
+            resp_cq_cmp.wqe_idx
+        ),
+        $sampled(
+            resp_cq_cmp.tag
+        ),
+        $sampled(
+            frontier
+        )
+    );
 
   // Receive completions of one QP generation name consecutive ring entries
   assign cmp_qp = resp_cq_cmp.qpn[QpIndexWidth-1:0];

@@ -312,6 +312,13 @@ module tb
   int                 disp_kinds        [           3];
   int                 total             [           7];
 
+  // Completion writer model: an intake of four that holds its head until the drain has passed
+  // the head's tag, and releases nothing while the host holds its write channel
+  bit                 cq_model;
+  bit                 cq_frozen;
+  tag_t               cq_intake         [           $];
+  longint             cq_last_move;
+
   // Receive path model
   rx_req_hdr_t        req_q             [           $];
   int                 inflight_req      [       Slots];
@@ -1450,6 +1457,7 @@ module tb
 
     // Completions
     if (resp_cq_cmp_valid && cq_resp_cmp_ready) begin
+      if (cq_model) cq_intake.push_back(resp_cq_cmp.tag);
       slot = slot_of(resp_cq_cmp.qpn);
       if (slot >= 0) begin
         status_log[slot].push_back(int'(resp_cq_cmp.status));
@@ -1558,8 +1566,8 @@ module tb
       end
     end
 
-    // Generate traffic
-    if (traffic_on && req_q.size() < 4) begin
+    // Generate traffic, with gaps before a request arrives
+    if (traffic_on && req_q.size() < 4 && $urandom_range(99, 0) >= req_gap_percent) begin
       slot = $urandom_range(active_slots - 1, 0);
       if (slot_used[slot] && !db_block[slot] && !traffic_block[slot] && serving(
               slot
@@ -1577,8 +1585,13 @@ module tb
       end
     end
 
-    // Move the drain
+    // Move the drain and the completion writer's intake
     drain_step();
+    if (cq_model && !cq_frozen && cq_intake.size() > 0 &&
+        tag_passed(cq_intake[0], drain_next, tag_next)) begin
+      void'(cq_intake.pop_front());
+      cq_last_move = cycle;
+    end
 
     // Drive the next cycle
     drive_step();
@@ -1654,9 +1667,9 @@ module tb
   endfunction
 
   task automatic drive_step();
-    // Requests hold valid until taken
+    // Every tag given has arrived, so its request is offered until taken
     if (!(rx_resp_req_valid && !resp_rx_req_ready)) begin
-      if (req_q.size() > 0 && $urandom_range(99, 0) >= req_gap_percent) begin
+      if (req_q.size() > 0) begin
         rx_resp_req_valid <= 1'b1;
         rx_resp_req <= req_q[0];
       end else begin
@@ -1734,7 +1747,7 @@ module tb
     rx_resp_disp_ready <= $urandom_range(99, 0) < ready_percent;
     build_resp_ack_ready <= !ack_hold && $urandom_range(99, 0) < ready_percent;
     rresp_resp_job_ready <= $urandom_range(99, 0) < ready_percent;
-    cq_resp_cmp_ready <= $urandom_range(99, 0) < ready_percent;
+    cq_resp_cmp_ready <= cq_model ? cq_intake.size() < 4 : $urandom_range(99, 0) < ready_percent;
     qpc_resp_err_ready <= $urandom_range(99, 0) < ready_percent;
     dma_rd_resp_req_ready <= $urandom_range(99, 0) < ready_percent;
   endtask
@@ -2565,6 +2578,82 @@ module tb
     settle("duplicate reads");
   endtask
 
+  // Modify to ERR while the host holds the completion writes: Sends to four other QPs fill the
+  // completion writer and the responder's output, and the rest wait at the responder's input,
+  // before the flush tag. The completion writer releases a completion only once the drain has
+  // passed its tag, so the flush must not start before the responder has taken those Sends.
+  // Every WQE completes once the host writes again.
+  task automatic phase_flush_held();
+    int x;
+    int ys[4] = '{1, 2, 3, 4};
+    longint start;
+    int flushed;
+    int received;
+    phase = "flush held";
+    $display("[%0d] phase flush held: ERR while completions are held and Sends wait before the flush tag",
+             cycle);
+    settle("before flush held");
+    x = 11;
+    open_qp(x, NUM_QP / 4 + 5, 2, $urandom_range(1000, 0), 4, 4);
+    post_wqes(x, 8, wqe_length[x], -1);
+    foreach (ys[i]) begin
+      open_qp(ys[i], slot_qpn[ys[i]], m_pmtu[ys[i]], $urandom_range(1000, 0), 5, m_max_rd[ys[i]]);
+      post_wqes(ys[i], 16, 64, -1);
+    end
+    while (db_q.size() > 0) @(negedge clk);
+    settle("flush held posted");
+
+    // Hold the completion writes, then send 16 Sends to each of the four QPs
+    cq_intake.delete();
+    cq_frozen = 1;
+    cq_model  = 1;
+    for (int index = 0; index < 16; index++) begin
+      foreach (ys[i]) send_message(ys[i], MsgSend, $urandom_range(64, 16), '0, '0);
+    end
+    wait_cycles(1500);
+    if (req_q.size() + int'(dut.u_ring.write_q - dut.u_ring.commit_q) < 8) begin
+      fail($sformatf("%0d Sends wait at the input, more than 8 expected",
+                     req_q.size() + int'(dut.u_ring.write_q - dut.u_ring.commit_q)));
+    end
+    change_to_err(x, 1'b1);
+    wait_cycles(200);
+    cq_frozen = 0;
+    cq_last_move = cycle;
+
+    // The host writes again: everything must drain
+    start = cycle;
+    while ((cq_intake.size() > 0 || busy()) && cycle - start < 20000) begin
+      @(negedge clk);
+      if (cycle - cq_last_move > 2000) begin
+        fail($sformatf(
+             "completion writer stuck for 2000 cycles, head tag %0d, drain at %0d, %0d Sends not taken",
+             cq_intake.size() > 0 ? int'(cq_intake[0]) : -1, drain_next, req_q.size()));
+        break;
+      end
+    end
+    settle("flush held");
+    cq_model = 0;
+    flushed = 0;
+    for (int index = 0; index < status_log[x].size(); index++) begin
+      if (status_log[x][index] == int'(WC_WR_FLUSH_ERR) && status_gen_log[x][index] == m_gen[x]) begin
+        flushed++;
+      end
+    end
+    if (flushed != 8) fail($sformatf("QP %0d flushed %0d of 8 receive WQEs", slot_qpn[x], flushed));
+    foreach (ys[i]) begin
+      received = 0;
+      for (int index = 0; index < status_log[ys[i]].size(); index++) begin
+        if (status_log[ys[i]][index] == int'(WC_SUCCESS) &&
+            status_gen_log[ys[i]][index] == m_gen[ys[i]]) begin
+          received++;
+        end
+      end
+      if (received != 16) begin
+        fail($sformatf("QP %0d received %0d of 16 Sends", slot_qpn[ys[i]], received));
+      end
+    end
+  endtask
+
   // Fetch returns meet a Send op of the same QP at each offset
   task automatic phase_collision();
     int slot;
@@ -3071,6 +3160,9 @@ module tb
     drain_next = '0;
     ack_hold   = 0;
     stop_armed = 0;
+    cq_model   = 0;
+    cq_frozen  = 0;
+    cq_intake.delete();
   endfunction
 
   initial begin
@@ -3122,6 +3214,7 @@ module tb
     phase_ack_stop();
     phase_nak_cancel();
     phase_nak_command();
+    phase_flush_held();
     phase_rate();
     phase_random("random again", 10000, 30, 20, 20, 10);
 

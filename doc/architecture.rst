@@ -339,7 +339,8 @@ it started before has left on mac_tx. ACK and NAK descriptors it has queued coun
 they carry no epoch to drop them by. It waits until the last of them has started and then until
 that frame has left, so no frame of the QP follows the completion.
 The owners of the flush completions (rcz_retx and rcz_resp) put the broadcast's tag
-on each of them, and rcz_cq holds them until the drain has passed it.
+on each of them, and rcz_cq holds them until the drain has passed it. Each owner starts a
+flush only once it has taken every frame of its own up to that tag (see `Receive path`_).
 
 Transitions follow "RDMA: Queue Pair", section "QP state machine".
 
@@ -769,6 +770,20 @@ move is the commit point of the receive side. An ACK, a receive completion, a re
 completion that depends on a frame carries that frame's tag and is held until the drain has
 passed it. No completion, ACK or Read can therefore overtake the data it covers.
 
+These waits never close a cycle with the drain, because a unit hands over an item that waits
+for the drain only once it has taken every frame of its own up to the item's tag. The tracker has
+taken a frame once its op has issued, since an issued op waits for no output, and the responder
+once the request has committed, since a stalled request issues again. An item that a frame
+causes carries that frame's tag and meets the rule at once. A flush completion carries the flush
+tag, which can name a frame still waiting at the unit's input, so the tracker and the responder
+start a QP's flush only once they have taken every frame up to that tag, and take other frames
+meanwhile. When the drain waits for a frame that its unit has not taken, every item of that unit
+is therefore already passed, the unit's outputs empty, and it takes the frame. The oldest frame a
+unit has not taken is the oldest uncommitted request in the responder's request ring, else the
+head of the unit's header queue, which is valid whenever the queue holds a header, else the one
+arrival_next will name. A deeper queue would not serve, because one flush can make up to
+2\ :sup:`15` completions.
+
 An exception frame is copied out of the buffer into the exception FIFO when it is classified,
 not in drain order. The FIFO holds one maximum frame. A frame that does not fit is dropped and
 counted (CNT_EXC_DROPS), so firmware cannot stall the receive path. With exc_tready high,
@@ -869,7 +884,12 @@ send completions carry the SQ ring index.
      - none, the ACK may have left
      - ERR, with EV_QP_FATAL
 
-In ERR the responder completes the posted receive WQEs with flush status.
+In ERR the responder completes the posted receive WQEs with flush status, one QP at a time, one
+WQE per op and at the lowest priority. A flush op issues only once every request up to its tag
+has committed, which the responder tells from the oldest uncommitted request in its request
+ring. The op carries that tag and completes nothing if the QP's row holds another one, as after
+a Modify into RST and a new change into ERR, and the flush then waits for the row's tag. The
+first tag tried for a QP is the newest flush tag the responder has taken.
 
 Retransmission tracker
 ----------------------
@@ -886,7 +906,8 @@ QP's next PSN for the newest entry.
 One op completes at most 4 WQEs. When more complete at once (a coalesced ACK over more than 4
 WQEs, or an ERR flush of up to 64), the tracker issues internal drain ops through the same
 pipeline, which finish them in SSN order. Completions carry the tag of the frame they depend on,
-and rcz_cq holds them until the drain has passed it, so the tracker never waits on the drain.
+and rcz_cq holds them until the drain has passed it. The tracker never waits on the drain, and
+the order under `Flush`_ keeps the drain from waiting on the tracker in turn.
 
 ACK and NAK processing
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -989,9 +1010,15 @@ changes nothing.
 Flush
 ~~~~~
 
-In ERR the tracker completes every ring entry with WC_WR_FLUSH_ERR in SSN order. The scheduler
-then hands each remaining fetched or posted WQE to the tracker in flush events, and those
-complete at once. All send flush completions thus leave from one source in SSN order.
+In ERR the tracker completes every ring entry with WC_WR_FLUSH_ERR in SSN order. A change into
+ERR flushes at once if the front had taken every response header up to the flush tag when it took
+the change. Otherwise the change moves the QP to ERR, marks its flush as waiting and queues its
+QPN. The front starts the waiting flushes, each with an op of its own, once it has taken every
+header up to the newest flush tag it has taken. A QP is queued at most once, also across a row
+reset, so the queue of NUM_QP entries never fills. The ring is reported flushed only once the
+flush has started, so the scheduler's hand-over comes after it. The scheduler then hands each
+remaining fetched or posted WQE to the tracker in flush events, and those complete at once.
+All send flush completions thus leave from one source in SSN order.
 
 Read-response engine
 --------------------
@@ -1199,7 +1226,7 @@ and the producer holds the struct stable while valid is high and ready is low.
        strobes of each counter in the cycle and adds it one cycle later
    * - drain_next, arrival_next
      - rcz_rx
-     - rcz_qpc, rcz_resp, rcz_rresp, rcz_cq
+     - rcz_qpc, rcz_resp, rcz_rresp, rcz_cq, and rcz_retx (arrival_next only)
      - level, oldest tag not yet drained and next tag to be given
    * - tx_req_desc_t
      - rcz_sq_sched
@@ -1245,11 +1272,11 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - rx_req_hdr_t
      - rcz_rx
      - rcz_resp
-     - valid and ready, in arrival order
+     - valid and ready, in arrival order. Valid whenever a header waits
    * - rx_rsp_hdr_t
      - rcz_rx
      - rcz_retx
-     - valid and ready, in arrival order
+     - valid and ready, in arrival order. Valid whenever a header waits
    * - disposition_t
      - rcz_resp, rcz_retx, rcz_rx
      - rcz_rx (disposition table)

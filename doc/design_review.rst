@@ -668,3 +668,20 @@ reviews above, and are kept here with the unit case that now covers each one.
        and the progress checked after every batch), passes at seeds 1 to 3 with the default
        parameters, NUM_QP 64 and 4,096, and WQE_INFLIGHT 4 and 64. Top-level sq_wrap passes
        at seeds 1 and 2
+   * - 2
+     - QP X has 8 Writes in flight that its peer lost, and the host holds AWREADY low while
+       four other QPs have 16 Writes each acknowledged at once. Their completions fill the
+       completion writer's send intake and the tracker's output, and their later ACKs wait at
+       the tracker's input. A Modify of X into ERR then gives X's flush completions a flush tag
+       at or after those ACKs. Once the host writes again, the intake's head is X's first flush
+       completion, held until the drain passes the flush tag, while the drain waits for an ACK
+       that the tracker cannot take with its output full. The whole engine stops. Sends to four
+       other QPs behind a flush of X's receive queue stop the receive side the same way.
+     - high
+     - Fixed. The tracker and the responder start a QP's flush only once they have taken every
+       frame of their own up to its flush tag, and take other frames meanwhile. Every item a
+       unit hands over that waits for the drain then names a frame the unit has taken. The
+       rcz_retx and rcz_resp checkers assert this of every completion.
+     - dv/unit/retx (scenario flush_held) and dv/unit/resp (phase flush held), each with a
+       model of the completion writer's intake, pass at every seed and parameter set of their
+       testbenches and stop without the fix. Top-level tests planned

@@ -156,7 +156,8 @@ output.
    * - rcz_resp (dv/unit/resp)
      - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch
        returns at 17 offsets around a Send, WQE read errors, stale events, a command's change
-       into ERR 0 to 23 cycles after a request that draws an error NAK, rates
+       into ERR 0 to 23 cycles after a request that draws an error NAK, a change into ERR while
+       a model of the completion writer holds completions and Sends to other QPs wait, rates
      - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
        credits, read jobs, completions, dispositions, counters). Each directed error case is
        also held to the specification's AETH syndrome byte, error cause and receive completion
@@ -167,7 +168,8 @@ output.
        response, error NAK, ghost ACKs, flush with a full ring, row reset, retry exhaustion,
        SQD, full-rate ACKs, reset in mid-traffic, stale starts and rebinds around releases,
        timer bounds against a completion drain, request payload read errors, an 8-entry SQ
-       through three passes
+       through three passes, a change into ERR while a model of the completion writer holds
+       completions and ACKs of other QPs wait
      - go-back-N model of the ring, window, counters and timers
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_sq_sched (dv/unit/sq_sched)
@@ -505,12 +507,14 @@ the whole design.
      - exists
    * - rcz_resp_chk
      - handshakes, sweep, one WQE per fetch, credit-bounded output queues, the expected PSN
-       moving only by commits (each PSN once and in order), MSN steps, read job ring bounds
+       moving only by commits (each PSN once and in order), MSN steps, read job ring bounds,
+       commits in acceptance order, completions naming only committed requests
      - exists
    * - rcz_retx_chk
      - producer rules, sweep, handshakes, failed completions without opcode or length, op
        record aligned with both slices, exactly one disposition per response, ring invariants,
-       a waiting start fewer than 8 releases behind its QP's bind epoch
+       a waiting start fewer than 8 releases behind its QP's bind epoch, completions naming
+       only headers taken
      - exists
    * - rcz_rresp_chk
      - handshakes, reads within what the read DMA takes, no job past the fence before its

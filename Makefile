@@ -200,13 +200,7 @@ include dv/top/top.mk
 # run, and their failures are reported but do not fail the target; every other run of the same
 # test must pass.
 TOP_KNOWN_FAIL := \
-  random_faults.NUM_QP-64.1 \
-  flush_wait_send.1 \
-  flush_wait_send.2 \
-  flush_wait_recv.1 \
-  flush_wait_recv.2 \
-  flush_wait_error.1 \
-  flush_wait_error.2
+  random_faults.NUM_QP-64.1
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

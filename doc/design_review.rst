@@ -684,7 +684,48 @@ reviews above, and are kept here with the unit case that now covers each one.
        rcz_retx and rcz_resp checkers assert this of every completion.
      - dv/unit/retx (scenario flush_held) and dv/unit/resp (phase flush held), each with a
        model of the completion writer's intake, pass at every seed and parameter set of their
-       testbenches and stop without the fix. Top-level tests planned
+       testbenches and stop without the fix. Top-level flush_wait_send, flush_wait_recv and
+       flush_wait_error pass at seeds 1 and 2
+   * - 3
+     - A 2,000-byte Read at PMTU 256 (eight responses) is followed right behind by a second Read
+       while max_dest_rd_atomic is 1. The responder's error moved the QP to ERR at once, the
+       read-response engine stopped the first Read's job at the next packet boundary on that
+       change, and the stopped job counted as done. Six responses left, then the invalid request
+       NAK, which the requester took as acting at the first Read's next response PSN. The valid
+       Read completed with REM_INV_REQ_ERR and two packets of its data missing.
+     - high
+     - Fixed. The jobs that a responder error finds outstanding send all their responses
+       before the error NAK, and the QP's later requests stay dropped meanwhile. See the
+       review of this change below.
+     - dv/unit/rresp (error event's change into ERR in mid-job and as a job is judged), passes
+       at seeds 1 to 3. Top-level read_then_responder_error and read_then_access_error (second
+       Read, Send longer than its WQE, Write Middle without a First, bad rkey, Read past its
+       region) pass at seeds 1 and 2
+   * - 4
+     - Every read burst carried ARPROT 0b000, a secure access, where the host memory port table
+       gives 0b010 as on the write channel.
+     - medium
+     - Fixed. Read bursts carry 0b010. Every other attribute of both channels was compared
+       with the table and matches.
+     - dv/unit/dma_rd and dv/unit/dma_wr check the attributes of every burst, pass at seeds 1
+       to 3. The top-level host memory model checks alignment, size, burst, cache and
+       protection of every AR and AW burst in every top-level test
+   * - 5
+     - 60 QPs at PMTU 4,096 with a quantum of one packet post four Writes each. A visit op that
+       found its QP ready while the segmenter's loader was busy and the visit list was full
+       pushed the QP back to the tail of the active list without sending. The active list turns
+       over far faster than the visit list frees a place, so some QP waited between two of its
+       own Writes while other QPs sent 125 to 179 frames, one of them all four of its Writes.
+       With 4 KiB Writes and a lost packet, a QP that had read its WQEs again after an ACK
+       timeout waited so long that it timed out again and, with retry_cnt 1, ended in
+       RETRY_EXC_ERR.
+     - high
+     - Fixed. A visit op issues only while the visit list has a place for it beside the visit
+       ops still in the pipeline, so a visit that finds its QP ready loads or queues. The
+       rcz_sq_sched checker asserts that no visit is pushed into a full list.
+     - dv/unit/sq_sched (phase visit_turns, 60 QPs, no QP sends twice between two packets of
+       another), passes at every seed and parameter set. Top-level drr_round_fairness passes at
+       seeds 1 and 2 and at every parameter end, and drr_rewind_fairness at seeds 1 to 4
 
 Review of the read jobs kept in ERR and the visit list place taken at pop
 -------------------------------------------------------------------------

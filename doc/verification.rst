@@ -400,42 +400,42 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        once, X is modified into ERR 1,500 cycles later and AWREADY rises 200 cycles after that.
        The Modify completes with OK and ``CMD_DONE``, X's Writes flush in order, the other 64
        succeed, all within 60,000 cycles of the release
-     - fails at seeds 1 and 2 (known issue)
+     - passes
    * - flush_wait_recv
      - X posts 8 receive WQEs and Y1 to Y4 16 each, one Write to each Y gives the peer 16
        credits, the host holds AWREADY low, the peer sends 16 Send Only packets of 16 to 64 bytes to each Y, X is modified into ERR 1,500
        cycles later and AWREADY rises 200 cycles after that. X's receive WQEs flush in order,
        every Send completes with ``RECV`` and ``SUCCESS``, all within 60,000 cycles of the
        release
-     - fails at seeds 1 and 2 (known issue)
+     - passes
    * - flush_wait_error
      - as flush_wait_recv, but X has eight lost Writes in flight and 16 receive WQEs, and a
        Write with a bad rkey reaches X between the Sends to Y1 and Y2 and those to Y3 and Y4
        while AWREADY is low. X goes to ERR on the remote access error and flushes all 24 WQEs,
        the peer's Write fails with ``REM_ACCESS_ERR``, and every Send succeeds, all within
        60,000 cycles of the release
-     - fails at seeds 1 and 2 (known issue)
+     - passes
    * - drr_round_fairness
      - 60 QPs at PMTU 4,096 with a quantum of one packet post four 4 KiB Writes each and ring
        in turn. Between two Writes of a QP whose next WQE has been read, the other QPs send at
        most one round and 10 frames at the edges (69), and no other QP more than 2
-     - fails at seeds 1 to 8 and at NUM_QP 64 and 4,096, with gaps of up to 179 frames
+     - passes, also at every parameter end
    * - drr_rewind_fairness
      - 64 QPs (62 at NUM_QP 64) send 4 KiB Writes with retry_cnt 1, and eight lose their last
        Write to the link. Once the WQE that the ACK timeout reads again has landed, its QP
        re-sends within the same bound, no loss takes a second timeout, and every WQE succeeds
-     - fails at seeds 1, 3 and 4 and at NUM_QP 64 and 4,096, passes at seed 2
+     - passes at seeds 1 to 4
    * - read_then_responder_error
      - a 2,000-byte Read at PMTU 256 with a request right behind it that draws an invalid
        request NAK: a second Read while the responder's max_dest_rd_atomic is 1, a Send longer
        than its receive WQE, and a Write Middle without a First. All 8 Read responses leave
        before the NAK, the Read completes with SUCCESS and its data, the failing WQE with
        REM_INV_REQ_ERR, and both QPs end in ERR with their events
-     - exists. Fails on the current engine, which sends 6 of the 8 responses
+     - passes
    * - read_then_access_error
      - as read_then_responder_error, with a Write with a bad rkey and a Read past the end of
        its region behind the Read, each drawing a remote access error NAK
-     - exists. Fails on the current engine, which sends 6 of the 8 responses
+     - passes
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

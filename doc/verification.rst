@@ -160,7 +160,8 @@ output.
      - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch
        returns at 17 offsets around a Send, WQE read errors, stale events, a command's change
        into ERR 0 to 23 cycles after a request that draws an error NAK, an error NAK held behind
-       a Read job across an error event's change into ERR, rates
+       a Read job across an error event's change into ERR, a Write ACK and an error NAK held
+       behind a Read job while changes into ERR reach the builder, rates
      - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
        credits, read jobs, completions, dispositions, counters). Each directed error case is
        also held to the specification's AETH syndrome byte, error cause and receive completion
@@ -190,8 +191,9 @@ output.
      - every register, doorbells, every command and transition, SQD drain, flush wait on the
        drain and the write fence, an error event taken while a flush waits, Destroy and QPN
        reuse, every refusal followed by a Query,
-       error causes, MR commands, counters with same-cycle strobes from four sources, events
-       and irq, reset in mid-traffic, access in the first cycle after reset
+       error causes, a Modify into ERR behind an error event of the same QP, MR commands,
+       counters with same-cycle strobes from four sources, events and irq, reset in
+       mid-traffic, access in the first cycle after reset
      - register and command model in the testbench
      - NUM_QP 64, 1,024 and 4,096, two seeds
    * - rcz_dma_wr (dv/unit/dma_wr)
@@ -208,8 +210,9 @@ output.
    * - rcz_rresp (dv/unit/rresp)
      - random jobs, frozen drain and fence, a command's change into ERR in mid-job, an error
        event's change into ERR in mid-job and in the cycle a job is judged, which stops no job,
-       row reset, read errors from the builder on four QPs while the error port is held,
-       back-to-back one-packet Reads, the builder's hold on job retirement raised at random
+       read errors on such a job while another QP's change is taken, a command's change from
+       ERR into ERR, row reset, read errors from the builder on four QPs while the error port
+       is held, back-to-back one-packet Reads, the builder's hold on job retirement raised at random
      - expected packets of each job, fence order, done order, QP errors, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)

@@ -1558,6 +1558,17 @@ module tb;
         settle("error in ERR");
       end
 
+      // A Modify into ERR written just behind an error event of the same QP runs from ERR into
+      // ERR, and its broadcast is a command's change into ERR
+      qpn = qpns[$urandom_range(qpns.size()-1)];
+      goto_state(qpn, StateRts);
+      reg_write(RegCmdQpn, qpn);
+      reg_write(RegCmdState, StateErr);
+      reg_write(RegCmdMask, bit_of(BitState));
+      send_error($urandom_range(NumErrPorts - 1), qpn, model.gen[qpn], ERR_CAUSE_RETRY_EXC);
+      expect_cmd(2, StatusOk, "Modify into ERR behind an error event");
+      check_tables(qpn);
+
       // An error from before a reset is stale after it
       qpn = qpns[0];
       goto_state(qpn, StateRts);

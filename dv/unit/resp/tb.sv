@@ -9,6 +9,8 @@ module tb
 
   localparam int Slots = 12;
   localparam longint CycleLimit = 3000000;
+  // Cycles a change may stay held from the builder once the responder has taken it
+  localparam int HandOverLimit = 64;
   localparam int MaxErrors = 30;
   localparam longint PsnSpace = longint'(1) << PSN_W;
   localparam longint PsnHalf = PsnSpace / 2;
@@ -2898,6 +2900,78 @@ module tb
     settle("error NAK after a Read reopened");
   endtask
 
+  // Wait for the responder's hold on a change it has taken, which must end within a bound
+  task automatic check_hand_over(input string what, inout int longest);
+    int waited;
+    waited = 0;
+    while (resp_build_cfg_busy && waited < HandOverLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (resp_build_cfg_busy) begin
+      fail($sformatf("%s: the change was held from the builder for %0d cycles", what, waited));
+    end
+    if (waited > longest) longest = waited;
+  endtask
+
+  // A Read job held undone keeps a Write ACK behind it, and in the first variant an invalid
+  // request NAK too. Neither is built while the job runs, so neither holds back the error
+  // event's change of that QP, nor a command's change of another QP, from the builder.
+  task automatic phase_held_hand_over();
+    int slot;
+    int other;
+    int pmtu;
+    int max_rd;
+    int longest;
+    phase = "held responses and hand-over";
+    finish_messages();
+    settle("held responses and hand-over start");
+    $display(
+        "[%0d] phase held responses and hand-over: changes into ERR while a Read job holds a Write ACK and an error NAK",
+        cycle);
+    longest = 0;
+    other   = 3;
+    for (int variant = 0; variant < 2; variant++) begin
+      slot   = 1 + variant;
+      pmtu   = m_pmtu[slot];
+      max_rd = m_max_rd[slot];
+      open_qp(slot, slot_qpn[slot], 1, $urandom_range(1000, 0), m_rq_log[slot], 1);
+      clear_case_logs(slot);
+      done_hold = 1;
+
+      // Send a Read, a Write behind it, then in the first variant a Read over the limit
+      send_message(slot, MsgNone, 2000, va_base[slot], slot_rkey[slot]);
+      send_message(slot, MsgWrite, 100, va_base[slot] + 8192, slot_rkey[slot]);
+      if (variant == 0) send_message(slot, MsgNone, 100, va_base[slot] + 4096, slot_rkey[slot]);
+      while (req_q.size() > 0) @(negedge clk);
+      wait_cycles(60);
+
+      // Move the QP and then another one to ERR while the job stays undone
+      error_qp(slot);
+      check_hand_over($sformatf("variant %0d, error event", variant), longest);
+      change_to_err(other, 1'b1);
+      check_hand_over($sformatf("variant %0d, another QP's Modify", variant), longest);
+      wait_cycles(200);
+      if (nak_log[slot].size() != 0) fail("the error NAK left before the Read's job was done");
+      done_hold = 0;
+      settle("held responses and hand-over flush");
+      if (m_fatal[slot] != (variant == 0)) fail("the requests behind the Read were misjudged");
+      if (nak_log[slot].size() != (variant == 0 ? 1 : 0)) begin
+        fail($sformatf(
+             "variant %0d: %0d error NAKs after the Read's job", variant, nak_log[slot].size()));
+      end
+      open_qp(slot, slot_qpn[slot], pmtu, $urandom_range(1000, 0), m_rq_log[slot], max_rd);
+      open_qp(other, slot_qpn[other], m_pmtu[other], $urandom_range(1000, 0), m_rq_log[other],
+              m_max_rd[other]);
+      post_wqes(slot, 2, wqe_length[slot], -1);
+      post_wqes(other, 2, wqe_length[other], -1);
+      while (db_q.size() > 0) @(negedge clk);
+      settle("held responses and hand-over reopened");
+    end
+    $display("[%0d] phase held responses and hand-over: longest hold of a change %0d cycles",
+             cycle, longest);
+  endtask
+
   // Request and ACK rates with always-ready neighbours
   task automatic phase_rate();
     longint start;
@@ -3165,6 +3239,7 @@ module tb
     phase_nak_cancel();
     phase_nak_command();
     phase_nak_after_read();
+    phase_held_hand_over();
     phase_rate();
     phase_random("random again", 10000, 30, 20, 20, 10);
 

@@ -851,6 +851,36 @@ module tb
     end
     if (stops_seen != 0) fail("a job judged with an error's change into ERR was stopped");
 
+    // Payload read errors on a job that an error's change into ERR let go on, while the command
+    // engine holds its error port. The job sends every response, a command's change of another
+    // QP is taken before the job ends, and the QP error follows once the port opens.
+    stops_seen = 0;
+    build_percent = 5;
+    offer_one(1, 24 * 256, PMTU_256, 1'b0);
+    stop_job = jobs_offered - 1;
+    offer_one(1, 700, PMTU_256, 1'b0);
+    wait (jobs[stop_job].desc_next >= 3);
+    send_cfg(CFG_STATE, 1, QPS_ERR, 1'b0);
+    error_hold = 1'b1;
+    error_percent = 100;
+    wait (jobs[stop_job].desc_next >= 5);
+    error_percent = 0;
+    wait (jobs[stop_job].error_frames > 0);
+    send_cfg(CFG_STATE, 2, QPS_ERR);
+    $display(
+        "another QP's change with an error held: taken after %0d cycles, %0d of %0d packets out",
+        last_cfg_wait, jobs[stop_job].desc_next, jobs[stop_job].descs.size());
+    if (jobs[stop_job].desc_next >= jobs[stop_job].descs.size()) begin
+      fail("another QP's change waited for the job with an error held");
+    end
+    wait (jobs[stop_job].desc_next >= 12);
+    error_hold = 1'b0;
+    build_percent = 70;
+    wait_idle("read errors after an error's change into ERR");
+    if (stops_seen != 0) fail("a job with read errors after an error's change was stopped");
+    open_qp(1);
+    open_qp(2);
+
     // A command's change from ERR into ERR still stops the jobs that an error's change let go on
     stops_seen = 0;
     build_percent = 5;

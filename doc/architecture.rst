@@ -335,7 +335,7 @@ able to hand over their error events at any time, because a unit whose error wai
 engine could otherwise hold up the very drain that the parked command waits for.
 The builder also receives the broadcast, once the scheduler has taken it and moved
 the QP's send epoch on, and once the responder has applied it and handed over every ACK and NAK
-made before it. The builder takes a row reset or a change into ERR or RST only once every frame
+built before it. The builder takes a row reset or a change into ERR or RST only once every frame
 it started before has left on mac_tx. ACK and NAK descriptors it has queued count too, because
 they carry no epoch to drop them by. It waits until the last of them has started and then until
 that frame has left, so no frame of the QP follows the completion.
@@ -833,8 +833,9 @@ continuous stream on one QP thus still gets ACKs. A sequence or RNR NAK snapshot
 state has superseded is dropped, and a pending NAK takes the place of a pending ACK. The credit
 code is taken from the free RQ WQEs when the ACK is built. An accepted Read request sets no
 ACK-pending, because its responses carry their own AETH. While a QP has read jobs outstanding,
-its ACKs and NAKs are held so that they cannot leave ahead of read responses with lower PSNs. A
-read job stays outstanding until the builder has sent its last response frame.
+its ACKs and NAKs are held in its slice row, and the ACK op builds them only once the last of
+those jobs is done, so they cannot leave ahead of read responses with lower PSNs. A read job
+stays outstanding until the builder has sent its last response frame.
 
 After a responder error, or a read error on an RQ WQE, the responder drops the QP's later
 requests until the broadcast of its ERR state arrives. An error NAK is still sent, after the
@@ -846,8 +847,9 @@ and a change from ERR into ERR clear that NAK as well. Only a change into ERR ma
 keeps it, because no command waits on that change, and the NAK is how the peer learns of the error.
 A command's change into ERR that meets a responder error a few cycles earlier would otherwise let
 the NAK leave after ``DONE``. The responder holds the broadcast back from the builder until the op
-has passed the modify stage and every ACK and NAK made before it has gone to the builder. The ACK or
-NAK of a frame classified just before a change into ERR or RST therefore either leaves before the
+has passed the modify stage and every ACK and NAK built before it has gone to the builder. A
+response still held in the row behind read jobs does not delay the broadcast. The ACK or NAK of a
+frame classified just before a command's change into ERR or RST therefore either leaves before the
 command completes or is never sent. Receive completions carry the RQ ring index of their WQE, as
 send completions carry the SQ ring index.
 
@@ -1009,20 +1011,21 @@ reports every response frame as it leaves, aborted ones included, in order. Once
 emitted its last descriptor and every one of its frames is reported, the engine reports the job
 done to the responder, which then releases the held ACKs of that QP.
 
-rcz_rresp also receives the context broadcast. On a row reset or a command's change out of RTR, RTS
-or SQD it stops the QP's jobs at the next packet boundary, but accepts the broadcast only once every
-response frame of that QP handed to the builder before it has been reported. The command therefore
-completes only after the QP's last response frame has left, and no Read response of the QP follows
-the completion. A change into ERR made by an error event stops no job and is accepted at once,
-because the responder holds its error NAK until the jobs that the error found have sent every
-response. A later command into ERR or RST still stops them. When the builder reports a response
-frame aborted by a host read error, rcz_rresp marks the frame's job slot, and the mark becomes a QP
-error with cause HOST_READ to the command engine. The builder cannot be held, so the mark is kept in
-the slot, and the slot is not retired until the error has been queued. An error on discarded payload
-of a response frame comes after that frame's report and names its job. While the builder may still
-send one, it holds the retirement, and rcz_rresp offers no job to the responder unless the offer had
-already begun. At most one mark per slot can wait, so no error is lost while the command engine is
-busy with a long command.
+rcz_rresp also receives the context broadcast. Every broadcast that a command makes with a state
+other than RTR, RTS or SQD stops the QP's jobs at the next packet boundary. For a QP that can have
+jobs, that is a row reset or a Modify into ERR, also one from ERR into ERR. rcz_rresp accepts such a
+broadcast only once every response frame handed to the builder before it has been reported. The
+command therefore completes only after the QP's last response frame has left, and no Read response
+of the QP follows the completion. A change into ERR made by an error event stops no job and is
+accepted at once, because the responder holds its error NAK until the jobs that the error found have
+sent every response. When the builder reports a response frame aborted by a host read error,
+rcz_rresp marks the frame's job slot, and the mark becomes a QP error with cause HOST_READ to the
+command engine. The builder cannot be held, so the mark is kept in the slot, and the slot is not
+retired until the error has been queued. An error on discarded payload of a response frame comes
+after that frame's report and names its job. While the builder may still send one, it holds the
+retirement, and rcz_rresp offers no job to the responder unless the offer had already begun. At most
+one mark per slot can wait, so no error is lost while the command engine is busy with a long
+command.
 
 The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A
 write counts as issued when its request is taken into the write queue, on the same edge as the

@@ -1590,10 +1590,10 @@ in SSN order:
 A Modify into ERR by software follows the same rule with no WQE k. The send CQEs and the
 receive CQEs are independent and may interleave in any order.
 
-A Modify into ERR or RST stops the QP's Read responses at the next packet boundary, so no
-response frame is cut short, and its queued read jobs send nothing. When an error moves the QP
-into ERR, its outstanding read jobs still send all their responses unless such a Modify stops
-them (see "Responder errors").
+A Modify into ERR or RST, also one from ERR, stops the QP's Read responses at the next packet
+boundary, so no response frame is cut short, and its queued read jobs send nothing. When an
+error moves the QP into ERR, its outstanding read jobs still send all their responses unless
+such a Modify stops them (see "Responder errors").
 
 In RST no completion is generated for outstanding WQEs. CQEs generated before the change may
 still be written, always as an in-order prefix. After the Modify into RST has completed, the

@@ -674,8 +674,10 @@ Review of the read jobs kept in ERR and the visit list place taken at pop
 
 This review covers two later changes, with only the requirements and the plan: a change into ERR
 made by an error event no longer stops the QP's read jobs, and the scheduler pops the active list
-for a visit only while the visit list has a place for it. Rows 1 to 3 are faults of the first
-change and are open, and rows 4 to 6 are cases that hold.
+for a visit only while the visit list has a place for it. Rows 1 to 3 were reported as faults of
+the first change. They were then run against the RTL: row 1 is no fault, row 2 was a document
+error and was fixed in the documents, and row 3 is a fault that stays as a known issue. Rows 4 to
+6 are cases that hold.
 
 .. list-table::
    :header-rows: 1
@@ -704,8 +706,24 @@ change and are open, and rows 4 to 6 are cases that hold.
        report done in order, so the held NAK never leaves, and the command engine and the read-
        response engine hang.
      - high
-     - open
-     - open
+     - No fault. The responder keeps an ACK or NAK held behind a QP's read jobs in its slice
+       row and builds it only when the last job is done. Its hold on a broadcast counts only
+       the descriptors built before the broadcast's op, so the error event's change reaches the
+       builder a few cycles after the responder takes it. rcz_rresp takes that change at once,
+       and a command's stop once the frames already handed to the builder are reported. The
+       command engine therefore waits for no read job, and it takes the HOST_READ error of a
+       response frame like any other. The architecture's "Responder" section, from which the
+       case was read, now says that a held response does not delay the broadcast.
+     - dv/unit/resp phase "held responses and hand-over" (a Write ACK and an invalid request NAK
+       held behind a Read job kept undone, then the error event's change and another QP's Modify,
+       each released to the builder within 4 cycles, and the NAK after the job) and dv/unit/rresp
+       (read errors on a job that an error's change let go on while the error port is held, and
+       another QP's change taken before the job ends). They pass at seeds 1, 2, 3, 19, 27 and 28
+       with the default parameters, NUM_QP 64 and 4,096 and BANKS 8 (resp), and at seeds 1 to 3
+       (rresp). A top-level run on a copy of the testbench with a 1,024-packet Read and an invalid
+       request injected behind it completed a Modify of another QP in 154 cycles and a Query in 31
+       cycles while 1,018 responses were still to come, and with a payload read error at response
+       512 all 1,024 frames and then the NAK left
    * - 2
      - A retry exceeded error moves QP X to ERR while a 1 MiB read job of X runs, and software
        then runs a Modify of X into ERR. The stop rule in "Read-response engine" names a row
@@ -719,8 +737,17 @@ change and are open, and rows 4 to 6 are cases that hold.
        that such a Modify stops the jobs, so the paragraph disagrees with itself and with the
        specification.
      - medium
-     - open
-     - open
+     - Fixed in the documents. The RTL stops the jobs on every broadcast that a command makes
+       with a state other than RTR, RTS or SQD, a Modify from ERR into ERR included, and takes
+       it only once the frames already handed to the builder are reported. A Modify that the
+       engine runs after an error event of the same QP is such a change from ERR into ERR.
+       "Read-response engine" now states this rule once, and "QP states" in the interface
+       specification names the Modify from ERR.
+     - dv/unit/rresp (a command's change from ERR into ERR stops both jobs that an error's
+       change let go on), passes at seeds 1 to 3, and dv/unit/qpc test of error events (a
+       Modify into ERR written behind an error event of the same QP broadcasts a command's
+       change into ERR), passes at seeds 1 and 2 with the default parameters, NUM_QP 64 and
+       4,096
    * - 3
      - QP X serves a 16-packet Read at PSNs 100 to 115, and an invalid request at PSN 116 moves
        X to ERR by an error event. The host slows and response 104 underruns, so the builder
@@ -731,8 +758,16 @@ change and are open, and rows 4 to 6 are cases that hold.
        completes the peer's valid Read with REM_INV_REQ_ERR. An underrun is ordinary under a
        slow host, so a responder error behind a Read can still cut the Read short.
      - low
-     - open
-     - open
+     - Not fixed, and listed in the README's known issues and the interface specification's
+       "Responder errors". Only the peer's duplicate Read Request can bring the frame back,
+       and X must drop it, because serving requests after the error would race the held NAK.
+       A fix needs the builder to report underrun aborts apart from other frames and rcz_rresp
+       to replay the frame, which is a new feature.
+     - none in the suite. A top-level run on a copy of the testbench (a 16-packet Read at
+       PMTU 4,096 behind which a second Read exceeds max_dest_rd_atomic 1, with the host read
+       of response 4 held for 800 cycles) showed the case: response 4 aborted, the NAK after
+       response 15, the duplicate Read Request dropped, and the Read completed with
+       REM_INV_REQ_ERR
    * - 4
      - Software's Modify of X from RTS into ERR reaches the command engine a few cycles before
        the error event of an invalid request behind a read job of X.

@@ -2871,8 +2871,10 @@ Responder errors
 From a request that draws an error NAK or meets a host error on, the QP's later requests are
 dropped without a response, also before the QP has reached ERR. The error NAK leaves after the
 responses of the QP's outstanding read jobs. A read job stays outstanding until its last
-response frame has been sent. If a Modify into ERR or RST completes first, the error NAK is not
-sent. A receive WQE that a failing Send had consumed, other than for a length
+response frame has been sent. A response frame aborted for a missing payload beat counts as
+sent. The peer's duplicate Read Request for it is dropped like every other request after the
+error, so the peer's Read fails. If a Modify into ERR or RST completes first, the error NAK is
+not sent. A receive WQE that a failing Send had consumed, other than for a length
 error, completes with ``WR_FLUSH_ERR``.
 
 

@@ -1590,10 +1590,10 @@ in SSN order:
 A Modify into ERR by software follows the same rule with no WQE k. The send CQEs and the
 receive CQEs are independent and may interleave in any order.
 
-A Modify into ERR or RST stops the QP's Read responses at the next packet boundary, so no
-response frame is cut short, and its queued read jobs send nothing. When an error moves the QP
-into ERR, its outstanding read jobs still send all their responses unless such a Modify stops
-them (see "Responder errors").
+A Modify into ERR or RST, also one from ERR, stops the QP's Read responses at the next packet
+boundary, so no response frame is cut short, and its queued read jobs send nothing. When an
+error moves the QP into ERR, its outstanding read jobs still send all their responses unless
+such a Modify stops them (see "Responder errors").
 
 In RST no completion is generated for outstanding WQEs. CQEs generated before the change may
 still be written, always as an in-order prefix. After the Modify into RST has completed, the
@@ -2871,8 +2871,10 @@ Responder errors
 From a request that draws an error NAK or meets a host error on, the QP's later requests are
 dropped without a response, also before the QP has reached ERR. The error NAK leaves after the
 responses of the QP's outstanding read jobs. A read job stays outstanding until its last
-response frame has been sent. If a Modify into ERR or RST completes first, the error NAK is not
-sent. A receive WQE that a failing Send had consumed, other than for a length
+response frame has been sent. A response frame aborted for a missing payload beat counts as
+sent. The peer's duplicate Read Request for it is dropped like every other request after the
+error, so the peer's Read fails. If a Modify into ERR or RST completes first, the error NAK is
+not sent. A receive WQE that a failing Send had consumed, other than for a length
 error, completes with ``WR_FLUSH_ERR``.
 
 

@@ -817,3 +817,116 @@ change and are open, and rows 4 to 6 are cases that hold.
        one round later. Z had no fetched work at its turn, which "Limits" in the interface
        specification allows, and the QPs with fetched work still send once per round.
      - none, shown by reading
+
+Review of the flush started at the producer's frontier
+------------------------------------------------------
+
+This review covers the later change by which the tracker and the responder start a QP's flush
+only once each has taken every frame of its own up to the flush tag, with only the requirements
+and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QP X entered ERR, its flush has started, and the scheduler is handing over 2,000 posted
+       WQEs. Their completions keep the tracker's completion output and the completion writer's
+       send intake full, so ACKs of other QPs wait at the tracker's input. Software then runs a
+       Modify of X from ERR to ERR, whose fresh flush tag comes after some of those ACKs. The
+       tracker has not taken them, so the change marks X's flush as waiting, but nothing stops
+       the flush events that keep coming from the scheduler or the ring's drain ops, and each
+       completion they make carries the broadcast's tag, now the new one. Once the first of them
+       heads the intake it is held until the drain passes that tag, the drain waits for an ACK
+       that the tracker cannot take with its output full, and the whole engine stops, as in row
+       2 of the faults found by the top-level tests. The responder is not exposed, because its
+       flush op completes nothing when the row holds another tag.
+     - high
+     - open
+     - open
+   * - 2
+     - Software runs a Modify of QP X into ERR while the responses of a 4 KiB Read of X at PMTU
+       1,024 wait in the receive buffer and the host holds AWREADY low, so the tracker's
+       completion output is full and an ACK of QP Y that completes WQEs waits at its input ahead
+       of them. The tracker
+       takes the change first and has not taken every header up to the flush tag, so X goes to
+       ERR with its ring and its slot bindings in place. The scheduler takes the same broadcast
+       and frees every pool slot of X, and QP Z, waiting on the slot-wait list, fetches a WQE
+       into the Read's slot within one host read latency. When AWREADY rises the tracker takes
+       Y's ACK and then X's responses, which it must take before X's flush can start. Nothing in
+       the plan drops a response of a QP in ERR at the tracker, and only a release that the
+       tracker decides unbinds an entry, so the responses take the local address and length
+       from the slot address table, which now holds Z's WQE. X's Read data is written into Z's
+       buffer, or X's Read fails with BAD_RESP_ERR where Z's length does not fit. Before the
+       change the tracker emptied the ring when it took the change, and these responses found
+       no entry.
+     - high
+     - open
+     - open
+   * - 3
+     - QP X has 8 Writes in flight that its peer lost, retry_cnt 0 and timeout code 1 (4 ticks).
+       Software runs a Modify of X into ERR shortly before the ACK timer expires, while the host
+       holds AWREADY low and an ACK of another QP waits at the tracker's input, so X's flush
+       waits with its ring in place. The timer expires, and nothing in the plan disarms it or
+       discards a timer event of a QP in ERR. When room frees, the timer event goes ahead of the
+       waiting ACK and, with the counter at zero, completes X's oldest Write with
+       RETRY_EXC_ERR, where "QP states" in the interface specification gives every incomplete
+       WQE WR_FLUSH_ERR after a Modify into ERR by software. With retry_cnt above zero each
+       expiry in the wait rewinds with a release and counts TIMEOUTS, and an RNR wait that ends
+       in it releases too, although the bind epoch bound of the flush hand-over under "WQE pool"
+       rests on no release following the change into ERR.
+     - medium
+     - open
+     - open
+   * - 4
+     - QP X entered ERR with flush tag T, and its receive flush has finished. About 40,000 frames
+       later software posts 64 receive WQEs to X and waits for their flush CQEs, as a driver's
+       drain routine does, and the link then goes idle. The responder's flush op carries T from X's
+       row and issues only when T lies before the frontier, here arrival_next. The plan does not
+       say how a 16-bit tag and the frontier are compared. A modular compare puts T ahead of
+       arrival_next once more than 32,768 frames have passed, so the WQEs are never completed.
+       Once 65,536 frames have passed, T names a new frame. If X's flush completions then fill
+       the completion writer's receive intake behind a host holding AWREADY low, and the frame
+       that now has tag T is a Send of another QP, the drain waits for that Send, the Send waits
+       for room in the intake, and the whole engine stops. One flush can span 65,536 frames by
+       itself, and its later completions then carry a tag that names a new frame. A flush of
+       2\ :sup:`15` WQEs next to 64-byte Writes on 256 QPs, whose send completions take half of
+       the completion rings' 0.5 op per cycle, needs at least 131,072 cycles, in which a Write
+       and an ACK arrive every 4 cycles, and any slowing of the host's writes adds more. A QP
+       whose receive flush waits its turn behind such a flush ages its tag the same way.
+     - high
+     - open
+     - open
+   * - 5
+     - QP A enters ERR with flush tag 100 while an ACK of QP C with tag 90 waits at the
+       tracker's input, and QP B enters ERR with tag 140 while ACKs with tags 120 to 130 wait.
+     - none
+     - No fault. The tracker queues A and B and starts both once it has taken every header up to
+       140, so A starts later than it needs to and each of its completions names a frame already
+       taken. The responder tries 140 for A first, finds 100 in the row, completes nothing, and
+       then flushes A with 100. Completions caused by frames up to each tag leave ahead of the
+       same QP's flush completions, in SSN or RQ order.
+     - none, shown by reading
+   * - 6
+     - A flush waits while no frame arrives for 10 ms, within 32,768 frames of its tag.
+     - none
+     - No fault. With its header queue empty the tracker's frontier is arrival_next, which is
+       past every flush tag, and the responder's frontier is the same once its request ring is
+       empty, as "Receive path" defines it. The responder section names only the oldest
+       uncommitted request in the request ring, which an empty ring does not have.
+     - none, shown by reading
+   * - 7
+     - Modify of X into RST, then Destroy and Create of the same QPN, while X's flush waits in
+       the tracker's queue, with the new QP reaching ERR before or after the entry is served.
+     - none
+     - No fault. The row reset clears the waiting mark and the entry stays queued, so its op
+       starts nothing, and a change of the new QP into ERR marks its flush without queueing the
+       QPN twice. The entry then starts that flush once the frontier has passed the newest flush
+       tag, which is at or after the new QP's. In the responder the op finds another tag in the
+       row and waits for the row's tag.
+     - none, shown by reading

@@ -18,14 +18,7 @@ COV_SPLIT_FUNCS ?= 5000
 
 # Compile at a low optimization level, because the build, not the run, is the long part. Builds
 # share the compiled Verilator runtime through ccache where it is installed.
-COV_OPT = OPT_FAST=$(or $(cov_opt_fast.$1),-O1) OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(shell command -v ccache)
-
-# The responder and scheduler testbenches each become one process function of 140,000 to
-# 490,000 lines, because Verilator inlines their checking functions at every call and cannot
-# split a process that waits. Optimizing that function takes gcc far longer than the runs it
-# would shorten.
-cov_opt_fast.unit/resp := -O0
-cov_opt_fast.unit/sq_sched := -O0
+COV_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 OBJCACHE=$(shell command -v ccache)
 export CCACHE_DIR := $(abspath $(COV_DIR))/ccache
 
 COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
@@ -48,8 +41,8 @@ cov_unit_lists = dv/$1/tb.f $(call cov_nested_lists,$1) \
 cov_unit_points = $(foreach point,$(wildcard dv/cover/*.sv), \
   $(if $(shell grep -lE '(^|/)$(call cov_bind_target,$(point))\.sv$$' $(call cov_unit_lists,$1)),$(CURDIR)/$(point)))
 
-# Build one binary: folder, label, Verilator arguments, test. Verilation writes obj, then this make's
-# own job slots compile it, and the binary is tb beside obj.
+# Build one binary: folder, label, Verilator arguments. Verilation writes obj, then this make's own
+# job slots compile it, and the binary is tb beside obj.
 define cov_compile
 	@echo "coverage: build $2"
 	@rm -rf $1/obj $1/tb
@@ -57,7 +50,7 @@ define cov_compile
 	@cd $1 && start=$$$$(date +%s) && \
 	{ $(COV_VERILATOR) $3 -Mdir obj --prefix Vtb -o ../tb > build.log 2>&1 && \
 	  verilated=$$$$(date +%s) && \
-	  $$(MAKE) --no-print-directory -C obj -f Vtb.mk $(call COV_OPT,$4) >> build.log 2>&1 || \
+	  $$(MAKE) --no-print-directory -C obj -f Vtb.mk $(COV_OPT) >> build.log 2>&1 || \
 	  { tail -n 20 build.log; echo "FAIL coverage build $2, log $1/build.log"; false; }; } && \
 	end=$$$$(date +%s) && \
 	echo "coverage: built $2 in $$$$(( end - start )) s, verilation $$$$(( verilated - start )) s, C++ $$$$(( end - verilated )) s"
@@ -78,7 +71,7 @@ define cov_build_rule
 $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb: $(call cov_unit_sources,$1) $(wildcard rtl/*.sv rtl/check/*.sv) \
     dv/$1/tb.f $(COV_POINTS) dv/coverage.mk
 $(call cov_compile,$(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2)),$1 $2,--top-module tb -F $(CURDIR)/dv/$1/tb.f \
-  $$(call cov_unit_points,$1) $(addprefix -G,$(subst $(comma), ,$(filter-out default,$2))),$1)
+  $$(call cov_unit_points,$1) $(addprefix -G,$(subst $(comma), ,$(filter-out default,$2))))
 COV_BINARIES += $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb
 endef
 
@@ -127,7 +120,7 @@ define cov_top_build_rule
 $(call cov_top_bin,$1): $(wildcard dv/top/*.sv dv/top/tests/*.sv dv/top/*.f) $(wildcard rtl/*.sv rtl/check/*.sv rtl/*.f) \
     $(COV_POINTS) dv/coverage.mk
 $(call cov_compile,$(COV_DIR)/top/build/$(subst =,-,$1),top $1,--top-module $(TOP_MODULE) -F $(CURDIR)/$(TOP_LIST) \
-  -F $(CURDIR)/dv/cover/cover.f $(addprefix -G,$(filter-out default,$1)),top)
+  -F $(CURDIR)/dv/cover/cover.f $(addprefix -G,$(filter-out default,$1)))
 COV_BINARIES += $(call cov_top_bin,$1)
 endef
 

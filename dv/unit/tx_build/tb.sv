@@ -535,6 +535,7 @@ module tb
     string line;
     string model;
     int    status;
+    bit    cfg_release;
 
     // Drop the reset at time 1 so that the asynchronous reset sees an edge
     rst_n = 1'b1;
@@ -545,6 +546,7 @@ module tb
     gap_percent = 0;
     stall_cycles = 400;
     cfg_valid = 1'b0;
+    cfg_release = 1'b0;
     cfg_data = '0;
     ack_desc = '0;
     retx_desc = '0;
@@ -578,6 +580,13 @@ module tb
     ) > 0) begin
       string tag;
       void'($sscanf(line, "%s", tag));
+      // Drop the command valid after its handshake unless the next line is a command too. It is
+      // written once a time step because Verilator applies two nonblocking writes of one
+      // variable in one time step in the order of their statements, not of their execution.
+      if (cfg_release && tag != "S") begin
+        cfg_valid <= 1'b0;
+        cfg_release = 1'b0;
+      end
       if (cycle > RunTimeout) begin
         $error("run exceeded %0d cycles", RunTimeout);
         errors++;
@@ -664,7 +673,7 @@ module tb
           $fwrite(capture, "O %0d %0d\n", qpn, cycle);
           while (!cfg_ready) @(posedge clk);
           $fwrite(capture, "C %0d %0d\n", qpn, cycle);
-          cfg_valid <= 1'b0;
+          cfg_release = 1'b1;
         end
         "W": wait_idle();
         "V": begin
@@ -692,6 +701,7 @@ module tb
         default: $fatal(1, "unknown stimulus line: %s", line);
       endcase
     end
+    if (cfg_release) cfg_valid <= 1'b0;
     $fclose(fd);
     repeat (4) @(posedge clk);
     $fwrite(capture, "K %0d %0d %0d %0d\n", frames_counted, aborts_counted, stale_counted, cycle);
@@ -711,6 +721,13 @@ module tb
       $display("tb: FAIL (%0d errors)", errors);
     end
     $finish;
+  end
+
+  // Stop a run that hangs in a handshake, which the check between stimulus lines cannot see
+  always @(posedge clk) begin
+    if (cycle > RunTimeout + IdleTimeout) begin
+      $fatal(1, "tb: FAIL, no end after %0d cycles in phase %0d", cycle, phase);
+    end
   end
 
 endmodule

@@ -52,9 +52,9 @@ The table says what has been run and what has not.
        each parameter end. The runs that fail today are listed by test and seed in the
        Makefile and in the README's known issues.
    * - coverage
-     - make coverage exists and builds the top-level parameter ends. make ci does not run it
-       yet, because no full run of it has passed. The README gives the partial figures and the
-       runs that fail under Verilator.
+     - make coverage exists and builds the top-level parameter ends. Its full run passes, with
+       98.7% of lines, 97.7% of branches and every cover point hit, and the README names the
+       files under 90% in one measure. make ci does not run it yet.
    * - synthesis and layout
      - make synth synthesizes the whole default build at the slow corner with the RAM macros and
        times it against syn/rcz_top.sdc. make pnr is not written and has not been run.
@@ -699,10 +699,7 @@ on the simulator.
 
 Verilator splits each build into C++ files of at most 20,000 statements and functions of at most
 5,000, and the files are compiled by make's own job slots, so make -j bounds every compiler of
-every build at once. Generated code is compiled at -O1 and code that runs once at -O0. The
-responder and scheduler testbenches are the exception. Verilator inlines their checking functions
-at every call into one process of 140,000 to 490,000 lines, which it cannot split because the
-process waits on the clock, so those builds are compiled at -O0 throughout.
+every build at once. Generated code is compiled at -O1 and code that runs once at -O0.
 
 dv/coverage.py merges the counts with verilator_coverage and reports, for every RTL file of
 rtl/rcz.f and in total, the lines and branches that ran. The bound checkers and the testbench are
@@ -715,11 +712,20 @@ issue, and on an exclusion that no longer matches anything. dv/coverage_exclude.
 exclusion with its reason. The report is written to build/coverage/report.txt, with every line
 and branch that did not run.
 
-Verilator inlines a module task at each of its calls, functions and nested tasks included. A
-testbench whose register or command tasks call one another from many tests therefore keeps them
-as methods of a class declared inside the testbench module, where each is compiled once. The
-command engine testbench does this, and its steps run in the same order, with the same random
-draws, as they did as module tasks.
+Verilator inlines a module task at each of its calls, functions and nested tasks included, and
+it cannot split a process that waits. A testbench whose tasks call one another from many tests
+therefore keeps them as methods of a class declared inside the testbench module, where each is
+compiled once. The command engine, responder and scheduler testbenches do this. The simulator
+seeds each process, and each static initializer, from the module's seed in the order they are
+declared, and a new object takes a draw from the process that makes it. The responder and
+scheduler testbenches therefore make their steps object in the clock's process, which draws
+nothing, so every other process makes the same random draws as with module tasks, and every
+seed gives the same log under the simulator.
+
+Verilator applies two nonblocking writes of one variable in one time step in the order of their
+statements, not in the order they ran. A testbench process that waits must therefore write a
+handshake signal at most once a time step, or a valid dropped after one transfer and raised for
+the next stays low under Verilator.
 
 The cover points are cover properties in dv/cover, one file per unit, each bound into its unit.
 A unit build takes the files of the units it contains, and the top-level build takes them all.
@@ -858,7 +864,7 @@ Make targets
    * - coverage
      - the unit and top-level tests under Verilator against the coverage goal, and the cover
        points
-     - by hand, outside CI until a full run has passed
+     - by hand, outside CI
      - exists
    * - synth
      - synthesis and timing of the full-size design

@@ -439,6 +439,30 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - as read_then_responder_error, with a Write with a bad rkey and a Read past the end of
        its region behind the Read, each drawing a remote access error NAK
      - passes
+   * - flush_err_to_err
+     - as flush_wait_send, but X has a 1,024-entry SQ with 1,000 one-packet Writes posted and
+       the link holds every request of X. After the first Modify into ERR completes, the host
+       holds AWREADY low again while X's flush runs, Y1 to Y4 post 16 more Writes each, and
+       1,500 cycles later X is modified from ERR to ERR, with AWREADY rising 200 cycles after
+       that. Both Modifies complete with OK and ``CMD_DONE``, all 1,000 WQEs of X complete once
+       with ``WR_FLUSH_ERR`` in order and the 128 Writes of Y1 to Y4 with ``SUCCESS``
+     - passes
+   * - flush_read_slot
+     - X posts sixteen 4 KiB Reads at PMTU 1,024 and the link holds their responses. The host
+       holds AWREADY low and Y1 to Y4 post 16 Writes each, then W1 (300 Writes) and W2 (32 Writes
+       of 4 KiB) fill the WQE pool with requests that the link holds, and Z posts 16 Writes of
+       4 KiB. X's responses then reach A behind the ACKs, X is modified into ERR 500 cycles
+       later, and AWREADY rises 1,000 cycles after that. The Modify completes within 20,000
+       cycles of the rise with no further frame arriving, X's Reads end in a ``SUCCESS`` prefix
+       and ``WR_FLUSH_ERR``, every other WQE succeeds, and the source buffers of W2 and Z are
+       part of the memory comparison, so a stray write of X's data there fails the test
+     - passes. Z's first WQE is read after the Modify at seed 2 and before it at seed 1
+   * - flush_timer_expiry
+     - as flush_wait_send, but X has retry_cnt 0 and timeout code 1, and is modified into ERR
+       3,600 cycles after its doorbell, before its ACK timer can expire. AWREADY stays low until
+       8,000 cycles after the doorbell, past the latest expiry. X's eight Writes complete with
+       ``WR_FLUSH_ERR``, ``TIMEOUTS`` stays 0 and no ``QP_ERR`` event is raised for X
+     - passes
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -64,7 +64,10 @@ TOP_TESTS := \
   drr_round_fairness \
   drr_rewind_fairness \
   read_then_responder_error \
-  read_then_access_error
+  read_then_access_error \
+  flush_err_to_err \
+  flush_read_slot \
+  flush_timer_expiry
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

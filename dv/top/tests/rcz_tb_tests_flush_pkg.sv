@@ -461,6 +461,388 @@ package rcz_tb_tests_flush_pkg;
     endfunction
   endclass
 
+  // X has 1,000 posted Writes whose requests never reach B. Its flush from a first Modify into
+  // ERR is held up by AWREADY while ACKs of Y1 to Y4 wait behind it, and software then modifies
+  // X from ERR to ERR.
+  class test_flush_err_to_err extends rcz_tb_flush_test;
+    localparam int unsigned Posted = 1000;
+    int request_hold;
+    int unsigned first_done_cycle;
+
+    function new();
+      super.new("flush_err_to_err");
+    endfunction
+
+    virtual task run();
+      pair_t pair;
+      int unsigned flushed;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
+      setup_pair(attributes(3'd1, random_psn()), attributes(3'd1, random_psn()), 10, 6, pair);
+      for (int i = 0; i < 4; i++)
+        setup_pair(attributes(3'd1, random_psn()), attributes(3'd1, random_psn()), 6, 6, pair);
+      x = pairs[0];
+      for (int i = 0; i < 4; i++) y[i] = pairs[i+1];
+      tb_note($sformatf(
+              "%s: X is A QP %0d with a 1,024-entry SQ, Y1 to Y4 are A QPs %0d %0d %0d %0d",
+              name,
+              x.qpn[0],
+              y[0].qpn[0],
+              y[1].qpn[0],
+              y[2].qpn[0],
+              y[3].qpn[0]
+              ));
+      prepare_modify();
+
+      // Hold every request of X on the link
+      request_hold = env.link_hold_rule(0, -1, x.qpn[1], -1, 1, -1);
+      post_small(0, x, WQE_OP_WRITE, Posted);
+      wait_sent(0, x.qpn[1], OPC_WRITE_ONLY, 16, "X's first Writes");
+
+      // First Modify, with the ACKs of Y1 to Y4 backed up
+      hold_host();
+      for (int i = 0; i < 4; i++) post_small(0, y[i], WQE_OP_WRITE, 16);
+      env.wait_cycles(1500);
+      modify_and_release();
+      first_done_cycle = done_cycle;
+
+      // Hold the flush's CQEs and back up more ACKs
+      hold_host();
+      for (int i = 0; i < 4; i++) post_small(0, y[i], WQE_OP_WRITE, 16);
+      env.wait_cycles(1500);
+      flushed = env.model.qp(0, x.qpn[0]).send_cqes;
+      tb_note(
+          $sformatf(
+          "%s: %0d of X's %0d CQEs read before the Modify from ERR to ERR", name, flushed, Posted));
+      tb_check(flushed < Posted, $sformatf(
+               "%s: test error: X's flush ended before the Modify from ERR to ERR", name));
+      modify_and_release();
+      wait_flushed();
+      env.link_release(0, request_hold, 1'b1);
+
+      expect_status(0, x, "X", 1'b0, WC_WR_FLUSH_ERR, Posted);
+      for (int i = 0; i < 4; i++)
+        expect_status(0, y[i], $sformatf("Y%0d", i + 1), 1'b0, WC_SUCCESS, 32);
+      check_state(0, x.qpn[0], "X after the second flush");
+    endtask
+
+    virtual function void check_final();
+      string key = env.model.event_key(EV_CMD_DONE, x.qpn[0]);
+      int seen = env.model.engines[0].observed_events.exists(
+          key
+      ) ? env.model.engines[0].observed_events[key] : 0;
+      super.check_final();
+      tb_check(seen == 2, $sformatf(
+               "%s: %0d CMD_DONE events for X, expected 2 (two Modifies into ERR)", name, seen));
+    endfunction
+  endclass
+
+  // Sixteen 4 KiB Reads of X at PMTU 1,024 have their responses in A's receive path behind
+  // ACKs of Y1 to Y4 while AWREADY is low. W1 and W2 fill the WQE pool and Z waits for slots
+  // when X is modified into ERR. No byte of X's responses may land outside X's own buffers.
+  class test_flush_read_slot extends rcz_tb_flush_test;
+    localparam int unsigned Reads = 16;
+    localparam int unsigned ReadLength = 4096;
+    localparam int unsigned W1Writes = 300;
+    localparam int unsigned W2Writes = 32;
+    localparam int unsigned ZWrites = 16;
+    localparam int unsigned IdleLimit = 20000;
+    pair_t w1;
+    pair_t w2;
+    pair_t z;
+    int response_hold;
+    int w1_hold;
+    int w2_hold;
+    int unsigned guarded_bytes;
+
+    function new();
+      super.new("flush_read_slot");
+    endfunction
+
+    function qp_attr_t no_timer(bit [2:0] pmtu);
+      qp_attr_t attr = attributes(pmtu, random_psn());
+      attr.timeout = 5'd0;
+      return attr;
+    endfunction
+
+    // Non-inline Writes whose source buffers join the memory comparison
+    task post_guarded(pair_t pair, int count);
+      rcz_sw_wqe wqe;
+      for (int i = 0; i < count; i++) begin
+        wqe = make_wqe(0, WQE_OP_WRITE, ReadLength);
+        env.model.engines[0].add_target(wqe.local_address, longint'(ReadLength));
+        guarded_bytes += ReadLength;
+        post(0, pair, wqe);
+      end
+      ring(0, pair);
+    endtask
+
+    virtual task run();
+      pair_t pair;
+      longint unsigned z_first;
+      int unsigned z_fetch;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
+      setup_pair(no_timer(3'd3), no_timer(3'd3), 6, 6, pair);
+      for (int i = 0; i < 4; i++)
+        setup_pair(attributes(3'd1, random_psn()), attributes(3'd1, random_psn()), 6, 6, pair);
+      setup_pair(no_timer(3'd1), no_timer(3'd1), 10, 6, pair);
+      setup_pair(no_timer(3'd5), no_timer(3'd5), 6, 6, pair);
+      setup_pair(attributes(3'd3, random_psn()), attributes(3'd3, random_psn()), 6, 6, pair);
+      x  = pairs[0];
+      w1 = pairs[5];
+      w2 = pairs[6];
+      z  = pairs[7];
+      for (int i = 0; i < 4; i++) y[i] = pairs[i+1];
+      tb_note($sformatf(
+              "%s: X is A QP %0d, Y1 to Y4 are A QPs %0d %0d %0d %0d, W1 %0d, W2 %0d, Z %0d",
+              name,
+              x.qpn[0],
+              y[0].qpn[0],
+              y[1].qpn[0],
+              y[2].qpn[0],
+              y[3].qpn[0],
+              w1.qpn[0],
+              w2.qpn[0],
+              z.qpn[0]
+              ));
+      prepare_modify();
+
+      // X's Reads are answered, and the link holds the responses
+      response_hold = env.link_hold_rule(1, -1, x.qpn[0], -1, 1, -1);
+      for (int i = 0; i < int'(Reads); i++) post_op(0, x, WQE_OP_READ, ReadLength);
+      ring(0, x);
+      wait_sent(1, x.qpn[0], OPC_READ_RESPONSE_LAST, Reads, "B's Read responses to X");
+
+      // ACKs of Y1 to Y4 back up behind the held write address channel
+      hold_host();
+      for (int i = 0; i < 4; i++) post_small(0, y[i], WQE_OP_WRITE, 16);
+      env.wait_cycles(1500);
+
+      // W1 and W2 fill the pool with requests the link holds, then Z waits for a slot. W2's
+      // Writes are one packet each, so the link holds 32 frames, below its queue limit.
+      w1_hold = env.link_hold_rule(0, -1, w1.qpn[1], -1, 1, -1);
+      w2_hold = env.link_hold_rule(0, -1, w2.qpn[1], -1, 1, -1);
+      post_small(0, w1, WQE_OP_WRITE, W1Writes);
+      post_guarded(w2, W2Writes);
+      env.wait_cycles(3000);
+      z_first = sq_slot(0, z, next_count(0, z));
+      env.mem_watch_read(0, z_first);
+      post_guarded(z, ZWrites);
+      env.wait_cycles(1000);
+      tb_note($sformatf(
+              "%s: Z's first WQE %s before X's responses are let go",
+              name,
+              env.mem_read_cycle(
+                  0, z_first, 1
+              ) == 0 ? "not fetched" : "fetched"
+              ));
+
+      // X's responses reach A behind the ACKs
+      env.link_release(1, response_hold, 1'b0);
+      env.wait_cycles(500);
+
+      // Modify X into ERR and let AWREADY rise 1,000 cycles later. No frame reaches A after
+      // X's responses, and the Modify must complete before the link lets W1 and W2 go.
+      fork
+        begin
+          modify_cycle = env.cycle();
+          tb_note($sformatf(
+                  "%s: Modify of A QP %0d into ERR at cycle %0d", name, x.qpn[0], modify_cycle));
+          env.sw[0].modify_ok(x.qpn[0], MASK_STATE, QPS_ERR, default_attributes());
+          done_cycle = env.cycle();
+          tb_note($sformatf("%s: Modify done at cycle %0d", name, done_cycle));
+        end
+        begin
+          env.wait_cycles(1000);
+          release_host();
+          while (done_cycle == 0 && env.cycle() - release_cycle < IdleLimit) env.wait_cycles(64);
+          if (done_cycle == 0)
+            tb_fail($sformatf(
+                    "%s: the Modify of X into ERR has not completed %0d cycles after AWREADY rose, A having taken its last frame at cycle %0d",
+                    name,
+                    IdleLimit,
+                    last_taken_cycle()
+                    ));
+
+          // W1 and W2 finish once the link lets their requests go
+          tb_note($sformatf(
+                  "%s: the link lets the requests of W1 and W2 go at cycle %0d", name, env.cycle()
+                  ));
+          env.link_release(0, w1_hold, 1'b0);
+          env.link_release(0, w2_hold, 1'b0);
+          env.set_timeout(env.cycle() + FlushLimit);
+        end
+      join
+      z_fetch = env.mem_read_cycle(0, z_first, 1);
+      if (z_fetch > modify_cycle)
+        tb_note($sformatf(
+                "%s: Z's first WQE fetched at cycle %0d, %0d cycles after the Modify",
+                name,
+                z_fetch,
+                z_fetch - modify_cycle
+                ));
+      else
+        tb_note($sformatf(
+                "%s: Z's first WQE fetched %s",
+                name,
+                z_fetch == 0 ? "only after the link let W1 and W2 go" : "before the Modify"
+                ));
+      wait_flushed();
+
+      check_reads();
+      for (int i = 0; i < 4; i++)
+        expect_status(0, y[i], $sformatf("Y%0d", i + 1), 1'b0, WC_SUCCESS, 16);
+      expect_status(0, w1, "W1", 1'b0, WC_SUCCESS, W1Writes);
+      expect_status(0, w2, "W2", 1'b0, WC_SUCCESS, W2Writes);
+      expect_status(0, z, "Z", 1'b0, WC_SUCCESS, ZWrites);
+      tb_note($sformatf(
+              "%s: %0d bytes of W2's and Z's source buffers join the memory comparison",
+              name,
+              guarded_bytes
+              ));
+      check_state(0, x.qpn[0], "X after the flush");
+    endtask
+
+    function int unsigned last_taken_cycle();
+      frame_q_t received = env.rx_log(0);
+      return received.size() > 0 ? received[received.size()-1].last_cycle : 0;
+    endfunction
+
+    // X's Reads end with a success prefix and flushes, every one once
+    function void check_reads();
+      rcz_ref_qp   entry = env.model.qp(0, x.qpn[0]);
+      int unsigned successes = 0;
+      int unsigned flushes = 0;
+      foreach (entry.wqes[i]) begin
+        if (!entry.wqes[i].completed) continue;
+        if (entry.wqes[i].status == WC_SUCCESS) successes++;
+        else if (entry.wqes[i].status == WC_WR_FLUSH_ERR) flushes++;
+        else
+          tb_fail($sformatf(
+                  "%s: X's Read %0d: %s, expected WR_FLUSH_ERR or SUCCESS",
+                  name,
+                  i,
+                  status_name(
+                      entry.wqes[i].status
+                  )
+                  ));
+      end
+      tb_check(entry.wqes.size() == Reads && successes + flushes == Reads, $sformatf(
+               "%s: X has %0d Reads, %0d SUCCESS and %0d WR_FLUSH_ERR, expected %0d in all",
+               name,
+               entry.wqes.size(),
+               successes,
+               flushes,
+               Reads
+               ));
+      tb_note($sformatf("%s: X's Reads: %0d SUCCESS, %0d WR_FLUSH_ERR", name, successes, flushes));
+    endfunction
+  endclass
+
+  // X has eight Writes that the link loses, retry_cnt 0 and timeout code 1, and is modified
+  // into ERR shortly before its ACK timer can expire, while ACKs of Y1 to Y4 wait behind a
+  // held AWREADY. The hold lasts past the latest expiry the timer could have had.
+  class test_flush_timer_expiry extends rcz_tb_flush_test;
+    // Code 1 expires 4 ticks of 1,024 cycles after the timer starts, and no earlier than the
+    // doorbell. The release comes after the latest expiry of a timer started by then.
+    localparam int unsigned ModifyAfter = 3600;
+    localparam int unsigned ReleaseAfter = 8000;
+    int unsigned doorbell_cycle;
+
+    function new();
+      super.new("flush_timer_expiry");
+    endfunction
+
+    task wait_until(int unsigned target);
+      if (env.cycle() > target)
+        tb_fail($sformatf("%s: test error: cycle %0d already past %0d", name, env.cycle(), target));
+      else env.wait_cycles(target - env.cycle());
+    endtask
+
+    virtual task run();
+      pair_t pair;
+      qp_attr_t attr_a;
+      qp_attr_t attr_b;
+      int unsigned lost;
+      bit [31:0] timeouts;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
+      attr_a = retry_attributes(3'd1, 0, 0);
+      attr_b = attributes(3'd1, random_psn());
+      setup_pair(attr_a, attr_b, 6, 6, pair);
+      for (int i = 0; i < 4; i++)
+        setup_pair(attributes(3'd1, random_psn()), attributes(3'd1, random_psn()), 6, 6, pair);
+      x = pairs[0];
+      for (int i = 0; i < 4; i++) y[i] = pairs[i+1];
+      tb_note($sformatf(
+              "%s: X is A QP %0d with timeout code 1 and retry_cnt 0, Y1 to Y4 are A QPs %0d %0d %0d %0d",
+              name,
+              x.qpn[0],
+              y[0].qpn[0],
+              y[1].qpn[0],
+              y[2].qpn[0],
+              y[3].qpn[0]
+              ));
+      prepare_modify();
+      expect_counter(0, CNT_TIMEOUTS, 0, 0);
+
+      // X's Writes are lost
+      lose_requests(OPC_WRITE_ONLY);
+      doorbell_cycle = env.cycle();
+      post_small(0, x, WQE_OP_WRITE, 8);
+      wait_sent(0, x.qpn[1], OPC_WRITE_ONLY, 8, "X's Writes");
+      lost = env.link_count(0, LINK_DROP, int'(OPC_WRITE_ONLY), x.qpn[1], -1);
+      tb_check(lost == 8, $sformatf("%s: %0d of X's Writes lost, expected 8", name, lost));
+
+      // ACKs of Y1 to Y4 back up behind the held write address channel
+      hold_host();
+      for (int i = 0; i < 4; i++) post_small(0, y[i], WQE_OP_WRITE, 16);
+      wait_until(doorbell_cycle + ModifyAfter);
+      env.sw[0].read_counter(CNT_TIMEOUTS, timeouts);
+      tb_check(timeouts == 0 && env.model.qp(0, x.qpn[0]).send_cqes == 0, $sformatf(
+               "%s: test error: X's timer expired before the Modify (TIMEOUTS %0d, %0d CQEs)",
+               name,
+               timeouts,
+               env.model.qp(
+                   0, x.qpn[0]
+               ).send_cqes
+               ));
+
+      fork
+        begin
+          modify_cycle = env.cycle();
+          tb_note($sformatf(
+                  "%s: Modify of A QP %0d into ERR at cycle %0d, %0d cycles after the doorbell",
+                  name,
+                  x.qpn[0],
+                  modify_cycle,
+                  modify_cycle - doorbell_cycle
+                  ));
+          env.sw[0].modify_ok(x.qpn[0], MASK_STATE, QPS_ERR, default_attributes());
+          done_cycle = env.cycle();
+          tb_note($sformatf("%s: Modify done at cycle %0d", name, done_cycle));
+        end
+        begin
+          wait_until(doorbell_cycle + ReleaseAfter);
+          release_host();
+        end
+      join
+      wait_flushed();
+
+      expect_status(0, x, "X", 1'b0, WC_WR_FLUSH_ERR, 8);
+      for (int i = 0; i < 4; i++)
+        expect_status(0, y[i], $sformatf("Y%0d", i + 1), 1'b0, WC_SUCCESS, 16);
+      check_state(0, x.qpn[0], "X after the flush");
+    endtask
+
+    virtual function void check_final();
+      string key = env.model.event_key(EV_QP_ERR, x.qpn[0]);
+      int seen = env.model.engines[0].observed_events.exists(
+          key
+      ) ? env.model.engines[0].observed_events[key] : 0;
+      super.check_final();
+      tb_check(seen == 0, $sformatf("%s: %0d QP_ERR events for X, expected none", name, seen));
+    endfunction
+  endclass
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -228,6 +228,18 @@ package rcz_tb_tests_pkg;
         test_flush_wait_error test = new();
         return test;
       end
+      "flush_err_to_err": begin
+        test_flush_err_to_err test = new();
+        return test;
+      end
+      "flush_read_slot": begin
+        test_flush_read_slot test = new();
+        return test;
+      end
+      "flush_timer_expiry": begin
+        test_flush_timer_expiry test = new();
+        return test;
+      end
       "drr_round_fairness": begin
         test_drr_round_fairness test = new();
         return test;

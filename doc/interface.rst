@@ -1485,9 +1485,11 @@ The transitions have these effects:
   zero both CQ rings before the QP leaves RST (see "Host memory formats").
 * Into ERR the QP flushes (see "QP states").
 
-A Modify into ERR or into RST completes only after two conditions hold. The receive drain
-must have passed every frame that arrived before the state changed, and every host write
-queued up to then must have its write response. It then pushes a ``CMD_DONE`` event. RST to
+A Modify into ERR or into RST completes only after three conditions hold. The receive drain
+must have passed every frame that arrived before the state changed, every host write queued
+up to then must have its write response, and every frame of the QP started or queued for
+``mac_tx`` before the change must have left, so a long hold of ``mac_tx_tready`` delays the
+completion. It then pushes a ``CMD_DONE`` event. RST to
 RST and ERR to ERR are Modifies of this kind too. RST to RST restarts the QP once more, and
 ERR to ERR waits again for the frames that arrived before it. Every other command completes
 without waiting for traffic. While a Modify waits, the engine still moves other QPs to ERR on

@@ -1153,6 +1153,122 @@ module tb #(
     retire_all();
   endtask
 
+  // Hold the completion writes and let eight QPs queue their ACKs behind the full completion
+  // output, as in flush_held
+  task automatic hold_behind_acks(int ys[8], string name);
+    drain_tag = tag_next;
+    drain_disposed.delete();
+    cq_intake.delete();
+    cq_frozen = 1;
+    cq_model  = 1;
+    foreach (ys[i]) begin
+      peer_qp q;
+      q = engine.qps[ys[i]];
+      repeat (16) void'(engine.post_one(q, 1, 64));
+      q.ack_every  = 1;
+      q.link_delay = 2;
+    end
+    repeat (1500) @(posedge clk);
+    expect_true(rsp_q.size() > 12, $sformatf(
+                "%s: %0d ACKs wait at the input, more than 12 expected", name, rsp_q.size()));
+  endtask
+
+  // Let the tracker take the queued commands, then hold the completion writes again, so the
+  // ACKs still queued keep a flush waiting
+  task automatic take_commands_held();
+    cq_frozen = 0;
+    while (cfg_q.size() != 0) @(posedge clk);
+    cq_frozen = 1;
+  endtask
+
+  function automatic bit response_waits(int qpn);
+    foreach (rsp_q[i]) begin
+      if (int'(rsp_q[i].qpn) == qpn) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Let the host write again and wait until every completion has left
+  task automatic release_held(string name);
+    longint start_cycle;
+    cq_frozen = 0;
+    cq_last_move = cycle;
+    start_cycle = cycle;
+    while (!(cq_intake.size() == 0 && dut_quiet()) && cycle - start_cycle < 20000) begin
+      @(posedge clk);
+      if (cycle - cq_last_move > 2000) begin
+        error($sformatf(
+              "%s: completion writer stuck for 2000 cycles, head tag %0d, drain at %0d, %0d ACKs not taken",
+              name,
+              cq_intake.size() != 0 ? int'(cq_intake[0]) : -1,
+              drain_tag,
+              rsp_q.size()
+              ));
+        break;
+      end
+    end
+    run_traffic(20000);
+    wait_quiet(20000);
+    cq_model = 0;
+  endtask
+
+  function automatic void expect_acked(int ys[8], string name);
+    foreach (ys[i]) begin
+      expect_true(engine.qps[ys[i]].completed_ok == 16, $sformatf(
+                  "%s: qp %0d completed %0d of 16", name, ys[i], engine.qps[ys[i]].completed_ok));
+    end
+  endfunction
+
+  // Modify to ERR taken while ACKs before the flush tag wait, so the flush waits with the ring in
+  // place, and the Read's responses wait behind those ACKs. The scheduler freed the Read's pool
+  // slot at the change and another QP fetched into it. The responses are taken while the flush
+  // waits and must be dropped without a payload write, and the Read completes with flush status.
+  task automatic scenario_flush_wait_read();
+    wqe_start_t s;
+    int x = qp(180);
+    int ys[8] = '{qp(181), qp(182), qp(183), qp(184), qp(185), qp(186), qp(187), qp(188)};
+    int first = 24'hFFFFFE;
+    int slot;
+    int tags[$];
+    int completed;
+    $display("scenario flush_wait_read: Read responses taken while the flush waits");
+    open_qp(x, first, 3, 0, 7, 7, 4);
+    engine.qps.delete(x);
+    foreach (ys[i]) open_qp(ys[i], 7000 + 1000 * i, 1, 0, 7, 7, 5);
+    engine_on = 1;
+    wait_quiet(10000);
+    slot = engine.bind_slot(buffer());
+    s = new_event(x, 0);
+    add_entry(s, slot, 0, first, 4, WQE_OP_READ, 4096);
+    start_q.push_back(s);
+    wait_quiet(10000);
+
+    // The Read's four responses arrive behind the waiting ACKs, then X goes to ERR
+    hold_behind_acks(ys, "flush_wait_read");
+    tags.push_back(send_response(x, OP_READ_RESP_FIRST, first, 1024, 8'd0, 0));
+    tags.push_back(send_response(x, OP_READ_RESP_MIDDLE, first + 1, 1024, 8'd0, 0));
+    tags.push_back(send_response(x, OP_READ_RESP_MIDDLE, first + 2, 1024, 8'd0, 0));
+    tags.push_back(send_response(x, OP_READ_RESP_LAST, first + 3, 1024, {AETH_ACK, 5'd16}, 1));
+    push_state(x, QPS_ERR);
+    take_commands_held();
+    repeat (20) @(posedge clk);
+    expect_true(dut.flush_front_valid && response_waits(x),
+                "flush_wait_read: the flush must wait with the Read's responses at the input");
+
+    // Another QP fetches a WQE into the slot the scheduler gave back
+    reuse_slot(slot);
+    repeat (200) @(posedge clk);
+    release_held("flush_wait_read");
+    foreach (tags[i]) expect_disp(tags[i], DISP_DROP, 0, "flush_wait_read: response after ERR");
+    completed = cpl_log.exists(x) ? cpl_log[x].size() : 0;
+    expect_true(count_status(x, WC_WR_FLUSH_ERR) == 1 && completed == 1, $sformatf(
+                "flush_wait_read: qp %0d completed %0d WQEs, one flush expected", x, completed));
+    expect_acked(ys, "flush_wait_read");
+    check_settled("flush_wait_read");
+    engine.free_slot(slot);
+    retire_all();
+  endtask
+
   // Row reset while responses and starts of the old generation still travel
   task automatic scenario_reset();
     peer_qp p;
@@ -1965,6 +2081,7 @@ module tb #(
     if (only == "all" || only == "ghost") scenario_ghost();
     if (only == "all" || only == "flush") scenario_flush();
     if (only == "all" || only == "flush_held") scenario_flush_held();
+    if (only == "all" || only == "flush_wait_read") scenario_flush_wait_read();
     if (only == "all" || only == "error_nak") scenario_error_nak();
     if (only == "all" || only == "retry") scenario_retry();
     if (only == "all" || only == "rnr") scenario_rnr();

@@ -104,6 +104,7 @@ module tb #(
   int                              drain_tag;
   bit                              drain_disposed   [int];
   longint                          cq_last_move;
+  bit                              flush_wait_seen;
 
   // Cycles in which the state slice held back the op behind the PSN slice
   longint                          state_stalls;
@@ -402,6 +403,7 @@ module tb #(
     if (dut.front_state_op_valid && !dut.state_front_op_ready) state_stalls++;
     if (dut.state_mod_valid && dut.u_track.timer_defer) timer_defers++;
     if (dut.front_psn_op_valid && !dut.psn_front_op_ready) psn_stalls++;
+    if (dut.flush_front_valid) flush_wait_seen = 1;
   endfunction
 
   // Move the peer's traffic into the driver queues and act as the command engine
@@ -1269,6 +1271,69 @@ module tb #(
     retire_all();
   endtask
 
+  // Modify of X from ERR to ERR while the scheduler hands over many posted WQEs and the host holds
+  // the completion writes, with ACKs of eight other QPs waiting at the input before the fresh
+  // flush tag. The change keeps X's flush going with its first flush tag, so every hand-over
+  // completes with a tag the tracker has taken and nothing waits on the ACKs.
+  task automatic scenario_flush_again();
+    peer_qp p;
+    int x = qp(190);
+    int ys[8] = '{qp(191), qp(192), qp(193), qp(194), qp(195), qp(196), qp(197), qp(198)};
+    int posted;
+    longint start_cycle;
+    $display("scenario flush_again: ERR to ERR during a long flush hand-over");
+    open_qp(x, 3000, 1, 0, 7, 7, 9);
+    p = engine.qps[x];
+    repeat (300) void'(engine.post_one(p, 1, 64));
+    p.drop_all_req = 1;
+    foreach (ys[i]) open_qp(ys[i], 9000 + 1000 * i, 1, 0, 7, 7, 5);
+    engine_on   = 1;
+    start_cycle = cycle;
+    while (p.ring.size() < p.depth && cycle - start_cycle < 10000) @(posedge clk);
+    wait_quiet(20000);
+    posted = p.posted.size() + p.ring.size();
+
+    // The other QPs start their Writes, whose ACKs come back late
+    foreach (ys[i]) begin
+      peer_qp q;
+      q = engine.qps[ys[i]];
+      repeat (16) void'(engine.post_one(q, 1, 64));
+      q.ack_every  = 1;
+      q.link_delay = 400;
+    end
+    repeat (100) @(posedge clk);
+
+    // X flushes its ring, then the host holds the writes once the hand-over has begun
+    drain_tag = tag_next;
+    drain_disposed.delete();
+    cq_intake.delete();
+    cq_model = 1;
+    push_state(x, QPS_ERR);
+    start_cycle = cycle;
+    while (p.posted.size() != 0 && cycle - start_cycle < 10000) @(posedge clk);
+    cq_frozen = 1;
+    repeat (1500) @(posedge clk);
+    expect_true(rsp_q.size() > 12 && start_q.size() > 8, $sformatf(
+                "flush_again: %0d ACKs and %0d hand-overs wait, more than 12 and 8 expected",
+                rsp_q.size(),
+                start_q.size()
+                ));
+
+    // ERR to ERR with a tag after the waiting ACKs
+    push_state(x, QPS_ERR);
+    flush_wait_seen = 0;
+    release_held("flush_again");
+    expect_true(!flush_wait_seen,
+                "flush_again: the change from ERR to ERR must not make the flush wait");
+    expect_true(
+        count_status(x, WC_WR_FLUSH_ERR) == posted, $sformatf(
+        "flush_again: qp %0d flushed %0d of %0d WQEs", x, count_status(x, WC_WR_FLUSH_ERR), posted
+        ));
+    expect_acked(ys, "flush_again");
+    check_settled("flush_again");
+    retire_all();
+  endtask
+
   // Row reset while responses and starts of the old generation still travel
   task automatic scenario_reset();
     peer_qp p;
@@ -2082,6 +2147,7 @@ module tb #(
     if (only == "all" || only == "flush") scenario_flush();
     if (only == "all" || only == "flush_held") scenario_flush_held();
     if (only == "all" || only == "flush_wait_read") scenario_flush_wait_read();
+    if (only == "all" || only == "flush_again") scenario_flush_again();
     if (only == "all" || only == "error_nak") scenario_error_nak();
     if (only == "all" || only == "retry") scenario_retry();
     if (only == "all" || only == "rnr") scenario_rnr();

@@ -279,7 +279,12 @@ package tb_retx_peer_pkg;
       if (p.send_psn == p.next_psn || p.rebinds_waiting > 0 || p.stopped) return;
       w = holding(p, p.send_psn);
       if (w < 0) begin
-        // A rewind that completions overtook: the send position jumps forward
+        // A rewind that completions overtook: the send position jumps forward, past the newest
+        // WQE once every started WQE has completed
+        if (p.ring.size() == 0 && psn_before(p.send_psn, p.next_psn)) begin
+          p.send_psn = p.next_psn;
+          return;
+        end
         if (p.ring.size() == 0 || !psn_before(p.send_psn, p.ring[0].first)) begin
           fail($sformatf("qp %0d send position %0h outside the ring", p.qpn, p.send_psn));
           p.send_psn = p.next_psn;

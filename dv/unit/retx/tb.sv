@@ -1334,6 +1334,71 @@ module tb #(
     retire_all();
   endtask
 
+  // Modify to ERR shortly before the ACK timer of X expires, taken while ACKs before the flush
+  // tag wait, so the flush waits with X's lost Writes in the ring past the deadline. The change
+  // stops the timer, so the Writes complete with flush status, with no rewind and no timeout,
+  // whether retries are left or not.
+  task automatic scenario_flush_wait_timer();
+    wqe_start_t s;
+    int x = qp(200);
+    int ys[8] = '{qp(201), qp(202), qp(203), qp(204), qp(205), qp(206), qp(207), qp(208)};
+    int first = 24'hFFFFFC;
+    int slots[$];
+    int retries[2] = '{0, 3};
+    int timeouts;
+    int wqes = (WQE_INFLIGHT < 8) ? WQE_INFLIGHT : 8;
+    $display("scenario flush_wait_timer: ACK timer deadline passes while the flush waits");
+    foreach (retries[trial]) begin
+      open_qp(x, first, 1, 1, retries[trial], 7, 4);
+      engine.qps.delete(x);
+      foreach (ys[i]) open_qp(ys[i], 11000 + 1000 * i, 1, 0, 7, 7, 5);
+      engine_on = 1;
+      wait_quiet(10000);
+      for (int group = 0; group < wqes / 4; group++) begin
+        s = new_event(x, 0);
+        for (int index = 0; index < 4; index++) begin
+          slots.push_back(engine.bind_slot(buffer()));
+          add_entry(s, slots[$], group * 4 + index, first + group * 4 + index, 1, WQE_OP_WRITE, 64);
+        end
+        start_q.push_back(s);
+      end
+      wait_quiet(10000);
+      timeouts = count_total[CNT_TIMEOUTS];
+
+      // The change is taken half a tick before the earliest expiry of timeout code 1 (4 ticks)
+      hold_behind_acks(ys, "flush_wait_timer");
+      while (cycle < start_cycle[x] + 3 * TIMER_TICK_CYCLES + TIMER_TICK_CYCLES / 2) begin
+        @(posedge clk);
+      end
+      push_state(x, QPS_ERR);
+      take_commands_held();
+      repeat (20) @(posedge clk);
+      expect_true(dut.flush_front_valid, "flush_wait_timer: the flush must wait for the ACKs");
+
+      // Hold the writes until well past the latest expiry
+      while (cycle < start_cycle[x] + 8 * TIMER_TICK_CYCLES) @(posedge clk);
+      expect_true(dut.flush_front_valid, "flush_wait_timer: the flush must still wait");
+      release_held("flush_wait_timer");
+      expect_true(count_status(x, WC_WR_FLUSH_ERR) == wqes && count_status(x, WC_RETRY_EXC_ERR
+                  ) == 0, $sformatf(
+                  "flush_wait_timer: qp %0d flushed %0d of %0d WQEs with retry_cnt %0d",
+                  x,
+                  count_status(
+                      x, WC_WR_FLUSH_ERR
+                  ),
+                  wqes,
+                  retries[trial]
+                  ));
+      expect_true(!rewind_log.exists(x) && count_total[CNT_TIMEOUTS] == timeouts, $sformatf(
+                  "flush_wait_timer: qp %0d rewound or timed out in ERR", x));
+      expect_acked(ys, "flush_wait_timer");
+      check_settled("flush_wait_timer");
+      foreach (slots[i]) engine.free_slot(slots[i]);
+      slots.delete();
+      retire_all();
+    end
+  endtask
+
   // Row reset while responses and starts of the old generation still travel
   task automatic scenario_reset();
     peer_qp p;
@@ -2148,6 +2213,7 @@ module tb #(
     if (only == "all" || only == "flush_held") scenario_flush_held();
     if (only == "all" || only == "flush_wait_read") scenario_flush_wait_read();
     if (only == "all" || only == "flush_again") scenario_flush_again();
+    if (only == "all" || only == "flush_wait_timer") scenario_flush_wait_timer();
     if (only == "all" || only == "error_nak") scenario_error_nak();
     if (only == "all" || only == "retry") scenario_retry();
     if (only == "all" || only == "rnr") scenario_rnr();

@@ -135,6 +135,10 @@ module rcz_resp
   logic                                     flush_busy_q;
   qpn_t                                     flush_qpn_q;
   tag_t                                     flush_tag_q;
+  // Only the flush tag is read from the row beside the modify stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  resp_row_t                                row_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
   tag_t                                     flush_newest_q;
   logic                                     flush_tag_change;
   logic                                     flush_gate_q;
@@ -464,10 +468,12 @@ module rcz_resp
     end
   end
 
-  // A flush op issues only once every request up to its tag has committed. Its completion waits
-  // in the completion writer until the drain passes that tag, and a request that waits for room
-  // behind it would hold the drain. The op completes nothing if the row holds another tag, and
-  // the row's tag is waited for next; the first tag tried is the newest one taken.
+  // A flush op issues only once every request up to its flush tag has committed, and its
+  // completion carries the newest tag committed before the op, so the completion writer holds
+  // it until the drain passes the flush tag but never waits on a request still to commit. The
+  // stored flush tag itself can be 2^16 frames old and name a request yet to come. The op
+  // completes nothing if the row holds another tag, and the row's tag is waited for next; the
+  // first tag tried is the newest one taken.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_newest_q <= '0;
@@ -476,14 +482,15 @@ module rcz_resp
     end
   end
 
+  assign row_s2 = resp_row_t'(mod_row);
   assign flush_tag_change = flush_queue_pop || (valid_s2_q && op_s2_q.kind == KIND_FLUSH &&
-                                                modify_fx.cmp_tag != flush_tag_q);
+                                                row_s2.flush_tag != flush_tag_q);
 
   always_ff @(posedge clk) begin
     if (flush_queue_pop) begin
       flush_tag_q <= flush_newest_q;
     end else if (valid_s2_q && op_s2_q.kind == KIND_FLUSH) begin
-      flush_tag_q <= modify_fx.cmp_tag;
+      flush_tag_q <= row_s2.flush_tag;
     end
   end
 
@@ -555,8 +562,9 @@ module rcz_resp
       pick_op.epoch = ring_epoch;
     end else if (want_flush) begin
       pick_op.kind = KIND_FLUSH;
-      pick_op.qpn  = flush_qpn_q;
-      pick_op.tag  = flush_tag_q;
+      pick_op.qpn = flush_qpn_q;
+      pick_op.tag = flush_tag_q;
+      pick_op.flush_stamp = frontier_q - 1'b1;
     end else begin
       pick_valid = 1'b0;
     end

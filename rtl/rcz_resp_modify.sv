@@ -579,7 +579,7 @@ module rcz_resp_modify
         end
 
         KIND_FLUSH: begin
-          modify_fx.cmp_tag = row.flush_tag;
+          modify_fx.cmp_tag = op.flush_stamp;
           if (row.state == QPS_ERR && (row.msg == MSG_SEND || !posted_zero) &&
               op.tag != row.flush_tag) begin
             // Let through for another tag: the flush waits for the row's tag instead

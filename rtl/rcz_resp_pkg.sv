@@ -131,6 +131,7 @@ package rcz_resp_pkg;
     logic [RING_INDEX_W-1:0] slot;
     logic                    epoch;
     tag_t                    tag;
+    tag_t                    flush_stamp;
     wqe_idx_t                wqe_idx;
     addr_t                   wqe_addr;
     len_t                    wqe_length;

@@ -109,11 +109,12 @@ module rcz_retx_front
   assign retx_rx_hdr_ready = front_accept && pick_rsp;
   assign retx_sched_start_ready = front_accept && pick_start;
 
-  // A flush starts only once every header up to its tag has been taken. Its completions wait in
-  // the completion writer until the drain passes that tag, and a header that this front cannot
-  // take while they wait would hold the drain. Waiting flushes start once the newest flush tag
-  // taken is passed, which covers the older ones. The gate stays shut in the cycle after a
-  // change into ERR is taken, before its tag is in the register.
+  // A flush starts only once every header up to its flush tag has been taken, and its
+  // completions carry the newest tag taken before their op, so the completion writer holds them
+  // until the drain passes the flush tag but never waits on a header this front has not taken.
+  // Waiting flushes start once the newest flush tag taken is passed, which covers the older
+  // ones. The gate stays shut in the cycle after a change into ERR is taken, before its tag is in
+  // the register.
   assign cfg_err_take = retx_qpc_cfg_ready && qpc_retx_cfg.kind == CFG_STATE &&
       qpc_retx_cfg.state == QPS_ERR;
 
@@ -298,6 +299,9 @@ module rcz_retx_front
 
     // A change into ERR flushes at once if every header up to its tag was taken before it
     decoded_s1.flush_open = tag_passed(op_s1.tag, frontier_q, arrival_q);
+
+    // Last tag before the oldest header not taken, for flush completions
+    decoded_s1.flush_stamp = frontier_q - 1'b1;
 
     // An ACK covers its own PSN, so compare one past it
     decoded_s1.x = op_s1.psn;

@@ -86,7 +86,7 @@ module rcz_retx_step
           group.entries[step].status = (state_new.failed &&
                                         state_new.fail_pos == state.head + pos_t'(step)) ?
               state_new.fail_status : WC_WR_FLUSH_ERR;
-          group.entries[step].tag = state_new.flush_tag;
+          group.entries[step].tag = op_s3.flush_stamp;
         end
       end
     end
@@ -101,7 +101,7 @@ module rcz_retx_step
             opcode: '0,
             status: op_s3.flush_status,
             byte_len: '0,
-            tag: state.flush_tag
+            tag: op_s3.flush_stamp
         };
       end
     end

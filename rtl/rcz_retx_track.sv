@@ -684,8 +684,7 @@ module rcz_retx_track
         st_new.flush_wait = 1'b0;
       end
       if (enter_err) begin
-        st_new.flush_tag = op_s3.tag;
-        st_new.rnr_wait  = 1'b0;
+        st_new.rnr_wait = 1'b0;
         if (!op_s3.flush_open) begin
           st_new.flush_wait   = 1'b1;
           st_new.flush_queued = 1'b1;

@@ -14,6 +14,8 @@ module tb
   localparam int MaxErrors = 30;
   localparam longint PsnSpace = longint'(1) << PSN_W;
   localparam longint PsnHalf = PsnSpace / 2;
+  // Floor of a completion whose tag is predicted exactly
+  localparam longint TagExact = -2;
   localparam int LatencyMin = 8;
   localparam int LatencyMax = 90;
 
@@ -274,7 +276,7 @@ module tb
   longint             m_send_limit      [       Slots];
   longint             m_pi              [       Slots];
   longint             m_ci              [       Slots];
-  tag_t               m_flush_tag       [       Slots];
+  longint             m_flush_arrival   [       Slots];
   int                 m_new_reads       [       Slots];
   bit                 m_job_new         [       Slots] [$];
   int                 m_jobs_created    [       Slots];
@@ -297,6 +299,9 @@ module tb
   exp_credit_t        exp_job_credit    [           $];
   completion_t        exp_cmp           [       Slots] [$];
   completion_t        opt_cmp           [       Slots] [$];
+  // Arrival number a flush completion's tag must reach, TagExact for a completion of a request
+  longint             exp_floor         [       Slots] [$];
+  longint             opt_floor         [       Slots] [$];
   err_cause_e         exp_err           [       Slots] [$];
   int                 exp_stale;
   int                 exp_dup_requests;
@@ -325,6 +330,7 @@ module tb
   rx_req_hdr_t        req_q             [           $];
   int                 inflight_req      [       Slots];
   tag_t               tag_next;
+  longint             tags_given;
   tag_t               drain_next;
   bit                 tag_foreign       [int];
   bit                 tag_done          [int];
@@ -463,7 +469,8 @@ module tb
   endfunction
 
   function automatic void expect_completion(input int slot, input tag_t tag, input longint wqe,
-                                            input wc_status_e status, input longint bytes);
+                                            input wc_status_e status, input longint bytes,
+                                            input longint floor = TagExact);
     completion_t cmp;
     cmp = '{
         qpn: qpn_t'(slot_qpn[slot]),
@@ -476,6 +483,7 @@ module tb
         byte_len: status == WC_SUCCESS ? len_t'(bytes) : '0
     };
     exp_cmp[slot].push_back(cmp);
+    exp_floor[slot].push_back(floor);
   endfunction
 
   function automatic void expect_error(input int slot, input err_cause_e cause);
@@ -511,12 +519,13 @@ module tb
   // Flush every receive WQE not yet completed
   function automatic void flush_receives(input int slot);
     if (m_msg[slot] == MsgSend) begin
-      expect_completion(slot, m_flush_tag[slot], m_send_idx[slot], WC_WR_FLUSH_ERR, 0);
+      expect_completion(slot, '0, m_send_idx[slot], WC_WR_FLUSH_ERR, 0, m_flush_arrival[slot]);
       m_msg[slot] = MsgNone;
     end
     while (m_ci[slot] < m_pi[slot]) begin
-      expect_completion(slot, m_flush_tag[slot], m_ci[slot], err_returned[slot].exists(
-                        m_ci[slot] % ring_size(slot)) ? WC_HOST_ERR : WC_WR_FLUSH_ERR, 0);
+      expect_completion(slot, '0, m_ci[slot], err_returned[slot].exists(
+                        m_ci[slot] % ring_size(slot)) ? WC_HOST_ERR : WC_WR_FLUSH_ERR, 0,
+                        m_flush_arrival[slot]);
       m_ci[slot]++;
     end
   endfunction
@@ -778,8 +787,10 @@ module tb
       return;
     end
     if (cfg.kind == CFG_ROW_RESET) begin
-      opt_cmp[slot] = exp_cmp[slot];
+      opt_cmp[slot]   = exp_cmp[slot];
+      opt_floor[slot] = exp_floor[slot];
       exp_cmp[slot].delete();
+      exp_floor[slot].delete();
       m_epsn[slot] = 0;
       m_msn[slot] = 0;
       m_silent[slot] = 0;
@@ -792,7 +803,7 @@ module tb
       m_jobs_created[slot] = 0;
       m_jobs_done[slot] = 0;
       m_err_expected[slot] = 0;
-      m_flush_tag[slot] = cfg.flush_tag;
+      m_flush_arrival[slot] = arrival_of(cfg.flush_tag);
       err_returned[slot].delete();
       reset_history(slot);
     end else begin
@@ -801,7 +812,7 @@ module tb
         m_msn[slot]  = 0;
       end
       if (m_state[slot] != QPS_ERR && cfg.state == QPS_ERR) begin
-        m_flush_tag[slot] = cfg.flush_tag;
+        m_flush_arrival[slot] = arrival_of(cfg.flush_tag);
         m_state[slot] = QPS_ERR;
         flush_receives(slot);
       end
@@ -1073,10 +1084,37 @@ module tb
     ) < foreign_percent) begin
       tag_foreign[int'(tag_next)] = 1;
       tag_next++;
+      tags_given++;
     end
     tag = tag_next;
     tag_next++;
+    tags_given++;
     return tag;
+  endfunction
+
+  // Arrival number of the newest tag given with this value, -1 before the first
+  function automatic longint arrival_of(input tag_t tag);
+    return tags_given - 1 - longint'(tag_t'(tag_next - 1'b1 - tag));
+  endfunction
+
+  // A completion of a request names it; a flush completion names a frame that arrived at or
+  // after its QP's flush tag
+  function automatic bit completion_matches(input completion_t expected, input longint floor,
+                                            input completion_t seen);
+    completion_t other;
+    if (floor == TagExact) return expected == seen;
+    other = seen;
+    other.tag = expected.tag;
+    return other == expected && arrival_of(seen.tag) >= floor;
+  endfunction
+
+  // Frames that other units take
+  function automatic void pass_foreign(input int count);
+    for (int index = 0; index < count; index++) begin
+      tag_foreign[int'(tag_next)] = 1;
+      tag_next++;
+      tags_given++;
+    end
   endfunction
 
   function automatic void queue_request(input int slot, input pkt_t pkt, input gen_t gen);
@@ -1467,7 +1505,7 @@ module tb
       end
       if (slot >= 0 && opt_cmp[slot].size() > 0 && resp_cq_cmp.gen == opt_cmp[slot][0].gen) begin
         // Flush completions cut short by a row reset leave as an in-order prefix
-        if (opt_cmp[slot][0] != resp_cq_cmp) begin
+        if (!completion_matches(opt_cmp[slot][0], opt_floor[slot][0], resp_cq_cmp)) begin
           fail($sformatf(
                "QP %0d completion WQE %0d of the old generation is out of order",
                resp_cq_cmp.qpn,
@@ -1475,6 +1513,7 @@ module tb
                ));
         end
         void'(opt_cmp[slot].pop_front());
+        void'(opt_floor[slot].pop_front());
       end else if (slot < 0 || exp_cmp[slot].size() == 0) begin
         fail($sformatf(
              "unexpected completion QP %0d WQE %0d status %0d",
@@ -1484,11 +1523,13 @@ module tb
              ));
       end else begin
         completion_t cmp;
-        cmp = exp_cmp[slot].pop_front();
+        longint floor;
+        cmp   = exp_cmp[slot].pop_front();
+        floor = exp_floor[slot].pop_front();
         if (resp_cq_cmp.gen == m_gen[slot]) cmp_received[slot]++;
-        if (cmp != resp_cq_cmp) begin
+        if (!completion_matches(cmp, floor, resp_cq_cmp)) begin
           fail($sformatf(
-               "completion QP %0d WQE %0d status %0d len %0d tag %0d, expected WQE %0d status %0d len %0d tag %0d",
+               "completion QP %0d WQE %0d status %0d len %0d tag %0d, expected WQE %0d status %0d len %0d tag %0d or a tag from arrival %0d",
                resp_cq_cmp.qpn,
                resp_cq_cmp.wqe_idx,
                resp_cq_cmp.status,
@@ -1497,7 +1538,8 @@ module tb
                cmp.wqe_idx,
                cmp.status,
                cmp.byte_len,
-               cmp.tag
+               cmp.tag,
+               floor
                ));
         end
       end
@@ -2529,7 +2571,10 @@ module tb
     $display("[%0d] reset during flush: %0d flush completions were cut", cycle,
              opt_cmp[slot].size());
     if (opt_cmp[slot].size() == 0) fail("the row reset came after the whole flush");
-    for (int index = 0; index < Slots; index++) opt_cmp[index].delete();
+    for (int index = 0; index < Slots; index++) begin
+      opt_cmp[index].delete();
+      opt_floor[index].delete();
+    end
     post_wqes(slot, 2, wqe_length[slot], -1);
     while (db_q.size() > 0) @(negedge clk);
 
@@ -2654,6 +2699,101 @@ module tb
         fail($sformatf("QP %0d received %0d of 16 Sends", slot_qpn[ys[i]], received));
       end
     end
+  endtask
+
+  // X entered ERR with flush tag T and its flush has finished. Receive WQEs posted 40,000 frames
+  // later flush at once. Once the next tag given has T's number again, the host holds the
+  // completion writes while 64 more receive WQEs of X flush and a Send to Y takes that tag. X's
+  // flush completions must name a request the responder has committed, or the completion writer
+  // holds them until the drain passes the Send, which cannot commit with the output full.
+  task automatic phase_flush_tag_age();
+    int x;
+    int y;
+    tag_t flush_tag;
+    tag_t send_tag;
+    longint start;
+    int flushed;
+    int received;
+    int saved_foreign;
+    int saved_drain;
+    int saved_burst;
+    phase = "flush tag age";
+    $display("[%0d] phase flush tag age: receive WQEs flushed long after the change into ERR",
+             cycle);
+    settle("before flush tag age");
+    saved_foreign = foreign_percent;
+    saved_drain = drain_percent;
+    saved_burst = drain_burst;
+    foreign_percent = 0;
+    drain_percent = 100;
+    drain_burst = 64;
+    x = 11;
+    y = 1;
+    open_qp(x, NUM_QP / 4 + 7, 2, $urandom_range(1000, 0), 7, 4);
+    open_qp(y, slot_qpn[y], m_pmtu[y], $urandom_range(1000, 0), 5, m_max_rd[y]);
+    post_wqes(y, 4, 64, -1);
+    settle("flush tag age open");
+    change_to_err(x, 1'b1);
+    flush_tag = tag_t'(tag_next - 1'b1);
+    settle("flush tag age change");
+
+    // Frames of other units pass, more than half the tag space
+    pass_foreign(40000);
+    settle("flush tag age 40000 frames");
+    post_wqes(x, 8, wqe_length[x], -1);
+    settle("flush tag age 40000 frames later");
+
+    // More frames pass until the next tag given has the flush tag's number
+    pass_foreign(int'(tag_t'(flush_tag - tag_next)));
+    settle("flush tag age wrap");
+
+    // Hold the completion writes while X's flush fills the completion path, then send to Y
+    cq_intake.delete();
+    cq_frozen = 1;
+    cq_model  = 1;
+    post_wqes(x, 64, wqe_length[x], -1);
+    wait_cycles(1000);
+    send_tag = tag_next;
+    send_message(y, MsgSend, 32, '0, '0);
+    if (send_tag != flush_tag) fail("the Send did not take the flush tag's number");
+    wait_cycles(200);
+    cq_frozen = 0;
+    cq_last_move = cycle;
+
+    // The host writes again: everything must drain
+    start = cycle;
+    while ((cq_intake.size() > 0 || busy()) && cycle - start < 20000) begin
+      @(negedge clk);
+      if (cycle - cq_last_move > 2000) begin
+        fail($sformatf(
+             "completion writer stuck for 2000 cycles, head tag %0d, drain at %0d, %0d requests not taken",
+             cq_intake.size() > 0 ? int'(cq_intake[0]) : -1,
+             drain_next,
+             req_q.size()
+             ));
+        break;
+      end
+    end
+    settle("flush tag age");
+    cq_model = 0;
+    flushed  = 0;
+    for (int index = 0; index < status_log[x].size(); index++) begin
+      if (status_log[x][index] == int'(WC_WR_FLUSH_ERR) && status_gen_log[x][index] == m_gen[x]) begin
+        flushed++;
+      end
+    end
+    if (flushed != 72)
+      fail($sformatf("QP %0d flushed %0d of 72 receive WQEs", slot_qpn[x], flushed));
+    received = 0;
+    for (int index = 0; index < status_log[y].size(); index++) begin
+      if (status_log[y][index] == int'(WC_SUCCESS) && status_gen_log[y][index] == m_gen[y]) begin
+        received++;
+      end
+    end
+    if (received != 1) fail($sformatf("QP %0d received %0d of 1 Send", slot_qpn[y], received));
+    foreign_percent = saved_foreign;
+    drain_percent = saved_drain;
+    drain_burst = saved_burst;
   endtask
 
   // Fetch returns meet a Send op of the same QP at each offset
@@ -3259,6 +3399,8 @@ module tb
     for (int slot = 0; slot < Slots; slot++) begin
       exp_cmp[slot].delete();
       opt_cmp[slot].delete();
+      exp_floor[slot].delete();
+      opt_floor[slot].delete();
       exp_err[slot].delete();
       inflight_req[slot] = 0;
       slot_used[slot] = 0;
@@ -3273,6 +3415,7 @@ module tb
     end
     for (int index = 0; index < NUM_MR; index++) m_mr[index] = '0;
     tag_next   = '0;
+    tags_given = 0;
     drain_next = '0;
     ack_hold   = 0;
     stop_armed = 0;
@@ -3332,6 +3475,7 @@ module tb
     phase_nak_command();
     phase_nak_after_read();
     phase_flush_held();
+    phase_flush_tag_age();
     phase_held_hand_over();
     phase_rate();
     phase_random("random again", 10000, 30, 20, 20, 10);

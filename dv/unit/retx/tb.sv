@@ -72,6 +72,7 @@ module tb #(
   longint                          seq_of_tag       [int];
   int                              errors;
   qp_cfg_t                         cfg_q            [           $];
+  longint                          cfg_seq_q        [           $];
   wqe_start_t                      start_q          [           $];
   rx_rsp_hdr_t                     rsp_q            [           $];
   host_error_t                     host_error_q     [           $];
@@ -105,6 +106,10 @@ module tb #(
   bit                              drain_disposed   [int];
   longint                          cq_last_move;
   bit                              flush_wait_seen;
+
+  // Flush hand-overs of one QP kept back from the tracker
+  int                              hold_flush_qpn;
+  wqe_start_t                      flush_held_q     [           $];
 
   // Cycles in which the state slice held back the op behind the PSN slice
   longint                          state_stalls;
@@ -220,18 +225,15 @@ module tb #(
             e.byte_len
             ));
     end
-    if (e.tag_exact) begin
-      if (int'(c.tag) != e.tag) begin
-        error($sformatf(
-              "qp %0d completion WQE %0d tag %0d, expected %0d", c.qpn, c.wqe_idx, c.tag, e.tag));
-      end
-    end else if (!seq_of_tag.exists(int'(c.tag)) || seq_of_tag[int'(c.tag)] < e.tag_seq) begin
+    // A completion waits for its covering response, a flush for its flush tag
+    if ((seq_of_tag.exists(int'(c.tag)) ? seq_of_tag[int'(c.tag)] : 0) < e.tag_seq) begin
       error($sformatf(
-            "qp %0d completion WQE %0d tag %0d before its covering response %0d",
+            "qp %0d completion WQE %0d tag %0d arrived before the frame it waits for (tag %0d, arrival %0d)",
             c.qpn,
             c.wqe_idx,
             c.tag,
-            e.tag
+            e.tag,
+            e.tag_seq
             ));
     end
   endfunction
@@ -319,8 +321,9 @@ module tb #(
   function automatic void observe();
     // Inputs taken by the tracker, in the order it took them
     if (cfg_valid && cfg_ready) begin
-      model.on_cfg(cfg_q[0], cycle);
+      model.on_cfg(cfg_q[0], cfg_seq_q[0], cycle);
       void'(cfg_q.pop_front());
+      void'(cfg_seq_q.pop_front());
     end
     if (start_valid && start_ready) begin
       start_cycle[int'(start_q[0].qpn)] = cycle;
@@ -415,8 +418,11 @@ module tb #(
       model.slot_addr[s] = engine.slot_addr[s];
     end
     while (engine.start_out.size() != 0) begin
-      start_q.push_back(engine.start_out.pop_front());
+      wqe_start_t s;
+      s = engine.start_out.pop_front();
       void'(engine.start_qpn.pop_front());
+      if (s.flush && int'(s.qpn) == hold_flush_qpn) flush_held_q.push_back(s);
+      else start_q.push_back(s);
     end
     // A response waits before it arrives, never once it has a tag
     while (engine.rsp_out.size() != 0 && $urandom_range(
@@ -473,6 +479,14 @@ module tb #(
     rsp_q.push_back(h);
   endfunction
 
+  // A frame another unit takes, disposed of at once
+  function automatic void pass_foreign();
+    drain_disposed[tag_next] = 1;
+    seq_of_tag[tag_next] = seq_next;
+    seq_next++;
+    tag_next = (tag_next + 1) % 65536;
+  endfunction
+
   function automatic void push_cfg(int qpn, cfg_kind_e kind);
     qp_cfg_t c;
     c = '0;
@@ -484,6 +498,7 @@ module tb #(
     c.queues = setups[qpn].queues;
     c.flush_tag = tag_t'((tag_next + 65535) % 65536);
     cfg_q.push_back(c);
+    cfg_seq_q.push_back(seq_next - 1);
   endfunction
 
   function automatic void push_state(int qpn, qp_state_e state);
@@ -1273,8 +1288,8 @@ module tb #(
 
   // Modify of X from ERR to ERR while the scheduler hands over many posted WQEs and the host holds
   // the completion writes, with ACKs of eight other QPs waiting at the input before the fresh
-  // flush tag. The change keeps X's flush going with its first flush tag, so every hand-over
-  // completes with a tag the tracker has taken and nothing waits on the ACKs.
+  // flush tag. The change leaves X's flush going, so every hand-over completes with a tag the
+  // tracker has taken and nothing waits on the ACKs.
   task automatic scenario_flush_again();
     peer_qp p;
     int x = qp(190);
@@ -1397,6 +1412,79 @@ module tb #(
       slots.delete();
       retire_all();
     end
+  endtask
+
+  // The scheduler hands over X's posted WQEs after 65,535 frames of other units have passed
+  // since X entered ERR, while the host holds the completion writes, and an ACK of another QP
+  // then takes the number of X's flush tag. The hand-over's completions must name a frame the
+  // tracker has taken, or the completion writer holds them until the drain passes the ACK, which
+  // the tracker cannot take with its completion output full.
+  task automatic scenario_flush_tag_age();
+    peer_qp p;
+    wqe_start_t s;
+    int x = qp(210);
+    int y = qp(211);
+    int first = 24'hFFFFF0;
+    int slot;
+    int flush_tag;
+    int ack_tag;
+    int posted;
+    longint start_cycle;
+    $display("scenario flush_tag_age: flush hand-over 65,535 frames after the change into ERR");
+    open_qp(x, 4000, 1, 0, 7, 7, 9);
+    p = engine.qps[x];
+    repeat (300) void'(engine.post_one(p, 1, 64));
+    p.drop_all_req = 1;
+    open_qp(y, first, 1, 0, 7, 7, 4);
+    engine.qps.delete(y);
+    engine_on   = 1;
+    start_cycle = cycle;
+    while (p.ring.size() < p.depth && cycle - start_cycle < 10000) @(posedge clk);
+    wait_quiet(20000);
+    posted = p.posted.size() + p.ring.size();
+    slot = engine.bind_slot(buffer());
+    s = new_event(y, 0);
+    add_entry(s, slot, 0, first, 1, WQE_OP_WRITE, 64);
+    start_q.push_back(s);
+    wait_quiet(10000);
+
+    // X flushes its ring, and its hand-over is kept back
+    drain_tag = tag_next;
+    drain_disposed.delete();
+    cq_intake.delete();
+    cq_model = 1;
+    hold_flush_qpn = x;
+    push_state(x, QPS_ERR);
+    flush_tag = (tag_next + 65535) % 65536;
+    wait_quiet(20000);
+    expect_true(flush_held_q.size() > 8, $sformatf(
+                "flush_tag_age: %0d hand-overs kept back, more than 8 expected", flush_held_q.size()
+                ));
+
+    // Frames of other units pass until the next tag given has the flush tag's number
+    while (tag_next != flush_tag) pass_foreign();
+    repeat (10) @(posedge clk);
+
+    // The host holds the writes while the hand-over fills the completion path, then Y's ACK
+    // arrives
+    cq_frozen = 1;
+    hold_flush_qpn = -1;
+    while (flush_held_q.size() != 0) start_q.push_back(flush_held_q.pop_front());
+    repeat (1000) @(posedge clk);
+    expect_true(start_q.size() > 4, $sformatf(
+                "flush_tag_age: %0d hand-overs wait, more than 4 expected", start_q.size()));
+    ack_tag = send_response(y, OP_ACKNOWLEDGE, first, 0, {AETH_ACK, 5'd16}, 1);
+    expect_true(ack_tag == flush_tag, "flush_tag_age: the ACK must take the flush tag's number");
+    repeat (200) @(posedge clk);
+    release_held("flush_tag_age");
+    expect_true(
+        count_status(x, WC_WR_FLUSH_ERR) == posted, $sformatf(
+        "flush_tag_age: qp %0d flushed %0d of %0d WQEs", x, count_status(x, WC_WR_FLUSH_ERR), posted
+        ));
+    expect_true(count_status(y, WC_SUCCESS) == 1, "flush_tag_age: the ACKed Write must complete");
+    check_settled("flush_tag_age");
+    engine.free_slot(slot);
+    retire_all();
   endtask
 
   // Row reset while responses and starts of the old generation still travel
@@ -1652,6 +1740,7 @@ module tb #(
     model = new();
     engine = new();
     cfg_q.delete();
+    cfg_seq_q.delete();
     start_q.delete();
     rsp_q.delete();
     err_due.delete();
@@ -2193,6 +2282,7 @@ module tb #(
     cq_model = 0;
     cq_frozen = 0;
     drain_tag = 0;
+    hold_flush_qpn = -1;
     measure = 0;
     state_stalls = 0;
     psn_stalls = 0;
@@ -2214,6 +2304,7 @@ module tb #(
     if (only == "all" || only == "flush_wait_read") scenario_flush_wait_read();
     if (only == "all" || only == "flush_again") scenario_flush_again();
     if (only == "all" || only == "flush_wait_timer") scenario_flush_wait_timer();
+    if (only == "all" || only == "flush_tag_age") scenario_flush_tag_age();
     if (only == "all" || only == "error_nak") scenario_error_nak();
     if (only == "all" || only == "retry") scenario_retry();
     if (only == "all" || only == "rnr") scenario_rnr();

@@ -13,7 +13,6 @@ package tb_retx_model_pkg;
     longint byte_len;
     int tag;
     longint tag_seq;
-    bit tag_exact;
     int gen;
     bit ring;
     bit opcode_read;
@@ -74,7 +73,7 @@ package tb_retx_model_pkg;
     bit          failed;
     int          fail_wqe;
     int          fail_status;
-    int          flush_tag;
+    longint      flush_seq;
     bit          flush_reported;
     bit          armed;
     bit          armed_rnr;
@@ -145,7 +144,7 @@ package tb_retx_model_pkg;
     endfunction
 
     // Queue a completion
-    function void complete(m_qp q, m_wqe w, int status, int tag, longint tag_seq, bit exact);
+    function void complete(m_qp q, m_wqe w, int status, int tag, longint tag_seq);
       exp_cpl_t c;
       c.wqe_idx = ring_index(q, w.wqe_idx);
       c.status = status;
@@ -153,7 +152,6 @@ package tb_retx_model_pkg;
       c.byte_len = (status == WC_SUCCESS) ? w.length : 0;
       c.tag = tag;
       c.tag_seq = tag_seq;
-      c.tag_exact = exact;
       c.gen = q.gen;
       c.ring = 1;
       c.opcode_read = w.opcode == 2;
@@ -173,7 +171,7 @@ package tb_retx_model_pkg;
       while (q.wq.size() != 0 && psn_before(
           q.wq[0].last(), psn
       )) begin
-        complete(q, q.wq[0], WC_SUCCESS, tag, seq, 0);
+        complete(q, q.wq[0], WC_SUCCESS, tag, seq);
         void'(q.wq.pop_front());
       end
       note_drained(q, was_empty);
@@ -280,8 +278,8 @@ package tb_retx_model_pkg;
       if (psn_before(q.lsn, candidate)) q.lsn = candidate;
     endfunction
 
-    // Context broadcast
-    function void on_cfg(qp_cfg_t c, longint cycle);
+    // Context broadcast; tag_seq is the arrival sequence number of its flush tag
+    function void on_cfg(qp_cfg_t c, longint tag_seq, longint cycle);
       m_qp q;
       bit  was_sqd;
       q = get(int'(c.qpn));
@@ -312,7 +310,7 @@ package tb_retx_model_pkg;
       was_sqd = q.state == QPS_SQD;
       if (c.kind == CFG_STATE && c.state == QPS_ERR && q.state != QPS_ERR) begin
         q.state = QPS_ERR;
-        q.flush_tag = c.flush_tag;
+        q.flush_seq = tag_seq;
         q.armed = 0;
         q.rnr_wait = 0;
         flush_all(q);
@@ -327,8 +325,8 @@ package tb_retx_model_pkg;
     function void flush_all(m_qp q);
       while (q.wq.size() != 0) begin
         complete(q, q.wq[0],
-                 (q.failed && q.wq[0].wqe_idx == q.fail_wqe) ? q.fail_status : WC_WR_FLUSH_ERR,
-                 q.flush_tag, 0, 1);
+                 (q.failed && q.wq[0].wqe_idx == q.fail_wqe) ? q.fail_status : WC_WR_FLUSH_ERR, 0,
+                 q.flush_seq);
         void'(q.wq.pop_front());
       end
       if (!q.flush_reported) begin
@@ -369,8 +367,8 @@ package tb_retx_model_pkg;
           c.opcode = 0;
           c.status = s.flush_status;
           c.byte_len = 0;
-          c.tag = q.flush_tag;
-          c.tag_exact = 1;
+          c.tag = 0;
+          c.tag_seq = q.flush_seq;
           c.gen = q.gen;
           c.ring = 0;
           c.opcode_read = 0;
@@ -564,7 +562,7 @@ package tb_retx_model_pkg;
                 if (psn == q.wq[0].last()) begin
                   bit was_empty;
                   was_empty = 0;
-                  complete(q, q.wq[0], WC_SUCCESS, h.tag, seq, 0);
+                  complete(q, q.wq[0], WC_SUCCESS, h.tag, seq);
                   void'(q.wq.pop_front());
                   note_drained(q, was_empty);
                 end

@@ -339,9 +339,11 @@ built before it. The builder takes a row reset or a change into ERR or RST only 
 it started before has left on mac_tx. ACK and NAK descriptors it has queued count too, because
 they carry no epoch to drop them by. It waits until the last of them has started and then until
 that frame has left, so no frame of the QP follows the completion.
-The owners of the flush completions (rcz_retx and rcz_resp) put the broadcast's tag
-on each of them, and rcz_cq holds them until the drain has passed it. Each owner starts a
-flush only once it has taken every frame of its own up to that tag (see `Receive path`_).
+The owners of the flush completions (rcz_retx and rcz_resp) start a QP's flush only once they
+have taken every frame of their own up to the broadcast's tag. Each flush completion carries a
+tag at or after it, and rcz_cq holds it until the drain has passed that tag (see
+`Receive path`_). A change from ERR to ERR gives the command a fresh tag to wait for, but
+neither owner changes the QP's flush, so a flush under way goes on.
 
 Transitions follow "RDMA: Queue Pair", section "QP state machine".
 
@@ -777,15 +779,24 @@ These waits never close a cycle with the drain, because a unit hands over an ite
 for the drain only once it has taken every frame of its own up to the item's tag. The tracker has
 taken a frame once its op has issued, since an issued op waits for no output, and the responder
 once the request has committed, since a stalled request issues again. An item that a frame
-causes carries that frame's tag and meets the rule at once. A flush completion carries the flush
-tag, which can name a frame still waiting at the unit's input, so the tracker and the responder
-start a QP's flush only once they have taken every frame up to that tag, and take other frames
-meanwhile. When the drain waits for a frame that its unit has not taken, every item of that unit
-is therefore already passed, the unit's outputs empty, and it takes the frame. The oldest frame a
-unit has not taken is the oldest uncommitted request in the responder's request ring, else the
-head of the unit's header queue, which is valid whenever the queue holds a header, else the one
-arrival_next will name. A deeper queue would not serve, because one flush can make up to
-2\ :sup:`15` completions.
+causes carries that frame's tag and meets the rule at once. A unit's frontier is the oldest frame
+it has not taken: the oldest uncommitted request in the responder's request ring, else the head
+of the unit's header queue, which is valid whenever the queue holds a header, else the one
+arrival_next will name. A unit tells whether a tag lies before its frontier with tag_passed, the
+frontier taking the place of drain_next, so any tag outside the span from the frontier to
+arrival_next counts as before it, however old.
+
+A flush completion must wait until the drain has passed the QP's flush tag, which can name a
+frame still waiting at the unit's input, and one flush can make up to 2\ :sup:`15` completions,
+more than any queue in front of the completion writer holds. The tracker and the responder
+therefore start a QP's flush only once the flush tag lies before their frontier, and take other
+frames meanwhile. A flush can also run long after its change into ERR, because receive WQEs
+posted in ERR flush whenever they are posted and a long hand-over takes time. After 65,536 more
+frames the 16-bit flush tag names a new frame, which may wait at the unit's input. A flush
+completion therefore carries the tag just before the unit's frontier when its op issued, not the
+flush tag, and the flush start keeps that tag at or after the flush tag. When the drain waits for
+a frame that its unit has not taken, every item of that unit is thus already passed, the unit's
+outputs empty, and it takes the frame.
 
 An exception frame is copied out of the buffer into the exception FIFO when it is classified,
 not in drain order. The FIFO holds one maximum frame. A frame that does not fit is dropped and
@@ -892,11 +903,13 @@ send completions carry the SQ ring index.
      - ERR, with EV_QP_FATAL
 
 In ERR the responder completes the posted receive WQEs with flush status, one QP at a time, one
-WQE per op and at the lowest priority. A flush op issues only once every request up to its tag
-has committed, which the responder tells from the oldest uncommitted request in its request
-ring. The op carries that tag and completes nothing if the QP's row holds another one, as after
-a Modify into RST and a new change into ERR, and the flush then waits for the row's tag. The
-first tag tried for a QP is the newest flush tag the responder has taken.
+WQE per op and at the lowest priority. A flush op issues only once its flush tag lies before the
+responder's frontier (see `Receive path`_), so every request up to it has committed, and its
+completion carries the tag just before that frontier. The op carries the flush tag and
+completes nothing if the QP's row holds another one, as after a Modify into RST and a new change
+into ERR, and the flush then waits for the row's tag. The first tag tried for a QP is the newest
+flush tag the responder has taken, that of a change from ERR to ERR included. Such a change
+leaves the row's flush tag as it is.
 
 Retransmission tracker
 ----------------------
@@ -1018,14 +1031,23 @@ Flush
 ~~~~~
 
 In ERR the tracker completes every ring entry with WC_WR_FLUSH_ERR in SSN order. A change into
-ERR flushes at once if the front had taken every response header up to the flush tag when it took
-the change. Otherwise the change moves the QP to ERR, marks its flush as waiting and queues its
-QPN. The front starts the waiting flushes, each with an op of its own, once it has taken every
-header up to the newest flush tag it has taken. A QP is queued at most once, also across a row
-reset, so the queue of NUM_QP entries never fills. The ring is reported flushed only once the
-flush has started, so the scheduler's hand-over comes after it. The scheduler then hands each
-remaining fetched or posted WQE to the tracker in flush events, and those complete at once.
-All send flush completions thus leave from one source in SSN order.
+ERR from another state flushes at once if its flush tag lay before the front's frontier when the
+front took it (see `Receive path`_). Otherwise the change moves the QP to ERR, marks its flush as
+waiting and queues its QPN. The front starts the waiting flushes, each with an op of its own,
+once the newest flush tag it has taken lies before its frontier, that of a change from ERR to ERR
+included. A QP is queued at most once, also across a row reset, so the queue of NUM_QP entries
+never fills. The ring is reported flushed only once the flush has started, so the scheduler's
+hand-over comes after it. The scheduler then hands each remaining fetched or posted WQE to the
+tracker in flush events, and those complete at once. All send flush completions thus leave from
+one source in SSN order, each with the tag just before the front's frontier when its op issued. A
+change from ERR to ERR leaves the tracker's row as it is, so a flush under way, with its
+hand-over, goes on and does not wait.
+
+The change into ERR stops the QP's ACK and RNR timers, whether its flush starts at once or
+waits. The tracker acts on a response or a timer event only while the QP is in RTS or SQD. In ERR
+a response, also one taken while the flush waits, gets DISP_DROP and reads no pool slot, so it
+never looks up a slot that the scheduler freed at the change and another QP has filled again. A
+timer event only stops the timer, so no rewind, release or retry count follows the change.
 
 Read-response engine
 --------------------

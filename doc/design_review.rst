@@ -858,7 +858,9 @@ Review of the flush started at the producer's frontier
 
 This review covers the later change by which the tracker and the responder start a QP's flush
 only once each has taken every frame of its own up to the flush tag, with only the requirements
-and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases that hold.
+and the plan. Rows 1 to 4 were reported as faults. They were then run against the RTL: rows 1 to
+3 are no fault, and the architecture now states what the RTL does in each, and row 4 is a fault
+that was fixed. Rows 5 to 7 are cases that hold.
 
 .. list-table::
    :header-rows: 1
@@ -882,8 +884,17 @@ and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases tha
        2 of the faults found by the top-level tests. The responder is not exposed, because its
        flush op completes nothing when the row holds another tag.
      - high
-     - open
-     - open
+     - No fault. The tracker decides whether a flush waits only on a change into ERR from
+       another state. A change from ERR to ERR leaves the QP's row as it is, so the hand-over
+       goes on and no flush waits. Only the front's newest flush tag moves,
+       which can start other waiting flushes later. The hand-over's completions name frames the
+       tracker has taken (since the fix of row 4, the one just before the front's frontier when
+       their op issued). The architecture's "Flush" section now says what ERR to ERR does.
+     - dv/unit/retx scenario flush_again (about 300 WQEs handed over while the host holds the
+       completion writes and ACKs of eight QPs wait, then ERR to ERR with a tag after them; no
+       flush waits and every WQE completes). Passes at seeds 1 to 3 with the default parameters,
+       NUM_QP 64 and 4,096 and WQE_INFLIGHT 4 and 64, and fails with the tracker changed to take
+       ERR to ERR as a change into ERR
    * - 2
      - Software runs a Modify of QP X into ERR while the responses of a 4 KiB Read of X at PMTU
        1,024 wait in the receive buffer and the host holds AWREADY low, so the tracker's
@@ -901,8 +912,15 @@ and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases tha
        change the tracker emptied the ring when it took the change, and these responses found
        no entry.
      - high
-     - open
-     - open
+     - No fault. The tracker acts on a response only while the QP's row is in RTS or SQD, and
+       the change puts the row into ERR when the tracker takes it, whether the flush starts at
+       once or waits. X's responses get DISP_DROP and read no slot, and the Read completes with
+       WR_FLUSH_ERR in the flush. The architecture's "Flush" section now says so.
+     - dv/unit/retx scenario flush_wait_read (the four responses of a 4 KiB Read at PMTU 1,024
+       behind ACKs of eight QPs, the change taken alone so the flush waits, and the Read's slot
+       given another buffer; each response dropped and the Read flushed). Passes at every seed
+       and parameter set, and fails with the tracker changed to handle responses while a flush
+       waits
    * - 3
      - QP X has 8 Writes in flight that its peer lost, retry_cnt 0 and timeout code 1 (4 ticks).
        Software runs a Modify of X into ERR shortly before the ACK timer expires, while the host
@@ -916,8 +934,15 @@ and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases tha
        in it releases too, although the bind epoch bound of the flush hand-over under "WQE pool"
        rests on no release following the change into ERR.
      - medium
-     - open
-     - open
+     - No fault. The tracker stops the ACK and RNR timers when it takes a change into ERR,
+       whether the flush starts at once or waits, and a timer event of a QP outside RTS and SQD
+       only stops its timer. No expiry fails a WQE, rewinds, releases or counts TIMEOUTS after
+       the change. The architecture's "Flush" section now says so.
+     - dv/unit/retx scenario flush_wait_timer (8 lost Writes with timeout code 1 and retry_cnt 0,
+       then 3, the change taken half a tick before the earliest expiry and the flush waiting
+       until well after the latest; every Write flushed, no rewind and no TIMEOUTS). Passes at
+       every seed and parameter set, and fails with the tracker changed to keep the timer and
+       handle timer events while a flush waits
    * - 4
      - QP X entered ERR with flush tag T, and its receive flush has finished. About 40,000 frames
        later software posts 64 receive WQEs to X and waits for their flush CQEs, as a driver's
@@ -935,8 +960,23 @@ and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases tha
        and an ACK arrive every 4 cycles, and any slowing of the host's writes adds more. A QP
        whose receive flush waits its turn behind such a flush ages its tag the same way.
      - high
-     - open
-     - open
+     - Fixed. The first part is no fault: tag_passed compares a tag with the span from the
+       frontier to arrival_next, so a tag outside it counts as passed however old it is, and
+       WQEs posted 40,000 frames after the change flush at once. The rest was a fault, older
+       than the flush start at the frontier, because flush completions carried the stored flush
+       tag from the first. A flush completion now carries the tag just before its unit's
+       frontier when its op issued. The unit has taken every frame up to that tag, and the flush
+       starts only once the flush tag lies before the frontier, so the tag is at or after the
+       flush tag. An old flush tag can still hold a flush start back until a frame with its
+       number is taken, which the stamped completions never wait for. "Receive path" in the
+       architecture now says how the tags are compared
+     - dv/unit/retx scenario flush_tag_age (a hand-over held back while 65,535 frames of other
+       units pass, then run with the writes held and an ACK of another QP taking the flush tag's
+       number) and dv/unit/resp phase flush tag age (receive WQEs posted 40,000 frames after the
+       change, then 64 more with the writes held once the tags have wrapped, and a Send to
+       another QP taking the flush tag's number). Both stop without the fix, and pass at every
+       seed and parameter set of their testbenches. Top-level flush_wait_send, flush_wait_recv
+       and flush_wait_error still pass at seeds 1 and 2
    * - 5
      - QP A enters ERR with flush tag 100 while an ACK of QP C with tag 90 waits at the
        tracker's input, and QP B enters ERR with tag 140 while ACKs with tags 120 to 130 wait.
@@ -952,8 +992,9 @@ and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases tha
      - none
      - No fault. With its header queue empty the tracker's frontier is arrival_next, which is
        past every flush tag, and the responder's frontier is the same once its request ring is
-       empty, as "Receive path" defines it. The responder section names only the oldest
-       uncommitted request in the request ring, which an empty ring does not have.
+       empty, as "Receive path" defines it. The responder section named only the oldest
+       uncommitted request in the request ring, which an empty ring does not have, and now
+       refers to that definition.
      - none, shown by reading
    * - 7
      - Modify of X into RST, then Destroy and Create of the same QPN, while X's flush waits in

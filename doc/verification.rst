@@ -162,7 +162,8 @@ output.
        into ERR 0 to 23 cycles after a request that draws an error NAK, an error NAK held behind
        a Read job across an error event's change into ERR, a Write ACK and an error NAK held
        behind a Read job while changes into ERR reach the builder, a change into ERR while a model
-       of the completion writer holds completions and Sends to other QPs wait, rates
+       of the completion writer holds completions and Sends to other QPs wait, receive WQEs
+       flushed 40,000 frames after the change and again once the tags have wrapped, rates
      - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
        credits, read jobs, completions, dispositions, counters). Each directed error case is
        also held to the specification's AETH syndrome byte, error cause and receive completion
@@ -174,7 +175,9 @@ output.
        SQD, full-rate ACKs, reset in mid-traffic, stale starts and rebinds around releases,
        timer bounds against a completion drain, request payload read errors, an 8-entry SQ
        through three passes, a change into ERR while a model of the completion writer holds
-       completions and ACKs of other QPs wait
+       completions and ACKs of other QPs wait, Read responses and an ACK timer deadline while
+       such a flush waits, a change from ERR to ERR during a long hand-over, a hand-over run
+       once the tags have wrapped
      - go-back-N model of the ring, window, counters and timers
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_sq_sched (dv/unit/sq_sched)

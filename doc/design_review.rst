@@ -1006,3 +1006,130 @@ that was fixed. Rows 5 to 7 are cases that hold.
        tag, which is at or after the new QP's. In the responder the op finds another tag in the
        row and waits for the row's tag.
      - none, shown by reading
+
+Review of the fetch hold and the segmenter review's fixes
+---------------------------------------------------------
+
+This review covers the hold of a QP's WQE fetches while a read it gave back or a batch read in
+error is pending, and the fixes of the review of the segmenter hold, the unstarted-WQE limit and
+the kept WQE read error, with only the requirements and the plan. Rows 1 to 5 are faults, shown
+by reading and still open, and rows 6 to 8 are cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QPs A and B talk to one peer, which stops answering, and their ACK timeouts are off
+       (code 0). A has 300 posted 64-byte inline Writes and, with no QP waiting for slots,
+       fetches until its chain holds about 240 slots, 16 started and the rest unstarted. B has
+       64 posted Writes and fetches into every slot that is left, so the pool is full. Both
+       wait at their full rings, which is not among the release cases of "WQE pool", so
+       neither gives a slot back. QP C, whose peer answers, posts 8 Writes, finds no slot and
+       waits on the slot-wait list. The one-batch cap stops further fetches but returns no
+       fetched slot, so C never completes a Write. This is the failing case of row 1 of the
+       review of the segmenter hold, the unstarted-WQE limit and the kept WQE read error, with
+       a second stuck QP. With the timeouts on, C waits for the first ACK
+       timeout of A or B, and after its rewind A fetches up to 240 slots again as soon as no QP
+       waits. A single such QP leaves all other QPs together one batch of 16 slots, which at a
+       400-cycle read latency carries about one Write per 35 cycles, where "Budgets" gives
+       the 256-QP figure about 116 slots.
+     - high
+     - open
+     - open
+   * - 2
+     - QP A sends four 16-packet Writes (WQEs 0 to 3), which fill the 64-PSN window, and Writes
+       4 to 7 wait fetched behind them. The ACKs are late, and the ACK timeout releases 0 to 7.
+       The read of 0 to 7 again, one burst, returns SLVERR on the two beats of WQE 2 only, and
+       the late ACKs complete 0 to 3 while it is in flight. The read DMA marks every later beat
+       of the request, so the slots of 3 to 7 carry the mark too. The segmenter skips 0 to 3,
+       meets the mark of WQE 4 with 4 incomplete and ends the QP with HOST_ERR, so 4 completes
+       with HOST_ERR, 5 to 7 flush and QP_FATAL is raised. "Host errors" and "Go-back-N" in the
+       interface specification expect only the count in HOST_RD_ERRS, because the one WQE
+       whose read failed was completed by an ACK and the reads of 4 to 7 returned OKAY. The
+       skip before the mark covers only the WQEs that progress completed. With SLVERR on WQE 6
+       as well, the plan fails 4 where the specification fails 6.
+     - medium
+     - open
+     - open
+   * - 3
+     - As in row 2, with SLVERR on the beats of WQE 2 and of WQE 6, and a Modify into SQD
+       taken while the read is in flight. SQD releases the unstarted WQEs 4 to 7, so the read
+       is given back and the hold keeps A from reading them again until it lands. Its wake
+       carries only the first WQE of the batch read in error, WQE 2, which progress has
+       passed, and the marks of 4 to 7 go with their cancelled slots. After the Modify back to
+       RTS the next read of 4 to 7 succeeds, and 6, which never started, completes with
+       SUCCESS. "Host errors" makes the failed read of 6 take effect when 6 would start, with
+       HOST_ERR and QP_FATAL. The hold puts the error of an earlier read in the row before a
+       second read only for the first WQE in error of each batch. The second error is lost the
+       same way when the first WQE in error had started before, as in the README's known issue
+       of that case.
+     - low
+     - open
+     - open
+   * - 4
+     - One QP sends 64-byte inline Writes in the setup of the one-QP figure, with DRR_QUANTUM
+       set to 16,384, so a visit may start 256 Writes. The slice frees the slot of a WQE
+       completed in a held visit only at the visit's write-back, and the chain limit counts
+       such WQEs. Once the previous visit's last 16 WQEs are freed, the chain stays near 240
+       slots and no batch is fetched for the rest of the visit. After about 240 starts the
+       visit has no fetched work left and ends, its write-back frees about 224 slots one per
+       cycle, and the next WQE lands one read latency later. Each visit of about 960 cycles is
+       followed by a gap of about 450, so the QP sends about 0.68 Writes per 4 cycles, and the
+       round trip across the gap is over 400 cycles. A batch issued with 108 WQEs still ahead
+       needs 16 started, 108 unstarted and 16 new slots besides the visit's completed WQEs, so
+       the figure holds only while a visit starts at most about 116 WQEs. At the default 4,096
+       a visit starts 64, and such a batch needs about 48 + 16 + 108 + 16 = 188 slots.
+       "Performance" in the interface specification gives the figure without a quantum, and
+       the architecture's "Segmenter" calls for "the periodic write-back" but describes no
+       write-back before a visit ends.
+     - low
+     - open
+     - open
+   * - 5
+     - The one-QP round trip budget in the interface specification gives the scheduler 3
+       cycles from a progress event to the next PSN of a QP held at its full ring (step 15) and
+       totals 54 cycles, 10 under the limit. The architecture's table of unit figures, each
+       measured against its line of that budget, gives the scheduler's progress event to the
+       next PSN as at most 8 cycles, and the README reports perf_64b_1qp at 59.0 cycles mean
+       and 64 worst. With 8 cycles at step 15 the loop is 59 cycles, and the new visit once per
+       quantum and the port waits take the other 5, so the worst case is at the limit as
+       measured. Either the held path misses its 3-cycle line or the unit figure does not
+       measure it, and the specification's margin of 10 cycles is not the design's.
+     - low
+     - open
+     - open
+   * - 6
+     - QP A's ACK timeout or RNR entry releases its chain while a batch of A (WQEs 26 to 41)
+       is in flight, and that read returns SLVERR on WQE 30, which has not started.
+     - none
+     - No fault. The release marks the batch as given back, and the fetch plan gives A no
+       batch until it lands. Its wake records WQE 30, so the next read of 26 to 41 issues only
+       after the record is in the row, and 30 fails with HOST_ERR when it would start even
+       though that read succeeds, as "Host errors" requires.
+     - none, shown by reading
+   * - 7
+     - A Modify into ERR, or into RST followed by Destroy and Create of the same QPN, while A is
+       held by a given-back read with an error in it.
+     - none
+     - No fault. The change into ERR releases every slot and the flush hands over the
+       unstarted WQEs by index, so nothing is read again, and the kept error gives
+       WR_FLUSH_ERR as "Host errors" states. After a row reset the read and its wake are
+       stale, so their slots are freed, the record carries the old generation and never
+       matches, and nothing waits for a stale event.
+     - none, shown by reading
+   * - 8
+     - An SQ of one entry. WQE k is read again after an ACK timeout, a late ACK completes k and
+       its CQE is written while that read is in flight, and software posts k + 1 into the
+       same entry.
+     - none
+     - No fault. The read of k lands in the slot of a completed WQE, which is skipped before
+       its mark and freed, so its data, possibly already that of k + 1, is never sent. A
+       record of k never matches k + 1, and progress past k drops it long before the 16-bit
+       index returns to k.
+     - none, shown by reading

@@ -1006,3 +1006,145 @@ that was fixed. Rows 5 to 7 are cases that hold.
        tag, which is at or after the new QP's. In the responder the op finds another tag in the
        row and waits for the row's tag.
      - none, shown by reading
+
+Review of the flush completion tag, the by_command flag and the builder's discarded-payload reports
+---------------------------------------------------------------------------------------------------
+
+This review covers three later changes with only the requirements and the plan: flush completions
+stamped with the tag just before their unit's frontier, the ``by_command`` flag of the context
+broadcast, and the builder's reports of read errors on discarded and stale payload with its hold
+on job retirement. Rows 1 to 5 are faults shown by reading and not yet run, and rows 6 to 8 are
+cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QP X is in ERR and the scheduler hands its 2,000 posted WQEs to the tracker, whose flush
+       completions fill rcz_cq's send intake and the tracker's output, each stamped with a tag
+       the tracker has taken. The host then holds AWREADY low. During the hold 65,535 frames for
+       QPs in ERR or RST arrive, which rx drops and the drain passes without a host write. Once
+       the tags have come round, the frame that gets the number t of the completion at the
+       intake's head is an ACK of QP Y that completes a WQE, and the tracker cannot issue its op
+       while its output is full. When AWREADY rises, t lies again in the span from drain_next to
+       arrival_next, so rcz_cq holds the head until the drain passes Y's ACK, the drain waits for
+       the tracker, and the tracker waits for room behind the head. The receive path stops for
+       good. "Receive path" says that every item of a unit has passed when the drain waits for
+       one of the unit's frames, but a 16-bit tag cannot tell an item passed 65,536 frames ago
+       from a new frame, so this holds only while no item waits that long between its op and
+       rcz_cq's check. A write channel held that long (about 440 us of minimum frames at line
+       rate) is legal at the host port. The receive flush, with a Send in place of the ACK, and
+       ordinary completions fail the same way.
+     - low
+     - open
+     - open
+   * - 2
+     - Software runs a Modify of X into ERR while the host delays the write response of a
+       payload write of a Write that X received by 5,000 cycles, and the MAC holds
+       mac_tx_tready low under one of X's request frames. The tracker flushes X's three ring
+       entries once its frontier passes the flush tag. rcz_cq holds a completion only until the
+       drain passes its tag and receives no write-fence counters ("Events between units"), so
+       it issues the three flush CQEs on AWID 0 behind the payload write, before its write
+       response and while X's frame still waits on mac_tx. "QP states" in the interface
+       specification says that flush completions wait for "the same two conditions as a Modify
+       into ERR", and "Modify" lists three, the write responses and the QP's frames leaving
+       mac_tx among them. The architecture's "Command engine" section says that they wait for
+       the drain to pass the recorded tag and for the write responses, and later in the same
+       section that they wait for the drain to pass a later tag. A testbench written from the
+       specification fails on this run, and the documents do not agree on what it should check.
+     - low
+     - open
+     - open
+   * - 3
+     - rcz_rresp holds 32 jobs, and the last response frame of job J1 of QP A at their head
+       aborts on an underrun. The builder raises build_rresp_error_hold while it discards the
+       rest of the payload, which the slow host returns over 2,000 cycles, so no job retires.
+       The responder cannot hand over the job of the next Read Request, takes no further
+       request, and the drain stops at the first request it has not taken. ACKs of other QPs
+       behind that frame complete WQEs, rcz_cq holds their completions for the drain, and the
+       tracker's output queues fill. Software now runs a Modify of QP X into ERR, and an error
+       event of any QP does the same. As the README's known issues state, the command engine
+       takes no error event while the broadcast is in progress, and the tracker accepts a change
+       into ERR only with room in its output queues, so the broadcast waits. A beat of J1's
+       discarded rest then returns SLVERR. rcz_rresp marks J1's slot and keeps it until its
+       HOST_READ error is queued, which the engine refuses during the broadcast, so no job
+       retires after the hold drops. The command engine, rcz_rresp, the responder, the drain,
+       rcz_cq and the tracker wait on each other, and the engine hangs after one read error.
+       "Command engine" rules out such a wait ("Units must be able to hand over their error
+       events at any time"), and the known issue names only a cycle through the responder's
+       error queue. A response frame cut by its own read error closes the same cycle when the
+       broadcast already waits at the tracker, for example behind CQE writes slowed by the host.
+     - medium
+     - open
+     - open
+   * - 4
+     - QP X sends a three-packet Write k at PSNs 10 to 12. Packet 10 is lost and packet 11 draws
+       a sequence NAK for 10, while the host holds the first read of packet 12's payload for
+       3,000 cycles and then returns SLVERR. The rewind makes 12's descriptor stale. The
+       retransmit client reads 10 to 12 again within one host read latency, the re-sent packets
+       leave ahead of the stale one, and the peer's ACK for 12 completes k with SUCCESS. When
+       the stale payload's error beat is discarded, the builder reports PSN 12, which the
+       tracker ignores as acknowledged. "Host errors" in the interface specification gives k
+       HOST_ERR and the QP ERR for "a packet that a rewind dropped before it was sent", and for
+       a beat that returns after an underrun abort, and its exception for acknowledged PSNs
+       names only re-sent packets, so a testbench written from it fails. If the error beat
+       returns before the ACK, k does complete with HOST_ERR, so the specification must give
+       both outcomes or say that the order is free. Its row for Read response data does not say
+       that an error in the discarded rest of an aborted response frame moves the QP to ERR.
+     - low
+     - open
+     - open
+   * - 5
+     - A response frame aborts on an underrun and the rest of its payload returns without
+       error. "Transmit builder" raises build_rresp_error_hold "from the abort until rcz_rresp
+       has seen the error", which never comes, so read as written no job retires again and
+       every Read of every QP stops. "Read-response engine" holds retirement only "while the
+       builder may still send one", which ends with the discard. "Events between units" still
+       says that host_error_t comes one cycle after the last beat of a cut frame, where a
+       report of discarded or stale payload waits in its client's register, and it lists
+       neither the discard reports on the read-response port nor build_rresp_error_hold.
+     - low
+     - open
+     - open
+   * - 6
+     - A flush of 2\ :sup:`15` send WQEs of X runs next to 64-byte Writes on 256 QPs, with X's
+       receive flush beside it, QP Y moved to ERR by an error event while it runs, and the
+       arrival tags wrapping twice.
+     - none
+     - No fault while the completion writer keeps up. Each completion is stamped when its op
+       issues with a tag its unit has taken, and it reaches rcz_cq's check within the time its
+       queues take to drain, far below 65,536 frames. The flush takes at least 131,072 cycles
+       at the completion rings' 0.5 op per cycle shared with the Writes, and the new tag adds no
+       wait beyond the drain's lag behind the unit's frontier, which the 16 KiB receive buffer
+       bounds. Y's flush tag, the tracker's newest, lies after X's. Completions caused by frames
+       that arrived before each change leave ahead of that QP's flush completions in SSN or RQ
+       order, and each flush CQE waits for the drain past a tag at or after its flush tag, so no
+       payload write of either QP follows it.
+     - none, shown by reading
+   * - 7
+     - The responder finds an invalid request of X behind a Read job and owes an error NAK, and
+       software's Modify of X into ERR reaches the command engine just before or just after the
+       responder's error event, while QP Z is moved to ERR by an error event during the parked
+       Modify.
+     - none
+     - No fault. Modify first: its broadcast has ``by_command`` set, clears the NAK and stops the
+       job, DONE follows the job's last frame, and the error event finds X in ERR and raises
+       nothing. Error event first: the flag is clear, the NAK stays behind the job, and the
+       Modify runs as ERR to ERR and clears it, unless the NAK was built before the broadcast's
+       op, in which case the builder sends it before it takes the change. Z's broadcast carries
+       the flag clear and keeps Z's NAK. In every order the NAK leaves before DONE or never.
+     - none, shown by reading
+   * - 8
+     - A response frame of job J of QP A aborts on an underrun, and software's Modify of A into
+       RST completes before a beat of the discarded rest returns SLVERR.
+     - none
+     - No fault. rcz_rresp takes the row reset once the aborted frame is reported, the hold
+       keeps J's slot until the report arrives, and the report carries A's old generation, so
+       its HOST_READ error is dropped as stale and nothing reaches a new QP on the QPN.
+     - none, shown by reading

@@ -67,7 +67,10 @@ TOP_TESTS := \
   read_then_access_error \
   flush_err_to_err \
   flush_read_slot \
-  flush_timer_expiry
+  flush_timer_expiry \
+  review_pool_two_stuck \
+  review_reread_error \
+  review_two_read_errors
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

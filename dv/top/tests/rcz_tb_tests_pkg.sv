@@ -204,6 +204,18 @@ package rcz_tb_tests_pkg;
         test_review_pool_hold test = new();
         return test;
       end
+      "review_pool_two_stuck": begin
+        test_review_pool_two_stuck test = new();
+        return test;
+      end
+      "review_reread_error": begin
+        test_review_reread_error test = new();
+        return test;
+      end
+      "review_two_read_errors": begin
+        test_review_two_read_errors test = new();
+        return test;
+      end
       "rnr_release_walk": begin
         test_rnr_release_walk test = new();
         return test;

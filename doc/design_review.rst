@@ -1041,7 +1041,9 @@ by reading and still open, and rows 6 to 8 are cases that hold.
        the 256-QP figure about 116 slots.
      - high
      - open
-     - open
+     - review_pool_two_stuck (A with 300 and B with 64 posted Writes, peers in ERR, then C
+       with 8 Writes), fails at seeds 1 and 2, known issue. A holds 240 slots and B 16,
+       and C completes none of its Writes in 30,000 cycles
    * - 2
      - QP A sends four 16-packet Writes (WQEs 0 to 3), which fill the 64-PSN window, and Writes
        4 to 7 wait fetched behind them. The ACKs are late, and the ACK timeout releases 0 to 7.
@@ -1056,7 +1058,8 @@ by reading and still open, and rows 6 to 8 are cases that hold.
        as well, the plan fails 4 where the specification fails 6.
      - medium
      - open
-     - open
+     - review_reread_error, fails at seeds 1 and 2, known issue. WQE 4 completes with
+       HOST_ERR and 5 to 7 flush
    * - 3
      - As in row 2, with SLVERR on the beats of WQE 2 and of WQE 6, and a Modify into SQD
        taken while the read is in flight. SQD releases the unstarted WQEs 4 to 7, so the read
@@ -1071,7 +1074,9 @@ by reading and still open, and rows 6 to 8 are cases that hold.
        of that case.
      - low
      - open
-     - open
+     - review_two_read_errors, fails at seeds 1 and 2, known issue. The fault of row 2
+       comes first: WQE 4 completes with HOST_ERR while the QP is in SQD and 5 to 7 flush,
+       so the loss of the error of 6 is not reached
    * - 4
      - One QP sends 64-byte inline Writes in the setup of the one-QP figure, with DRR_QUANTUM
        set to 16,384, so a visit may start 256 Writes. The slice frees the slot of a WQE

@@ -466,6 +466,25 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        8,000 cycles after the doorbell, past the latest expiry. X's eight Writes complete with
        ``WR_FLUSH_ERR``, ``TIMEOUTS`` stays 0 and no ``QP_ERR`` event is raised for X
      - passes
+   * - review_pool_two_stuck
+     - QPs A and B at PMTU 1,024 with their ACK timeouts off and their peers in ERR. A posts 300
+       inline Writes of 64 bytes and B, 5,000 cycles later, 64. After another 5,000 cycles QP C
+       posts 8 such Writes, and they must complete within 30,000 cycles. A and B then go to ERR
+       and every one of their WQEs completes with ``WR_FLUSH_ERR``
+     - fails at seeds 1 and 2, known issue
+   * - review_reread_error
+     - Writes 0 to 7 of 16 packets at PMTU 256, timeout code 1 and a 100-cycle host read
+       latency. The link holds every frame to A, so 0 to 3 fill the window and the ACK timeout
+       rewinds. The second read of the WQEs returns SLVERR on the beats of WQE 2 and is held
+       2,000 cycles, and the held ACKs reach A while it is. All eight complete with
+       ``SUCCESS``, ``HOST_RD_ERRS`` is 1 and the QP stays in RTS
+     - fails at seeds 1 and 2, known issue
+   * - review_two_read_errors
+     - as review_reread_error, with SLVERR on the beats of WQE 6 in the same read and a Modify
+       into SQD while the read is held, and back to RTS once it has landed and 0 to 3 have
+       completed. 0 to 5 complete with ``SUCCESS``, 6 with ``HOST_ERR`` and 7 with
+       ``WR_FLUSH_ERR``, and the QP ends in ERR
+     - fails at seeds 1 and 2, known issue
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

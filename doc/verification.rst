@@ -48,7 +48,7 @@ The table says what has been run and what has not.
      - The table exists with 30 active rows, and make ci runs make mutants.
    * - top-level testbench
      - The reference model, the models of the host, link and MAC, and the tests listed below
-       exist. make test runs every test of dv/top/top.mk at its seeds, and three of them at
+       exist. make test runs every test of dv/top/top.mk at its seeds, and four of them at
        each parameter end. The runs that fail today are listed by test and seed in the
        Makefile and in the README's known issues.
    * - coverage
@@ -228,15 +228,15 @@ output.
      - two seeds
 
 The parameters are run at both ends of their ranges where a unit has them: NUM_QP at 64 and
-4,096 and WQE_INFLIGHT at 4 and 64, as listed. PMTU_MAX is checked at 256 and 4,096 by lint of
-the whole design only. No simulation runs at PMTU_MAX 256 yet.
+4,096 and WQE_INFLIGHT at 4 and 64, as listed. PMTU_MAX is simulated at 256 and 4,096 by the
+top-level tests run at the parameter ends.
 
 Top-level testbench
 -------------------
 
 The top-level testbench in dv/top connects two engines through a link model and gives each its
 own host memory model and register driver. dv/top/top.mk runs each test in its own folder, and
-make test does not include it yet.
+make test runs them all.
 
 .. list-table::
    :header-rows: 1

@@ -217,7 +217,9 @@ output.
        event's change into ERR in mid-job and in the cycle a job is judged, which stops no job,
        read errors on such a job while another QP's change is taken, a command's change from
        ERR into ERR, row reset, read errors from the builder on four QPs while the error port
-       is held, back-to-back one-packet Reads, the builder's hold on job retirement raised at random
+       is held, back-to-back one-packet Reads, the builder's hold on job retirement raised at
+       random. With ``+phase=retire_held`` (dv/unit/rresp_review_retire) it runs only eight
+       jobs with read errors, each of which must retire while the error port is held
      - expected packets of each job, fence order, done order, QP errors, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)

@@ -669,8 +669,43 @@ module tb
     wait (!resp_rresp_job_valid);
   endtask
 
+  // Jobs with payload read errors go on retiring while the command engine holds its error port,
+  // because the engine may be waiting for this very retirement through the drain
+  task automatic retire_with_port_held();
+    error_percent = 100;
+    error_hold = 1'b1;
+    fixed_length = 256;
+    jobs_left = 8;
+    wait (jobs_left == 0 && !resp_rresp_job_valid);
+    last_progress = cycle;
+    for (int wait_cycle = 0; wait_cycle < 3000 && jobs_retired != jobs_offered; wait_cycle++) begin
+      @(negedge clk);
+    end
+    $display("read errors with the error port held: %0d of %0d jobs retired", jobs_retired,
+             jobs_offered);
+    if (jobs_retired != jobs_offered) begin
+      fail("jobs with read errors stopped retiring while the error port was held");
+    end
+    last_progress = cycle;
+    error_hold = 1'b0;
+    error_percent = 0;
+    wait_idle("read errors with every job retired");
+    fixed_length = -1;
+  endtask
+
+  task automatic finish_run();
+    if (errors == 0) begin
+      $display("PASS rresp: %0d jobs in %0d cycles", jobs_retired, cycle);
+      $finish;
+    end else begin
+      $display("FAIL rresp: %0d errors", errors);
+      $fatal(1, "errors");
+    end
+  endtask
+
   initial begin
     int stop_job;
+    string only;
     errors = 0;
     cycle = 0;
     last_progress = 0;
@@ -728,6 +763,12 @@ module tb
     last_progress = cycle;
     foreach (qp_gen[index]) open_qp(index);
     $display("setup: %0d QPs in RTS at cycle %0d", Qps, cycle);
+
+    // Run one case alone when asked
+    if ($value$plusargs("phase=%s", only) && only == "retire_held") begin
+      retire_with_port_held();
+      finish_run();
+    end
 
     // Hold jobs on the drain, then on the write fence
     drain_frozen = 1'b1;
@@ -1013,13 +1054,7 @@ module tb
       fail("small reads below the rate target");
     end
 
-    if (errors == 0) begin
-      $display("PASS rresp: %0d jobs in %0d cycles", jobs_retired, cycle);
-      $finish;
-    end else begin
-      $display("FAIL rresp: %0d errors", errors);
-      $fatal(1, "errors");
-    end
+    finish_run();
   end
 
 endmodule

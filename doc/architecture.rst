@@ -320,15 +320,14 @@ the change (see `Responder`_), and the read-response engine whether to stop the 
 On a change into ERR or RST the command engine records a flush tag, arrival_next - 1 sampled
 after the RX state table write, so it names the last frame that can still have been classified
 in the old state. The state broadcast carries it, also when an error event caused the change.
-The flush completions of the QP and the completion of the command itself wait for two things:
+The command's own completion waits for two things:
 
 * the receive drain has passed the recorded tag, and
 * every host write queued up to then has received its write response.
 
 The second condition uses the same write-fence counters as the read-response engine. Together
 they make sure that no payload write lands in a buffer that software already got back with a
-flush or reset completion. The command engine applies both conditions to the command's own
-completion. The command waits parked beside the engine, with its QPN and tag in registers of
+reset completion. The command waits parked beside the engine, with its QPN and tag in registers of
 their own, and the engine goes on taking error events and SQ drained reports meanwhile. It
 takes no new command until the parked one has pushed CMD_DONE and responded. Units must be
 able to hand over their error events at any time, because a unit whose error waited for the
@@ -342,7 +341,9 @@ that frame has left, so no frame of the QP follows the completion.
 The owners of the flush completions (rcz_retx and rcz_resp) start a QP's flush only once they
 have taken every frame of their own up to the broadcast's tag. Each flush completion carries a
 tag at or after it, and rcz_cq holds it until the drain has passed that tag (see
-`Receive path`_). A change from ERR to ERR gives the command a fresh tag to wait for, but
+`Receive path`_). That is the only wait of a flush completion. Every payload write of the QP is
+then queued ahead of its CQE on AWID 0, which the host makes visible in order, so rcz_cq needs
+no write fence, and a flush CQE can be written before the command's write responses or frames. A change from ERR to ERR gives the command a fresh tag to wait for, but
 neither owner changes the QP's flush, so a flush under way goes on.
 
 Transitions follow "RDMA: Queue Pair", section "QP state machine".
@@ -700,9 +701,11 @@ QPN, generation and PSN of a request frame to the tracker, and with the QPN, gen
 of a Read response frame to rcz_rresp. A frame that ended on a read error of its own gets no
 second report. The report waits in a register of its payload client until a cycle in which no
 frame of its kind is reported, and the client starts no frame while it waits, so a second report
-of the client cannot overwrite it. A response error comes after its frame's report, so from the
-abort until rcz_rresp has seen the error the builder raises build_rresp_error_hold, and rcz_rresp
-retires no job meanwhile (see `Read-response engine`_).
+of the client cannot overwrite it. A response error comes after its frame's report, so the
+builder raises build_rresp_error_hold from the underrun abort of a response frame until the
+discard of its rest has ended without a read error, or, if one is found, up to and including the
+cycle in which rcz_rresp receives it. rcz_rresp retires no job meanwhile (see `Read-response
+engine`_).
 
 For each frame the builder reads the TX header table (destination MAC, IPv4 address, UDP source
 port, destination QPN), builds the headers, computes the IPv4 checksum, shifts the payload behind
@@ -1071,10 +1074,12 @@ sent every response. When the builder reports a response frame aborted by a host
 rcz_rresp marks the frame's job slot, and the mark becomes a QP error with cause HOST_READ to the
 command engine. The builder cannot be held, so the mark is kept in the slot, and the slot is not
 retired until the error has been queued. An error on discarded payload of a response frame comes
-after that frame's report and names its job. While the builder may still send one, it holds the
-retirement, and rcz_rresp offers no job to the responder unless the offer had already begun. At most
-one mark per slot can wait, so no error is lost while the command engine is busy with a long
-command.
+after that frame's report and names its job. While the builder holds the retirement
+(build_rresp_error_hold, see `Transmit builder`_), rcz_rresp offers no job to the responder unless
+the offer had already begun. At most one mark per slot can wait, so no error is lost while the
+command engine is busy with a long command. A marked slot is handed on into a two-entry error
+queue, so a third marked job waits at retirement for the command engine, which takes no error
+event during a broadcast (see the README's known issues).
 
 The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A
 write counts as issued when its request is taken into the write queue, on the same edge as the
@@ -1269,7 +1274,8 @@ and the producer holds the struct stable while valid is high and ready is low.
      - rcz_tx_build
      - rcz_retx
      - valid only, one cycle after the last beat of a request frame cut by a payload read
-       error
+       error. A read error on discarded or stale request payload waits in its payload client's
+       register and comes in a cycle in which no request frame ends on its own read error
    * - epoch_update_t
      - rcz_sq_sched
      - rcz_tx_build
@@ -1287,6 +1293,19 @@ and the producer holds the struct stable while valid is high and ready is low.
      - rcz_tx_build
      - valid and ready, read-response queue, carrying the generation. The builder returns the
        job number of a sent last frame, and reports a response frame aborted by a read error
+   * - response frame report and read error
+     - rcz_tx_build
+     - rcz_rresp
+     - valid only, in descriptor order, with QPN, generation and job. A frame ended by its own
+       read error carries the error with its report. A read error on the discarded rest of an
+       aborted response frame comes after that frame's report, in a cycle with no frame report,
+       and names the same job
+   * - build_rresp_error_hold
+     - rcz_tx_build
+     - rcz_rresp
+     - level, from a response frame's underrun abort until its discard ends without a read
+       error or until the cycle of that error's report. rcz_rresp starts no job done offer
+       while it is high
    * - wqe_start_t
      - rcz_sq_sched
      - rcz_retx

@@ -1578,8 +1578,11 @@ RTS. Once no started WQE is left incomplete, the engine raises ``SQ_DRAINED``.
 
 In ERR the engine flushes both queues. Every send WQE not yet completed, started or only
 posted, completes with ``WR_FLUSH_ERR`` in SSN order. Every receive WQE not yet completed
-completes with ``WR_FLUSH_ERR`` in RQ order, those posted while the QP is in ERR included. The
-flush completions wait for the same two conditions as a Modify into ERR (see "Modify"). A
+completes with ``WR_FLUSH_ERR`` in RQ order, those posted while the QP is in ERR included. A
+flush CQE is written only once the receive drain has passed every frame that arrived before the
+state changed, so every payload write of the QP is issued ahead of it on AWID 0 and becomes
+visible first. It does not wait for write responses or for the QP's frames on ``mac_tx``, so it
+can be visible before the Modify's ``DONE`` and before the QP's last frame has left. A
 QP that enters ERR because of an error tied to send WQE k completes its send WQEs as follows,
 in SSN order:
 
@@ -2974,7 +2977,7 @@ unanswered and runs out of retries.
      - The packet is not sent, or its frame is aborted if it has started. k completes with
        ``HOST_ERR`` and the QP goes to ERR. This holds also for a beat that returns after its
        frame was aborted for a missing beat, and for a packet that a rewind dropped before it
-       was sent.
+       was sent, unless the PSN has been acknowledged when the error is reported (see below).
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of a receive WQE
      - That receive WQE completes with ``HOST_ERR`` and the others not yet completed flush.
@@ -2986,7 +2989,8 @@ unanswered and runs out of retries.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of data for a Read response
      - The response packet is not sent, or its frame is aborted if it has started. The QP
-       goes to ERR. The QP's read jobs still send their later response packets.
+       goes to ERR. This holds also for a beat in the rest of a response frame that was aborted
+       for a missing beat. The QP's read jobs still send their later response packets.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Write of payload (received Send or Write data, or Read response data)
      - The QP goes to ERR. CQEs already queued stand, even ``SUCCESS`` for the failed
@@ -2998,8 +3002,12 @@ unanswered and runs out of retries.
        keeps running. You should reset the engine.
      - ``DEVICE_FATAL``, ``HOST_WR_ERRS``
 
-A payload read error on a re-sent packet whose PSN the peer has already acknowledged changes
-nothing, because the peer holds that packet's data from an earlier send.
+A payload read error on a packet whose PSN has been acknowledged when the error is reported
+changes nothing, because the peer holds that packet's data from another send. This covers a
+re-sent packet, and also a packet that a rewind dropped, whose error is reported when its
+discarded payload returns. The order of that report and the acknowledgement of the packets sent
+again in its place is free. If the report comes first, the WQE completes with ``HOST_ERR`` and
+the QP goes to ERR, and otherwise the WQE can complete with ``SUCCESS``.
 
 A payload write that the engine splits into several bursts raises at most one ``QP_FATAL``,
 however many of its write responses carry an error, and ``HOST_WR_ERRS`` counts each of those

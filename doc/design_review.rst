@@ -1140,8 +1140,7 @@ Review of the flush completion tag, the by_command flag and the builder's discar
 This review covers three later changes with only the requirements and the plan: flush completions
 stamped with the tag just before their unit's frontier, the ``by_command`` flag of the context
 broadcast, and the builder's reports of read errors on discarded and stale payload with its hold
-on job retirement. Rows 1 to 5 are faults shown by reading and not yet run, and rows 6 to 8 are
-cases that hold.
+on job retirement. Rows 1 to 5 are faults, and rows 6 to 8 are cases that hold.
 
 .. list-table::
    :header-rows: 1
@@ -1169,8 +1168,13 @@ cases that hold.
        rate) is legal at the host port. The receive flush, with a Send in place of the ACK, and
        ordinary completions fail the same way.
      - low
-     - open
-     - open
+     - None. Confirmed by reading: the interface specification bounds neither the write address
+       stall nor the wait of a completion, and the drain passes dropped frames and ACKs that
+       complete nothing without a host write, so a completion held behind stalled CQE writes
+       can see 65,536 frames pass. A mend needs a wider tag or a limit on how far arrival_next
+       may run ahead of the oldest waiting item, neither of them within rcz_cq. Listed in the
+       README's known issues.
+     - none, open
    * - 2
      - Software runs a Modify of X into ERR while the host delays the write response of a
        payload write of a Write that X received by 5,000 cycles, and the MAC holds
@@ -1186,8 +1190,13 @@ cases that hold.
        section that they wait for the drain to pass a later tag. A testbench written from the
        specification fails on this run, and the documents do not agree on what it should check.
      - low
-     - open
-     - open
+     - Documents. Confirmed by reading rcz_cq, which holds a completion only for the drain and
+       receives no write-fence counters. "QP states" in the interface specification now says
+       that a flush CQE waits only for the drain past the frames that arrived before the
+       change, so the QP's payload writes are issued ahead of it on AWID 0, and that it waits
+       for neither write responses nor mac_tx. "Command engine" gives the write fence to the
+       command alone.
+     - shown by reading, flush_wait_send, flush_wait_recv and flush_wait_error pass
    * - 3
      - rcz_rresp holds 32 jobs, and the last response frame of job J1 of QP A at their head
        aborts on an underrun. The builder raises build_rresp_error_hold while it discards the
@@ -1208,8 +1217,17 @@ cases that hold.
        error queue. A response frame cut by its own read error closes the same cycle when the
        broadcast already waits at the tracker, for example behind CQE writes slowed by the host.
      - medium
-     - open
-     - open
+     - Open. Confirmed, with more errors than the case gives. rcz_rresp clears a mark as it
+       queues the error into its own two-entry queue, and rcz_qpc holds one more, so one read
+       error lets its slot retire. With the engine's port closed the third marked job (the
+       fourth if rcz_qpc's hold register is free) keeps its slot, and the cycle closes as
+       described. A queue of any fixed depth in rcz_rresp or the command engine only raises the
+       count, because jobs go on retiring and failing while the broadcast waits. A sound mend
+       keeps one pending error per QP (a flag per QPN and a queue of up to NUM_QP QPNs), which
+       changes the unit testbench's rule of one QP error per failed job, or lets the tracker
+       take a change into ERR without output room. Neither fitted this change. Listed in the
+       README's known issues.
+     - dv/unit/rresp_review_retire, fails at every seed (2 of 8 jobs retire)
    * - 4
      - QP X sends a three-packet Write k at PSNs 10 to 12. Packet 10 is lost and packet 11 draws
        a sequence NAK for 10, while the host holds the first read of packet 12's payload for
@@ -1225,8 +1243,12 @@ cases that hold.
        both outcomes or say that the order is free. Its row for Read response data does not say
        that an error in the discarded rest of an aborted response frame moves the QP to ERR.
      - low
-     - open
-     - open
+     - Documents. Confirmed by reading: the tracker drops a report for an acknowledged PSN, and
+       the dropped packet's report comes only when its discarded payload returns. "Host errors"
+       now says that the order of that report and the acknowledgement is free and names both
+       outcomes, and its Read response row covers a beat in the discarded rest of an aborted
+       response frame.
+     - shown by reading, host_err_payload and host_err_discard pass
    * - 5
      - A response frame aborts on an underrun and the rest of its payload returns without
        error. "Transmit builder" raises build_rresp_error_hold "from the abort until rcz_rresp
@@ -1237,8 +1259,12 @@ cases that hold.
        report of discarded or stale payload waits in its client's register, and it lists
        neither the discard reports on the read-response port nor build_rresp_error_hold.
      - low
-     - open
-     - open
+     - Documents. Confirmed by reading rcz_tx_payload: the hold ends when the discard ends
+       without a read error, or after the cycle in which rcz_rresp receives the error. "Transmit
+       builder" and "Read-response engine" now say so once, and "Events between units" lists
+       the response frame reports with their discard errors, the request side's discard
+       reports and build_rresp_error_hold.
+     - shown by reading, read_stall_abort and host_err_discard pass
    * - 6
      - A flush of 2\ :sup:`15` send WQEs of X runs next to 64-byte Writes on 256 QPs, with X's
        receive flush beside it, QP Y moved to ERR by an error event while it runs, and the

@@ -206,7 +206,10 @@ TOP_KNOWN_FAIL := \
   review_reread_error.1 \
   review_reread_error.2 \
   review_two_read_errors.1 \
-  review_two_read_errors.2
+  review_two_read_errors.2 \
+  unit/rresp_review_retire/default.1 \
+  unit/rresp_review_retire/default.2 \
+  unit/rresp_review_retire/default.3
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

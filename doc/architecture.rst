@@ -320,15 +320,14 @@ the change (see `Responder`_), and the read-response engine whether to stop the 
 On a change into ERR or RST the command engine records a flush tag, arrival_next - 1 sampled
 after the RX state table write, so it names the last frame that can still have been classified
 in the old state. The state broadcast carries it, also when an error event caused the change.
-The flush completions of the QP and the completion of the command itself wait for two things:
+The command's own completion waits for two things:
 
 * the receive drain has passed the recorded tag, and
 * every host write queued up to then has received its write response.
 
 The second condition uses the same write-fence counters as the read-response engine. Together
 they make sure that no payload write lands in a buffer that software already got back with a
-flush or reset completion. The command engine applies both conditions to the command's own
-completion. The command waits parked beside the engine, with its QPN and tag in registers of
+reset completion. The command waits parked beside the engine, with its QPN and tag in registers of
 their own, and the engine goes on taking error events and SQ drained reports meanwhile. It
 takes no new command until the parked one has pushed CMD_DONE and responded. Units must be
 able to hand over their error events at any time, because a unit whose error waited for the
@@ -339,9 +338,13 @@ built before it. The builder takes a row reset or a change into ERR or RST only 
 it started before has left on mac_tx. ACK and NAK descriptors it has queued count too, because
 they carry no epoch to drop them by. It waits until the last of them has started and then until
 that frame has left, so no frame of the QP follows the completion.
-The owners of the flush completions (rcz_retx and rcz_resp) put the broadcast's tag
-on each of them, and rcz_cq holds them until the drain has passed it. Each owner starts a
-flush only once it has taken every frame of its own up to that tag (see `Receive path`_).
+The owners of the flush completions (rcz_retx and rcz_resp) start a QP's flush only once they
+have taken every frame of their own up to the broadcast's tag. Each flush completion carries a
+tag at or after it, and rcz_cq holds it until the drain has passed that tag (see
+`Receive path`_). That is the only wait of a flush completion. Every payload write of the QP is
+then queued ahead of its CQE on AWID 0, which the host makes visible in order, so rcz_cq needs
+no write fence, and a flush CQE can be written before the command's write responses or frames. A change from ERR to ERR gives the command a fresh tag to wait for, but
+neither owner changes the QP's flush, so a flush under way goes on.
 
 Transitions follow "RDMA: Queue Pair", section "QP state machine".
 
@@ -698,9 +701,11 @@ QPN, generation and PSN of a request frame to the tracker, and with the QPN, gen
 of a Read response frame to rcz_rresp. A frame that ended on a read error of its own gets no
 second report. The report waits in a register of its payload client until a cycle in which no
 frame of its kind is reported, and the client starts no frame while it waits, so a second report
-of the client cannot overwrite it. A response error comes after its frame's report, so from the
-abort until rcz_rresp has seen the error the builder raises build_rresp_error_hold, and rcz_rresp
-retires no job meanwhile (see `Read-response engine`_).
+of the client cannot overwrite it. A response error comes after its frame's report, so the
+builder raises build_rresp_error_hold from the underrun abort of a response frame until the
+discard of its rest has ended without a read error, or, if one is found, up to and including the
+cycle in which rcz_rresp receives it. rcz_rresp retires no job meanwhile (see `Read-response
+engine`_).
 
 For each frame the builder reads the TX header table (destination MAC, IPv4 address, UDP source
 port, destination QPN), builds the headers, computes the IPv4 checksum, shifts the payload behind
@@ -777,15 +782,24 @@ These waits never close a cycle with the drain, because a unit hands over an ite
 for the drain only once it has taken every frame of its own up to the item's tag. The tracker has
 taken a frame once its op has issued, since an issued op waits for no output, and the responder
 once the request has committed, since a stalled request issues again. An item that a frame
-causes carries that frame's tag and meets the rule at once. A flush completion carries the flush
-tag, which can name a frame still waiting at the unit's input, so the tracker and the responder
-start a QP's flush only once they have taken every frame up to that tag, and take other frames
-meanwhile. When the drain waits for a frame that its unit has not taken, every item of that unit
-is therefore already passed, the unit's outputs empty, and it takes the frame. The oldest frame a
-unit has not taken is the oldest uncommitted request in the responder's request ring, else the
-head of the unit's header queue, which is valid whenever the queue holds a header, else the one
-arrival_next will name. A deeper queue would not serve, because one flush can make up to
-2\ :sup:`15` completions.
+causes carries that frame's tag and meets the rule at once. A unit's frontier is the oldest frame
+it has not taken: the oldest uncommitted request in the responder's request ring, else the head
+of the unit's header queue, which is valid whenever the queue holds a header, else the one
+arrival_next will name. A unit tells whether a tag lies before its frontier with tag_passed, the
+frontier taking the place of drain_next, so any tag outside the span from the frontier to
+arrival_next counts as before it, however old.
+
+A flush completion must wait until the drain has passed the QP's flush tag, which can name a
+frame still waiting at the unit's input, and one flush can make up to 2\ :sup:`15` completions,
+more than any queue in front of the completion writer holds. The tracker and the responder
+therefore start a QP's flush only once the flush tag lies before their frontier, and take other
+frames meanwhile. A flush can also run long after its change into ERR, because receive WQEs
+posted in ERR flush whenever they are posted and a long hand-over takes time. After 65,536 more
+frames the 16-bit flush tag names a new frame, which may wait at the unit's input. A flush
+completion therefore carries the tag just before the unit's frontier when its op issued, not the
+flush tag, and the flush start keeps that tag at or after the flush tag. When the drain waits for
+a frame that its unit has not taken, every item of that unit is thus already passed, the unit's
+outputs empty, and it takes the frame.
 
 An exception frame is copied out of the buffer into the exception FIFO when it is classified,
 not in drain order. The FIFO holds one maximum frame. A frame that does not fit is dropped and
@@ -892,11 +906,13 @@ send completions carry the SQ ring index.
      - ERR, with EV_QP_FATAL
 
 In ERR the responder completes the posted receive WQEs with flush status, one QP at a time, one
-WQE per op and at the lowest priority. A flush op issues only once every request up to its tag
-has committed, which the responder tells from the oldest uncommitted request in its request
-ring. The op carries that tag and completes nothing if the QP's row holds another one, as after
-a Modify into RST and a new change into ERR, and the flush then waits for the row's tag. The
-first tag tried for a QP is the newest flush tag the responder has taken.
+WQE per op and at the lowest priority. A flush op issues only once its flush tag lies before the
+responder's frontier (see `Receive path`_), so every request up to it has committed, and its
+completion carries the tag just before that frontier. The op carries the flush tag and
+completes nothing if the QP's row holds another one, as after a Modify into RST and a new change
+into ERR, and the flush then waits for the row's tag. The first tag tried for a QP is the newest
+flush tag the responder has taken, that of a change from ERR to ERR included. Such a change
+leaves the row's flush tag as it is.
 
 Retransmission tracker
 ----------------------
@@ -1018,14 +1034,23 @@ Flush
 ~~~~~
 
 In ERR the tracker completes every ring entry with WC_WR_FLUSH_ERR in SSN order. A change into
-ERR flushes at once if the front had taken every response header up to the flush tag when it took
-the change. Otherwise the change moves the QP to ERR, marks its flush as waiting and queues its
-QPN. The front starts the waiting flushes, each with an op of its own, once it has taken every
-header up to the newest flush tag it has taken. A QP is queued at most once, also across a row
-reset, so the queue of NUM_QP entries never fills. The ring is reported flushed only once the
-flush has started, so the scheduler's hand-over comes after it. The scheduler then hands each
-remaining fetched or posted WQE to the tracker in flush events, and those complete at once.
-All send flush completions thus leave from one source in SSN order.
+ERR from another state flushes at once if its flush tag lay before the front's frontier when the
+front took it (see `Receive path`_). Otherwise the change moves the QP to ERR, marks its flush as
+waiting and queues its QPN. The front starts the waiting flushes, each with an op of its own,
+once the newest flush tag it has taken lies before its frontier, that of a change from ERR to ERR
+included. A QP is queued at most once, also across a row reset, so the queue of NUM_QP entries
+never fills. The ring is reported flushed only once the flush has started, so the scheduler's
+hand-over comes after it. The scheduler then hands each remaining fetched or posted WQE to the
+tracker in flush events, and those complete at once. All send flush completions thus leave from
+one source in SSN order, each with the tag just before the front's frontier when its op issued. A
+change from ERR to ERR leaves the tracker's row as it is, so a flush under way, with its
+hand-over, goes on and does not wait.
+
+The change into ERR stops the QP's ACK and RNR timers, whether its flush starts at once or
+waits. The tracker acts on a response or a timer event only while the QP is in RTS or SQD. In ERR
+a response, also one taken while the flush waits, gets DISP_DROP and reads no pool slot, so it
+never looks up a slot that the scheduler freed at the change and another QP has filled again. A
+timer event only stops the timer, so no rewind, release or retry count follows the change.
 
 Read-response engine
 --------------------
@@ -1049,10 +1074,12 @@ sent every response. When the builder reports a response frame aborted by a host
 rcz_rresp marks the frame's job slot, and the mark becomes a QP error with cause HOST_READ to the
 command engine. The builder cannot be held, so the mark is kept in the slot, and the slot is not
 retired until the error has been queued. An error on discarded payload of a response frame comes
-after that frame's report and names its job. While the builder may still send one, it holds the
-retirement, and rcz_rresp offers no job to the responder unless the offer had already begun. At most
-one mark per slot can wait, so no error is lost while the command engine is busy with a long
-command.
+after that frame's report and names its job. While the builder holds the retirement
+(build_rresp_error_hold, see `Transmit builder`_), rcz_rresp offers no job to the responder unless
+the offer had already begun. At most one mark per slot can wait, so no error is lost while the
+command engine is busy with a long command. A marked slot is handed on into a two-entry error
+queue, so a third marked job waits at retirement for the command engine, which takes no error
+event during a broadcast (see the README's known issues).
 
 The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A
 write counts as issued when its request is taken into the write queue, on the same edge as the
@@ -1247,7 +1274,8 @@ and the producer holds the struct stable while valid is high and ready is low.
      - rcz_tx_build
      - rcz_retx
      - valid only, one cycle after the last beat of a request frame cut by a payload read
-       error
+       error. A read error on discarded or stale request payload waits in its payload client's
+       register and comes in a cycle in which no request frame ends on its own read error
    * - epoch_update_t
      - rcz_sq_sched
      - rcz_tx_build
@@ -1265,6 +1293,19 @@ and the producer holds the struct stable while valid is high and ready is low.
      - rcz_tx_build
      - valid and ready, read-response queue, carrying the generation. The builder returns the
        job number of a sent last frame, and reports a response frame aborted by a read error
+   * - response frame report and read error
+     - rcz_tx_build
+     - rcz_rresp
+     - valid only, in descriptor order, with QPN, generation and job. A frame ended by its own
+       read error carries the error with its report. A read error on the discarded rest of an
+       aborted response frame comes after that frame's report, in a cycle with no frame report,
+       and names the same job
+   * - build_rresp_error_hold
+     - rcz_tx_build
+     - rcz_rresp
+     - level, from a response frame's underrun abort until its discard ends without a read
+       error or until the cycle of that error's report. rcz_rresp starts no job done offer
+       while it is high
    * - wqe_start_t
      - rcz_sq_sched
      - rcz_retx

@@ -858,7 +858,9 @@ Review of the flush started at the producer's frontier
 
 This review covers the later change by which the tracker and the responder start a QP's flush
 only once each has taken every frame of its own up to the flush tag, with only the requirements
-and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases that hold.
+and the plan. Rows 1 to 4 were reported as faults. They were then run against the RTL: rows 1 to
+3 are no fault, and the architecture now states what the RTL does in each, and row 4 is a fault
+that was fixed. Rows 5 to 7 are cases that hold.
 
 .. list-table::
    :header-rows: 1
@@ -882,8 +884,17 @@ and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases tha
        2 of the faults found by the top-level tests. The responder is not exposed, because its
        flush op completes nothing when the row holds another tag.
      - high
-     - open
-     - open
+     - No fault. The tracker decides whether a flush waits only on a change into ERR from
+       another state. A change from ERR to ERR leaves the QP's row as it is, so the hand-over
+       goes on and no flush waits. Only the front's newest flush tag moves,
+       which can start other waiting flushes later. The hand-over's completions name frames the
+       tracker has taken (since the fix of row 4, the one just before the front's frontier when
+       their op issued). The architecture's "Flush" section now says what ERR to ERR does.
+     - dv/unit/retx scenario flush_again (about 300 WQEs handed over while the host holds the
+       completion writes and ACKs of eight QPs wait, then ERR to ERR with a tag after them; no
+       flush waits and every WQE completes). Passes at seeds 1 to 3 with the default parameters,
+       NUM_QP 64 and 4,096 and WQE_INFLIGHT 4 and 64, and fails with the tracker changed to take
+       ERR to ERR as a change into ERR
    * - 2
      - Software runs a Modify of QP X into ERR while the responses of a 4 KiB Read of X at PMTU
        1,024 wait in the receive buffer and the host holds AWREADY low, so the tracker's
@@ -901,8 +912,15 @@ and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases tha
        change the tracker emptied the ring when it took the change, and these responses found
        no entry.
      - high
-     - open
-     - open
+     - No fault. The tracker acts on a response only while the QP's row is in RTS or SQD, and
+       the change puts the row into ERR when the tracker takes it, whether the flush starts at
+       once or waits. X's responses get DISP_DROP and read no slot, and the Read completes with
+       WR_FLUSH_ERR in the flush. The architecture's "Flush" section now says so.
+     - dv/unit/retx scenario flush_wait_read (the four responses of a 4 KiB Read at PMTU 1,024
+       behind ACKs of eight QPs, the change taken alone so the flush waits, and the Read's slot
+       given another buffer; each response dropped and the Read flushed). Passes at every seed
+       and parameter set, and fails with the tracker changed to handle responses while a flush
+       waits
    * - 3
      - QP X has 8 Writes in flight that its peer lost, retry_cnt 0 and timeout code 1 (4 ticks).
        Software runs a Modify of X into ERR shortly before the ACK timer expires, while the host
@@ -916,8 +934,15 @@ and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases tha
        in it releases too, although the bind epoch bound of the flush hand-over under "WQE pool"
        rests on no release following the change into ERR.
      - medium
-     - open
-     - open
+     - No fault. The tracker stops the ACK and RNR timers when it takes a change into ERR,
+       whether the flush starts at once or waits, and a timer event of a QP outside RTS and SQD
+       only stops its timer. No expiry fails a WQE, rewinds, releases or counts TIMEOUTS after
+       the change. The architecture's "Flush" section now says so.
+     - dv/unit/retx scenario flush_wait_timer (8 lost Writes with timeout code 1 and retry_cnt 0,
+       then 3, the change taken half a tick before the earliest expiry and the flush waiting
+       until well after the latest; every Write flushed, no rewind and no TIMEOUTS). Passes at
+       every seed and parameter set, and fails with the tracker changed to keep the timer and
+       handle timer events while a flush waits
    * - 4
      - QP X entered ERR with flush tag T, and its receive flush has finished. About 40,000 frames
        later software posts 64 receive WQEs to X and waits for their flush CQEs, as a driver's
@@ -935,8 +960,23 @@ and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases tha
        and an ACK arrive every 4 cycles, and any slowing of the host's writes adds more. A QP
        whose receive flush waits its turn behind such a flush ages its tag the same way.
      - high
-     - open
-     - open
+     - Fixed. The first part is no fault: tag_passed compares a tag with the span from the
+       frontier to arrival_next, so a tag outside it counts as passed however old it is, and
+       WQEs posted 40,000 frames after the change flush at once. The rest was a fault, older
+       than the flush start at the frontier, because flush completions carried the stored flush
+       tag from the first. A flush completion now carries the tag just before its unit's
+       frontier when its op issued. The unit has taken every frame up to that tag, and the flush
+       starts only once the flush tag lies before the frontier, so the tag is at or after the
+       flush tag. An old flush tag can still hold a flush start back until a frame with its
+       number is taken, which the stamped completions never wait for. "Receive path" in the
+       architecture now says how the tags are compared
+     - dv/unit/retx scenario flush_tag_age (a hand-over held back while 65,535 frames of other
+       units pass, then run with the writes held and an ACK of another QP taking the flush tag's
+       number) and dv/unit/resp phase flush tag age (receive WQEs posted 40,000 frames after the
+       change, then 64 more with the writes held once the tags have wrapped, and a Send to
+       another QP taking the flush tag's number). Both stop without the fix, and pass at every
+       seed and parameter set of their testbenches. Top-level flush_wait_send, flush_wait_recv
+       and flush_wait_error still pass at seeds 1 and 2
    * - 5
      - QP A enters ERR with flush tag 100 while an ACK of QP C with tag 90 waits at the
        tracker's input, and QP B enters ERR with tag 140 while ACKs with tags 120 to 130 wait.
@@ -952,8 +992,9 @@ and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases tha
      - none
      - No fault. With its header queue empty the tracker's frontier is arrival_next, which is
        past every flush tag, and the responder's frontier is the same once its request ring is
-       empty, as "Receive path" defines it. The responder section names only the oldest
-       uncommitted request in the request ring, which an empty ring does not have.
+       empty, as "Receive path" defines it. The responder section named only the oldest
+       uncommitted request in the request ring, which an empty ring does not have, and now
+       refers to that definition.
      - none, shown by reading
    * - 7
      - Modify of X into RST, then Destroy and Create of the same QPN, while X's flush waits in
@@ -964,4 +1005,304 @@ and the plan. Rows 1 to 4 are faults and are open, and rows 5 to 7 are cases tha
        QPN twice. The entry then starts that flush once the frontier has passed the newest flush
        tag, which is at or after the new QP's. In the responder the op finds another tag in the
        row and waits for the row's tag.
+     - none, shown by reading
+
+Review of the fetch hold and the segmenter review's fixes
+---------------------------------------------------------
+
+This review covers the hold of a QP's WQE fetches while a read it gave back or a batch read in
+error is pending, and the fixes of the review of the segmenter hold, the unstarted-WQE limit and
+the kept WQE read error, with only the requirements and the plan. Rows 1 to 5 are faults, shown
+by reading and still open, and rows 6 to 8 are cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QPs A and B talk to one peer, which stops answering, and their ACK timeouts are off
+       (code 0). A has 300 posted 64-byte inline Writes and, with no QP waiting for slots,
+       fetches until its chain holds about 240 slots, 16 started and the rest unstarted. B has
+       64 posted Writes and fetches into every slot that is left, so the pool is full. Both
+       wait at their full rings, which is not among the release cases of "WQE pool", so
+       neither gives a slot back. QP C, whose peer answers, posts 8 Writes, finds no slot and
+       waits on the slot-wait list. The one-batch cap stops further fetches but returns no
+       fetched slot, so C never completes a Write. This is the failing case of row 1 of the
+       review of the segmenter hold, the unstarted-WQE limit and the kept WQE read error, with
+       a second stuck QP. With the timeouts on, C waits for the first ACK
+       timeout of A or B, and after its rewind A fetches up to 240 slots again as soon as no QP
+       waits. A single such QP leaves all other QPs together one batch of 16 slots, which at a
+       400-cycle read latency carries about one Write per 35 cycles, where "Budgets" gives
+       the 256-QP figure about 116 slots.
+     - high
+     - open
+     - review_pool_two_stuck (A with 300 and B with 64 posted Writes, peers in ERR, then C
+       with 8 Writes), fails at seeds 1 and 2, known issue. A holds 240 slots and B 16,
+       and C completes none of its Writes in 30,000 cycles
+   * - 2
+     - QP A sends four 16-packet Writes (WQEs 0 to 3), which fill the 64-PSN window, and Writes
+       4 to 7 wait fetched behind them. The ACKs are late, and the ACK timeout releases 0 to 7.
+       The read of 0 to 7 again, one burst, returns SLVERR on the two beats of WQE 2 only, and
+       the late ACKs complete 0 to 3 while it is in flight. The read DMA marks every later beat
+       of the request, so the slots of 3 to 7 carry the mark too. The segmenter skips 0 to 3,
+       meets the mark of WQE 4 with 4 incomplete and ends the QP with HOST_ERR, so 4 completes
+       with HOST_ERR, 5 to 7 flush and QP_FATAL is raised. "Host errors" and "Go-back-N" in the
+       interface specification expect only the count in HOST_RD_ERRS, because the one WQE
+       whose read failed was completed by an ACK and the reads of 4 to 7 returned OKAY. The
+       skip before the mark covers only the WQEs that progress completed. With SLVERR on WQE 6
+       as well, the plan fails 4 where the specification fails 6.
+     - medium
+     - open
+     - review_reread_error, fails at seeds 1 and 2, known issue. WQE 4 completes with
+       HOST_ERR and 5 to 7 flush
+   * - 3
+     - As in row 2, with SLVERR on the beats of WQE 2 and of WQE 6, and a Modify into SQD
+       taken while the read is in flight. SQD releases the unstarted WQEs 4 to 7, so the read
+       is given back and the hold keeps A from reading them again until it lands. Its wake
+       carries only the first WQE of the batch read in error, WQE 2, which progress has
+       passed, and the marks of 4 to 7 go with their cancelled slots. After the Modify back to
+       RTS the next read of 4 to 7 succeeds, and 6, which never started, completes with
+       SUCCESS. "Host errors" makes the failed read of 6 take effect when 6 would start, with
+       HOST_ERR and QP_FATAL. The hold puts the error of an earlier read in the row before a
+       second read only for the first WQE in error of each batch. The second error is lost the
+       same way when the first WQE in error had started before, as in the README's known issue
+       of that case.
+     - low
+     - open
+     - review_two_read_errors, fails at seeds 1 and 2, known issue. The fault of row 2
+       comes first: WQE 4 completes with HOST_ERR while the QP is in SQD and 5 to 7 flush,
+       so the loss of the error of 6 is not reached
+   * - 4
+     - One QP sends 64-byte inline Writes in the setup of the one-QP figure, with DRR_QUANTUM
+       set to 16,384, so a visit may start 256 Writes. The slice frees the slot of a WQE
+       completed in a held visit only at the visit's write-back, and the chain limit counts
+       such WQEs. Once the previous visit's last 16 WQEs are freed, the chain stays near 240
+       slots and no batch is fetched for the rest of the visit. After about 240 starts the
+       visit has no fetched work left and ends, its write-back frees about 224 slots one per
+       cycle, and the next WQE lands one read latency later. Each visit of about 960 cycles is
+       followed by a gap of about 450, so the QP sends about 0.68 Writes per 4 cycles, and the
+       round trip across the gap is over 400 cycles. A batch issued with 108 WQEs still ahead
+       needs 16 started, 108 unstarted and 16 new slots besides the visit's completed WQEs, so
+       the figure holds only while a visit starts at most about 116 WQEs. At the default 4,096
+       a visit starts 64, and such a batch needs about 48 + 16 + 108 + 16 = 188 slots.
+       "Performance" in the interface specification gives the figure without a quantum, and
+       the architecture's "Segmenter" calls for "the periodic write-back" but describes no
+       write-back before a visit ends.
+     - low
+     - open
+     - open
+   * - 5
+     - The one-QP round trip budget in the interface specification gives the scheduler 3
+       cycles from a progress event to the next PSN of a QP held at its full ring (step 15) and
+       totals 54 cycles, 10 under the limit. The architecture's table of unit figures, each
+       measured against its line of that budget, gives the scheduler's progress event to the
+       next PSN as at most 8 cycles, and the README reports perf_64b_1qp at 59.0 cycles mean
+       and 64 worst. With 8 cycles at step 15 the loop is 59 cycles, and the new visit once per
+       quantum and the port waits take the other 5, so the worst case is at the limit as
+       measured. Either the held path misses its 3-cycle line or the unit figure does not
+       measure it, and the specification's margin of 10 cycles is not the design's.
+     - low
+     - open
+     - open
+   * - 6
+     - QP A's ACK timeout or RNR entry releases its chain while a batch of A (WQEs 26 to 41)
+       is in flight, and that read returns SLVERR on WQE 30, which has not started.
+     - none
+     - No fault. The release marks the batch as given back, and the fetch plan gives A no
+       batch until it lands. Its wake records WQE 30, so the next read of 26 to 41 issues only
+       after the record is in the row, and 30 fails with HOST_ERR when it would start even
+       though that read succeeds, as "Host errors" requires.
+     - none, shown by reading
+   * - 7
+     - A Modify into ERR, or into RST followed by Destroy and Create of the same QPN, while A is
+       held by a given-back read with an error in it.
+     - none
+     - No fault. The change into ERR releases every slot and the flush hands over the
+       unstarted WQEs by index, so nothing is read again, and the kept error gives
+       WR_FLUSH_ERR as "Host errors" states. After a row reset the read and its wake are
+       stale, so their slots are freed, the record carries the old generation and never
+       matches, and nothing waits for a stale event.
+     - none, shown by reading
+   * - 8
+     - An SQ of one entry. WQE k is read again after an ACK timeout, a late ACK completes k and
+       its CQE is written while that read is in flight, and software posts k + 1 into the
+       same entry.
+     - none
+     - No fault. The read of k lands in the slot of a completed WQE, which is skipped before
+       its mark and freed, so its data, possibly already that of k + 1, is never sent. A
+       record of k never matches k + 1, and progress past k drops it long before the 16-bit
+       index returns to k.
+     - none, shown by reading
+
+Review of the flush completion tag, the by_command flag and the builder's discarded-payload reports
+---------------------------------------------------------------------------------------------------
+
+This review covers three later changes with only the requirements and the plan: flush completions
+stamped with the tag just before their unit's frontier, the ``by_command`` flag of the context
+broadcast, and the builder's reports of read errors on discarded and stale payload with its hold
+on job retirement. Rows 1 to 5 are faults, and rows 6 to 8 are cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QP X is in ERR and the scheduler hands its 2,000 posted WQEs to the tracker, whose flush
+       completions fill rcz_cq's send intake and the tracker's output, each stamped with a tag
+       the tracker has taken. The host then holds AWREADY low. During the hold 65,535 frames for
+       QPs in ERR or RST arrive, which rx drops and the drain passes without a host write. Once
+       the tags have come round, the frame that gets the number t of the completion at the
+       intake's head is an ACK of QP Y that completes a WQE, and the tracker cannot issue its op
+       while its output is full. When AWREADY rises, t lies again in the span from drain_next to
+       arrival_next, so rcz_cq holds the head until the drain passes Y's ACK, the drain waits for
+       the tracker, and the tracker waits for room behind the head. The receive path stops for
+       good. "Receive path" says that every item of a unit has passed when the drain waits for
+       one of the unit's frames, but a 16-bit tag cannot tell an item passed 65,536 frames ago
+       from a new frame, so this holds only while no item waits that long between its op and
+       rcz_cq's check. A write channel held that long (about 440 us of minimum frames at line
+       rate) is legal at the host port. The receive flush, with a Send in place of the ACK, and
+       ordinary completions fail the same way.
+     - low
+     - None. Confirmed by reading: the interface specification bounds neither the write address
+       stall nor the wait of a completion, and the drain passes dropped frames and ACKs that
+       complete nothing without a host write, so a completion held behind stalled CQE writes
+       can see 65,536 frames pass. A mend needs a wider tag or a limit on how far arrival_next
+       may run ahead of the oldest waiting item, neither of them within rcz_cq. Listed in the
+       README's known issues.
+     - none, open
+   * - 2
+     - Software runs a Modify of X into ERR while the host delays the write response of a
+       payload write of a Write that X received by 5,000 cycles, and the MAC holds
+       mac_tx_tready low under one of X's request frames. The tracker flushes X's three ring
+       entries once its frontier passes the flush tag. rcz_cq holds a completion only until the
+       drain passes its tag and receives no write-fence counters ("Events between units"), so
+       it issues the three flush CQEs on AWID 0 behind the payload write, before its write
+       response and while X's frame still waits on mac_tx. "QP states" in the interface
+       specification says that flush completions wait for "the same two conditions as a Modify
+       into ERR", and "Modify" lists three, the write responses and the QP's frames leaving
+       mac_tx among them. The architecture's "Command engine" section says that they wait for
+       the drain to pass the recorded tag and for the write responses, and later in the same
+       section that they wait for the drain to pass a later tag. A testbench written from the
+       specification fails on this run, and the documents do not agree on what it should check.
+     - low
+     - Documents. Confirmed by reading rcz_cq, which holds a completion only for the drain and
+       receives no write-fence counters. "QP states" in the interface specification now says
+       that a flush CQE waits only for the drain past the frames that arrived before the
+       change, so the QP's payload writes are issued ahead of it on AWID 0, and that it waits
+       for neither write responses nor mac_tx. "Command engine" gives the write fence to the
+       command alone.
+     - shown by reading, flush_wait_send, flush_wait_recv and flush_wait_error pass
+   * - 3
+     - rcz_rresp holds 32 jobs, and the last response frame of job J1 of QP A at their head
+       aborts on an underrun. The builder raises build_rresp_error_hold while it discards the
+       rest of the payload, which the slow host returns over 2,000 cycles, so no job retires.
+       The responder cannot hand over the job of the next Read Request, takes no further
+       request, and the drain stops at the first request it has not taken. ACKs of other QPs
+       behind that frame complete WQEs, rcz_cq holds their completions for the drain, and the
+       tracker's output queues fill. Software now runs a Modify of QP X into ERR, and an error
+       event of any QP does the same. As the README's known issues state, the command engine
+       takes no error event while the broadcast is in progress, and the tracker accepts a change
+       into ERR only with room in its output queues, so the broadcast waits. A beat of J1's
+       discarded rest then returns SLVERR. rcz_rresp marks J1's slot and keeps it until its
+       HOST_READ error is queued, which the engine refuses during the broadcast, so no job
+       retires after the hold drops. The command engine, rcz_rresp, the responder, the drain,
+       rcz_cq and the tracker wait on each other, and the engine hangs after one read error.
+       "Command engine" rules out such a wait ("Units must be able to hand over their error
+       events at any time"), and the known issue names only a cycle through the responder's
+       error queue. A response frame cut by its own read error closes the same cycle when the
+       broadcast already waits at the tracker, for example behind CQE writes slowed by the host.
+     - medium
+     - Open. Confirmed, with more errors than the case gives. rcz_rresp clears a mark as it
+       queues the error into its own two-entry queue, and rcz_qpc holds one more, so one read
+       error lets its slot retire. With the engine's port closed the third marked job (the
+       fourth if rcz_qpc's hold register is free) keeps its slot, and the cycle closes as
+       described. A queue of any fixed depth in rcz_rresp or the command engine only raises the
+       count, because jobs go on retiring and failing while the broadcast waits. A sound mend
+       keeps one pending error per QP (a flag per QPN and a queue of up to NUM_QP QPNs), which
+       changes the unit testbench's rule of one QP error per failed job, or lets the tracker
+       take a change into ERR without output room. Neither fitted this change. Listed in the
+       README's known issues.
+     - dv/unit/rresp_review_retire, fails at every seed (2 of 8 jobs retire)
+   * - 4
+     - QP X sends a three-packet Write k at PSNs 10 to 12. Packet 10 is lost and packet 11 draws
+       a sequence NAK for 10, while the host holds the first read of packet 12's payload for
+       3,000 cycles and then returns SLVERR. The rewind makes 12's descriptor stale. The
+       retransmit client reads 10 to 12 again within one host read latency, the re-sent packets
+       leave ahead of the stale one, and the peer's ACK for 12 completes k with SUCCESS. When
+       the stale payload's error beat is discarded, the builder reports PSN 12, which the
+       tracker ignores as acknowledged. "Host errors" in the interface specification gives k
+       HOST_ERR and the QP ERR for "a packet that a rewind dropped before it was sent", and for
+       a beat that returns after an underrun abort, and its exception for acknowledged PSNs
+       names only re-sent packets, so a testbench written from it fails. If the error beat
+       returns before the ACK, k does complete with HOST_ERR, so the specification must give
+       both outcomes or say that the order is free. Its row for Read response data does not say
+       that an error in the discarded rest of an aborted response frame moves the QP to ERR.
+     - low
+     - Documents. Confirmed by reading: the tracker drops a report for an acknowledged PSN, and
+       the dropped packet's report comes only when its discarded payload returns. "Host errors"
+       now says that the order of that report and the acknowledgement is free and names both
+       outcomes, and its Read response row covers a beat in the discarded rest of an aborted
+       response frame.
+     - shown by reading, host_err_payload and host_err_discard pass
+   * - 5
+     - A response frame aborts on an underrun and the rest of its payload returns without
+       error. "Transmit builder" raises build_rresp_error_hold "from the abort until rcz_rresp
+       has seen the error", which never comes, so read as written no job retires again and
+       every Read of every QP stops. "Read-response engine" holds retirement only "while the
+       builder may still send one", which ends with the discard. "Events between units" still
+       says that host_error_t comes one cycle after the last beat of a cut frame, where a
+       report of discarded or stale payload waits in its client's register, and it lists
+       neither the discard reports on the read-response port nor build_rresp_error_hold.
+     - low
+     - Documents. Confirmed by reading rcz_tx_payload: the hold ends when the discard ends
+       without a read error, or after the cycle in which rcz_rresp receives the error. "Transmit
+       builder" and "Read-response engine" now say so once, and "Events between units" lists
+       the response frame reports with their discard errors, the request side's discard
+       reports and build_rresp_error_hold.
+     - shown by reading, read_stall_abort and host_err_discard pass
+   * - 6
+     - A flush of 2\ :sup:`15` send WQEs of X runs next to 64-byte Writes on 256 QPs, with X's
+       receive flush beside it, QP Y moved to ERR by an error event while it runs, and the
+       arrival tags wrapping twice.
+     - none
+     - No fault while the completion writer keeps up. Each completion is stamped when its op
+       issues with a tag its unit has taken, and it reaches rcz_cq's check within the time its
+       queues take to drain, far below 65,536 frames. The flush takes at least 131,072 cycles
+       at the completion rings' 0.5 op per cycle shared with the Writes, and the new tag adds no
+       wait beyond the drain's lag behind the unit's frontier, which the 16 KiB receive buffer
+       bounds. Y's flush tag, the tracker's newest, lies after X's. Completions caused by frames
+       that arrived before each change leave ahead of that QP's flush completions in SSN or RQ
+       order, and each flush CQE waits for the drain past a tag at or after its flush tag, so no
+       payload write of either QP follows it.
+     - none, shown by reading
+   * - 7
+     - The responder finds an invalid request of X behind a Read job and owes an error NAK, and
+       software's Modify of X into ERR reaches the command engine just before or just after the
+       responder's error event, while QP Z is moved to ERR by an error event during the parked
+       Modify.
+     - none
+     - No fault. Modify first: its broadcast has ``by_command`` set, clears the NAK and stops the
+       job, DONE follows the job's last frame, and the error event finds X in ERR and raises
+       nothing. Error event first: the flag is clear, the NAK stays behind the job, and the
+       Modify runs as ERR to ERR and clears it, unless the NAK was built before the broadcast's
+       op, in which case the builder sends it before it takes the change. Z's broadcast carries
+       the flag clear and keeps Z's NAK. In every order the NAK leaves before DONE or never.
+     - none, shown by reading
+   * - 8
+     - A response frame of job J of QP A aborts on an underrun, and software's Modify of A into
+       RST completes before a beat of the discarded rest returns SLVERR.
+     - none
+     - No fault. rcz_rresp takes the row reset once the aborted frame is reported, the hold
+       keeps J's slot until the report arrives, and the report carries A's old generation, so
+       its HOST_READ error is dropped as stale and nothing reaches a new QP on the QPN.
      - none, shown by reading

@@ -1485,9 +1485,11 @@ The transitions have these effects:
   zero both CQ rings before the QP leaves RST (see "Host memory formats").
 * Into ERR the QP flushes (see "QP states").
 
-A Modify into ERR or into RST completes only after two conditions hold. The receive drain
-must have passed every frame that arrived before the state changed, and every host write
-queued up to then must have its write response. It then pushes a ``CMD_DONE`` event. RST to
+A Modify into ERR or into RST completes only after three conditions hold. The receive drain
+must have passed every frame that arrived before the state changed, every host write queued
+up to then must have its write response, and every frame of the QP started or queued for
+``mac_tx`` before the change must have left, so a long hold of ``mac_tx_tready`` delays the
+completion. It then pushes a ``CMD_DONE`` event. RST to
 RST and ERR to ERR are Modifies of this kind too. RST to RST restarts the QP once more, and
 ERR to ERR waits again for the frames that arrived before it. Every other command completes
 without waiting for traffic. While a Modify waits, the engine still moves other QPs to ERR on
@@ -1576,8 +1578,11 @@ RTS. Once no started WQE is left incomplete, the engine raises ``SQ_DRAINED``.
 
 In ERR the engine flushes both queues. Every send WQE not yet completed, started or only
 posted, completes with ``WR_FLUSH_ERR`` in SSN order. Every receive WQE not yet completed
-completes with ``WR_FLUSH_ERR`` in RQ order, those posted while the QP is in ERR included. The
-flush completions wait for the same two conditions as a Modify into ERR (see "Modify"). A
+completes with ``WR_FLUSH_ERR`` in RQ order, those posted while the QP is in ERR included. A
+flush CQE is written only once the receive drain has passed every frame that arrived before the
+state changed, so every payload write of the QP is issued ahead of it on AWID 0 and becomes
+visible first. It does not wait for write responses or for the QP's frames on ``mac_tx``, so it
+can be visible before the Modify's ``DONE`` and before the QP's last frame has left. A
 QP that enters ERR because of an error tied to send WQE k completes its send WQEs as follows,
 in SSN order:
 
@@ -2972,7 +2977,7 @@ unanswered and runs out of retries.
      - The packet is not sent, or its frame is aborted if it has started. k completes with
        ``HOST_ERR`` and the QP goes to ERR. This holds also for a beat that returns after its
        frame was aborted for a missing beat, and for a packet that a rewind dropped before it
-       was sent.
+       was sent, unless the PSN has been acknowledged when the error is reported (see below).
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of a receive WQE
      - That receive WQE completes with ``HOST_ERR`` and the others not yet completed flush.
@@ -2984,7 +2989,8 @@ unanswered and runs out of retries.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Read of data for a Read response
      - The response packet is not sent, or its frame is aborted if it has started. The QP
-       goes to ERR. The QP's read jobs still send their later response packets.
+       goes to ERR. This holds also for a beat in the rest of a response frame that was aborted
+       for a missing beat. The QP's read jobs still send their later response packets.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Write of payload (received Send or Write data, or Read response data)
      - The QP goes to ERR. CQEs already queued stand, even ``SUCCESS`` for the failed
@@ -2996,8 +3002,12 @@ unanswered and runs out of retries.
        keeps running. You should reset the engine.
      - ``DEVICE_FATAL``, ``HOST_WR_ERRS``
 
-A payload read error on a re-sent packet whose PSN the peer has already acknowledged changes
-nothing, because the peer holds that packet's data from an earlier send.
+A payload read error on a packet whose PSN has been acknowledged when the error is reported
+changes nothing, because the peer holds that packet's data from another send. This covers a
+re-sent packet, and also a packet that a rewind dropped, whose error is reported when its
+discarded payload returns. The order of that report and the acknowledgement of the packets sent
+again in its place is free. If the report comes first, the WQE completes with ``HOST_ERR`` and
+the QP goes to ERR, and otherwise the WQE can complete with ``SUCCESS``.
 
 A payload write that the engine splits into several bursts raises at most one ``QP_FATAL``,
 however many of its write responses carry an error, and ``HOST_WR_ERRS`` counts each of those

@@ -48,7 +48,7 @@ The table says what has been run and what has not.
      - The table exists with 30 active rows, and make ci runs make mutants.
    * - top-level testbench
      - The reference model, the models of the host, link and MAC, and the tests listed below
-       exist. make test runs every test of dv/top/top.mk at its seeds, and three of them at
+       exist. make test runs every test of dv/top/top.mk at its seeds, and four of them at
        each parameter end. The runs that fail today are listed by test and seed in the
        Makefile and in the README's known issues.
    * - coverage
@@ -162,7 +162,8 @@ output.
        into ERR 0 to 23 cycles after a request that draws an error NAK, an error NAK held behind
        a Read job across an error event's change into ERR, a Write ACK and an error NAK held
        behind a Read job while changes into ERR reach the builder, a change into ERR while a model
-       of the completion writer holds completions and Sends to other QPs wait, rates
+       of the completion writer holds completions and Sends to other QPs wait, receive WQEs
+       flushed 40,000 frames after the change and again once the tags have wrapped, rates
      - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
        credits, read jobs, completions, dispositions, counters). Each directed error case is
        also held to the specification's AETH syndrome byte, error cause and receive completion
@@ -174,7 +175,9 @@ output.
        SQD, full-rate ACKs, reset in mid-traffic, stale starts and rebinds around releases,
        timer bounds against a completion drain, request payload read errors, an 8-entry SQ
        through three passes, a change into ERR while a model of the completion writer holds
-       completions and ACKs of other QPs wait
+       completions and ACKs of other QPs wait, Read responses and an ACK timer deadline while
+       such a flush waits, a change from ERR to ERR during a long hand-over, a hand-over run
+       once the tags have wrapped
      - go-back-N model of the ring, window, counters and timers
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_sq_sched (dv/unit/sq_sched)
@@ -214,7 +217,9 @@ output.
        event's change into ERR in mid-job and in the cycle a job is judged, which stops no job,
        read errors on such a job while another QP's change is taken, a command's change from
        ERR into ERR, row reset, read errors from the builder on four QPs while the error port
-       is held, back-to-back one-packet Reads, the builder's hold on job retirement raised at random
+       is held, back-to-back one-packet Reads, the builder's hold on job retirement raised at
+       random. With ``+phase=retire_held`` (dv/unit/rresp_review_retire) it runs only eight
+       jobs with read errors, each of which must retire while the error port is held
      - expected packets of each job, fence order, done order, QP errors, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)
@@ -225,15 +230,15 @@ output.
      - two seeds
 
 The parameters are run at both ends of their ranges where a unit has them: NUM_QP at 64 and
-4,096 and WQE_INFLIGHT at 4 and 64, as listed. PMTU_MAX is checked at 256 and 4,096 by lint of
-the whole design only. No simulation runs at PMTU_MAX 256 yet.
+4,096 and WQE_INFLIGHT at 4 and 64, as listed. PMTU_MAX is simulated at 256 and 4,096 by the
+top-level tests run at the parameter ends.
 
 Top-level testbench
 -------------------
 
 The top-level testbench in dv/top connects two engines through a link model and gives each its
 own host memory model and register driver. dv/top/top.mk runs each test in its own folder, and
-make test does not include it yet.
+make test runs them all.
 
 .. list-table::
    :header-rows: 1
@@ -439,6 +444,49 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - as read_then_responder_error, with a Write with a bad rkey and a Read past the end of
        its region behind the Read, each drawing a remote access error NAK
      - passes
+   * - flush_err_to_err
+     - as flush_wait_send, but X has a 1,024-entry SQ with 1,000 one-packet Writes posted and
+       the link holds every request of X. After the first Modify into ERR completes, the host
+       holds AWREADY low again while X's flush runs, Y1 to Y4 post 16 more Writes each, and
+       1,500 cycles later X is modified from ERR to ERR, with AWREADY rising 200 cycles after
+       that. Both Modifies complete with OK and ``CMD_DONE``, all 1,000 WQEs of X complete once
+       with ``WR_FLUSH_ERR`` in order and the 128 Writes of Y1 to Y4 with ``SUCCESS``
+     - passes
+   * - flush_read_slot
+     - X posts sixteen 4 KiB Reads at PMTU 1,024 and the link holds their responses. The host
+       holds AWREADY low and Y1 to Y4 post 16 Writes each, then W1 (300 Writes) and W2 (32 Writes
+       of 4 KiB) fill the WQE pool with requests that the link holds, and Z posts 16 Writes of
+       4 KiB. X's responses then reach A behind the ACKs, X is modified into ERR 500 cycles
+       later, and AWREADY rises 1,000 cycles after that. The Modify completes within 20,000
+       cycles of the rise with no further frame arriving, X's Reads end in a ``SUCCESS`` prefix
+       and ``WR_FLUSH_ERR``, every other WQE succeeds, and the source buffers of W2 and Z are
+       part of the memory comparison, so a stray write of X's data there fails the test
+     - passes. Z's first WQE is read after the Modify at seed 2 and before it at seed 1
+   * - flush_timer_expiry
+     - as flush_wait_send, but X has retry_cnt 0 and timeout code 1, and is modified into ERR
+       3,600 cycles after its doorbell, before its ACK timer can expire. AWREADY stays low until
+       8,000 cycles after the doorbell, past the latest expiry. X's eight Writes complete with
+       ``WR_FLUSH_ERR``, ``TIMEOUTS`` stays 0 and no ``QP_ERR`` event is raised for X
+     - passes
+   * - review_pool_two_stuck
+     - QPs A and B at PMTU 1,024 with their ACK timeouts off and their peers in ERR. A posts 300
+       inline Writes of 64 bytes and B, 5,000 cycles later, 64. After another 5,000 cycles QP C
+       posts 8 such Writes, and they must complete within 30,000 cycles. A and B then go to ERR
+       and every one of their WQEs completes with ``WR_FLUSH_ERR``
+     - fails at seeds 1 and 2, known issue
+   * - review_reread_error
+     - Writes 0 to 7 of 16 packets at PMTU 256, timeout code 1 and a 100-cycle host read
+       latency. The link holds every frame to A, so 0 to 3 fill the window and the ACK timeout
+       rewinds. The second read of the WQEs returns SLVERR on the beats of WQE 2 and is held
+       2,000 cycles, and the held ACKs reach A while it is. All eight complete with
+       ``SUCCESS``, ``HOST_RD_ERRS`` is 1 and the QP stays in RTS
+     - fails at seeds 1 and 2, known issue
+   * - review_two_read_errors
+     - as review_reread_error, with SLVERR on the beats of WQE 6 in the same read and a Modify
+       into SQD while the read is held, and back to RTS once it has landed and 0 to 3 have
+       completed. 0 to 5 complete with ``SUCCESS``, 6 with ``HOST_ERR`` and 7 with
+       ``WR_FLUSH_ERR``, and the QP ends in ERR
+     - fails at seeds 1 and 2, known issue
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -72,6 +72,7 @@ module tb #(
   longint                          seq_of_tag       [int];
   int                              errors;
   qp_cfg_t                         cfg_q            [           $];
+  longint                          cfg_seq_q        [           $];
   wqe_start_t                      start_q          [           $];
   rx_rsp_hdr_t                     rsp_q            [           $];
   host_error_t                     host_error_q     [           $];
@@ -104,6 +105,11 @@ module tb #(
   int                              drain_tag;
   bit                              drain_disposed   [int];
   longint                          cq_last_move;
+  bit                              flush_wait_seen;
+
+  // Flush hand-overs of one QP kept back from the tracker
+  int                              hold_flush_qpn;
+  wqe_start_t                      flush_held_q     [           $];
 
   // Cycles in which the state slice held back the op behind the PSN slice
   longint                          state_stalls;
@@ -219,18 +225,15 @@ module tb #(
             e.byte_len
             ));
     end
-    if (e.tag_exact) begin
-      if (int'(c.tag) != e.tag) begin
-        error($sformatf(
-              "qp %0d completion WQE %0d tag %0d, expected %0d", c.qpn, c.wqe_idx, c.tag, e.tag));
-      end
-    end else if (!seq_of_tag.exists(int'(c.tag)) || seq_of_tag[int'(c.tag)] < e.tag_seq) begin
+    // A completion waits for its covering response, a flush for its flush tag
+    if ((seq_of_tag.exists(int'(c.tag)) ? seq_of_tag[int'(c.tag)] : 0) < e.tag_seq) begin
       error($sformatf(
-            "qp %0d completion WQE %0d tag %0d before its covering response %0d",
+            "qp %0d completion WQE %0d tag %0d arrived before the frame it waits for (tag %0d, arrival %0d)",
             c.qpn,
             c.wqe_idx,
             c.tag,
-            e.tag
+            e.tag,
+            e.tag_seq
             ));
     end
   endfunction
@@ -318,8 +321,9 @@ module tb #(
   function automatic void observe();
     // Inputs taken by the tracker, in the order it took them
     if (cfg_valid && cfg_ready) begin
-      model.on_cfg(cfg_q[0], cycle);
+      model.on_cfg(cfg_q[0], cfg_seq_q[0], cycle);
       void'(cfg_q.pop_front());
+      void'(cfg_seq_q.pop_front());
     end
     if (start_valid && start_ready) begin
       start_cycle[int'(start_q[0].qpn)] = cycle;
@@ -402,6 +406,7 @@ module tb #(
     if (dut.front_state_op_valid && !dut.state_front_op_ready) state_stalls++;
     if (dut.state_mod_valid && dut.u_track.timer_defer) timer_defers++;
     if (dut.front_psn_op_valid && !dut.psn_front_op_ready) psn_stalls++;
+    if (dut.flush_front_valid) flush_wait_seen = 1;
   endfunction
 
   // Move the peer's traffic into the driver queues and act as the command engine
@@ -413,8 +418,11 @@ module tb #(
       model.slot_addr[s] = engine.slot_addr[s];
     end
     while (engine.start_out.size() != 0) begin
-      start_q.push_back(engine.start_out.pop_front());
+      wqe_start_t s;
+      s = engine.start_out.pop_front();
       void'(engine.start_qpn.pop_front());
+      if (s.flush && int'(s.qpn) == hold_flush_qpn) flush_held_q.push_back(s);
+      else start_q.push_back(s);
     end
     // A response waits before it arrives, never once it has a tag
     while (engine.rsp_out.size() != 0 && $urandom_range(
@@ -471,6 +479,14 @@ module tb #(
     rsp_q.push_back(h);
   endfunction
 
+  // A frame another unit takes, disposed of at once
+  function automatic void pass_foreign();
+    drain_disposed[tag_next] = 1;
+    seq_of_tag[tag_next] = seq_next;
+    seq_next++;
+    tag_next = (tag_next + 1) % 65536;
+  endfunction
+
   function automatic void push_cfg(int qpn, cfg_kind_e kind);
     qp_cfg_t c;
     c = '0;
@@ -482,6 +498,7 @@ module tb #(
     c.queues = setups[qpn].queues;
     c.flush_tag = tag_t'((tag_next + 65535) % 65536);
     cfg_q.push_back(c);
+    cfg_seq_q.push_back(seq_next - 1);
   endfunction
 
   function automatic void push_state(int qpn, qp_state_e state);
@@ -1153,6 +1170,323 @@ module tb #(
     retire_all();
   endtask
 
+  // Hold the completion writes and let eight QPs queue their ACKs behind the full completion
+  // output, as in flush_held
+  task automatic hold_behind_acks(int ys[8], string name);
+    drain_tag = tag_next;
+    drain_disposed.delete();
+    cq_intake.delete();
+    cq_frozen = 1;
+    cq_model  = 1;
+    foreach (ys[i]) begin
+      peer_qp q;
+      q = engine.qps[ys[i]];
+      repeat (16) void'(engine.post_one(q, 1, 64));
+      q.ack_every  = 1;
+      q.link_delay = 2;
+    end
+    repeat (1500) @(posedge clk);
+    expect_true(rsp_q.size() > 12, $sformatf(
+                "%s: %0d ACKs wait at the input, more than 12 expected", name, rsp_q.size()));
+  endtask
+
+  // Let the tracker take the queued commands, then hold the completion writes again, so the
+  // ACKs still queued keep a flush waiting
+  task automatic take_commands_held();
+    cq_frozen = 0;
+    while (cfg_q.size() != 0) @(posedge clk);
+    cq_frozen = 1;
+  endtask
+
+  function automatic bit response_waits(int qpn);
+    foreach (rsp_q[i]) begin
+      if (int'(rsp_q[i].qpn) == qpn) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Let the host write again and wait until every completion has left
+  task automatic release_held(string name);
+    longint start_cycle;
+    cq_frozen = 0;
+    cq_last_move = cycle;
+    start_cycle = cycle;
+    while (!(cq_intake.size() == 0 && dut_quiet()) && cycle - start_cycle < 20000) begin
+      @(posedge clk);
+      if (cycle - cq_last_move > 2000) begin
+        error($sformatf(
+              "%s: completion writer stuck for 2000 cycles, head tag %0d, drain at %0d, %0d ACKs not taken",
+              name,
+              cq_intake.size() != 0 ? int'(cq_intake[0]) : -1,
+              drain_tag,
+              rsp_q.size()
+              ));
+        break;
+      end
+    end
+    run_traffic(20000);
+    wait_quiet(20000);
+    cq_model = 0;
+  endtask
+
+  function automatic void expect_acked(int ys[8], string name);
+    foreach (ys[i]) begin
+      expect_true(engine.qps[ys[i]].completed_ok == 16, $sformatf(
+                  "%s: qp %0d completed %0d of 16", name, ys[i], engine.qps[ys[i]].completed_ok));
+    end
+  endfunction
+
+  // Modify to ERR taken while ACKs before the flush tag wait, so the flush waits with the ring in
+  // place, and the Read's responses wait behind those ACKs. The scheduler freed the Read's pool
+  // slot at the change and another QP fetched into it. The responses are taken while the flush
+  // waits and must be dropped without a payload write, and the Read completes with flush status.
+  task automatic scenario_flush_wait_read();
+    wqe_start_t s;
+    int x = qp(180);
+    int ys[8] = '{qp(181), qp(182), qp(183), qp(184), qp(185), qp(186), qp(187), qp(188)};
+    int first = 24'hFFFFFE;
+    int slot;
+    int tags[$];
+    int completed;
+    $display("scenario flush_wait_read: Read responses taken while the flush waits");
+    open_qp(x, first, 3, 0, 7, 7, 4);
+    engine.qps.delete(x);
+    foreach (ys[i]) open_qp(ys[i], 7000 + 1000 * i, 1, 0, 7, 7, 5);
+    engine_on = 1;
+    wait_quiet(10000);
+    slot = engine.bind_slot(buffer());
+    s = new_event(x, 0);
+    add_entry(s, slot, 0, first, 4, WQE_OP_READ, 4096);
+    start_q.push_back(s);
+    wait_quiet(10000);
+
+    // The Read's four responses arrive behind the waiting ACKs, then X goes to ERR
+    hold_behind_acks(ys, "flush_wait_read");
+    tags.push_back(send_response(x, OP_READ_RESP_FIRST, first, 1024, 8'd0, 0));
+    tags.push_back(send_response(x, OP_READ_RESP_MIDDLE, first + 1, 1024, 8'd0, 0));
+    tags.push_back(send_response(x, OP_READ_RESP_MIDDLE, first + 2, 1024, 8'd0, 0));
+    tags.push_back(send_response(x, OP_READ_RESP_LAST, first + 3, 1024, {AETH_ACK, 5'd16}, 1));
+    push_state(x, QPS_ERR);
+    take_commands_held();
+    repeat (20) @(posedge clk);
+    expect_true(dut.flush_front_valid && response_waits(x),
+                "flush_wait_read: the flush must wait with the Read's responses at the input");
+
+    // Another QP fetches a WQE into the slot the scheduler gave back
+    reuse_slot(slot);
+    repeat (200) @(posedge clk);
+    release_held("flush_wait_read");
+    foreach (tags[i]) expect_disp(tags[i], DISP_DROP, 0, "flush_wait_read: response after ERR");
+    completed = cpl_log.exists(x) ? cpl_log[x].size() : 0;
+    expect_true(count_status(x, WC_WR_FLUSH_ERR) == 1 && completed == 1, $sformatf(
+                "flush_wait_read: qp %0d completed %0d WQEs, one flush expected", x, completed));
+    expect_acked(ys, "flush_wait_read");
+    check_settled("flush_wait_read");
+    engine.free_slot(slot);
+    retire_all();
+  endtask
+
+  // Modify of X from ERR to ERR while the scheduler hands over many posted WQEs and the host holds
+  // the completion writes, with ACKs of eight other QPs waiting at the input before the fresh
+  // flush tag. The change leaves X's flush going, so every hand-over completes with a tag the
+  // tracker has taken and nothing waits on the ACKs.
+  task automatic scenario_flush_again();
+    peer_qp p;
+    int x = qp(190);
+    int ys[8] = '{qp(191), qp(192), qp(193), qp(194), qp(195), qp(196), qp(197), qp(198)};
+    int posted;
+    longint start_cycle;
+    $display("scenario flush_again: ERR to ERR during a long flush hand-over");
+    open_qp(x, 3000, 1, 0, 7, 7, 9);
+    p = engine.qps[x];
+    repeat (300) void'(engine.post_one(p, 1, 64));
+    p.drop_all_req = 1;
+    foreach (ys[i]) open_qp(ys[i], 9000 + 1000 * i, 1, 0, 7, 7, 5);
+    engine_on   = 1;
+    start_cycle = cycle;
+    while (p.ring.size() < p.depth && cycle - start_cycle < 10000) @(posedge clk);
+    wait_quiet(20000);
+    posted = p.posted.size() + p.ring.size();
+
+    // The other QPs start their Writes, whose ACKs come back late
+    foreach (ys[i]) begin
+      peer_qp q;
+      q = engine.qps[ys[i]];
+      repeat (16) void'(engine.post_one(q, 1, 64));
+      q.ack_every  = 1;
+      q.link_delay = 400;
+    end
+    repeat (100) @(posedge clk);
+
+    // X flushes its ring, then the host holds the writes once the hand-over has begun
+    drain_tag = tag_next;
+    drain_disposed.delete();
+    cq_intake.delete();
+    cq_model = 1;
+    push_state(x, QPS_ERR);
+    start_cycle = cycle;
+    while (p.posted.size() != 0 && cycle - start_cycle < 10000) @(posedge clk);
+    cq_frozen = 1;
+    repeat (1500) @(posedge clk);
+    expect_true(rsp_q.size() > 12 && start_q.size() > 8, $sformatf(
+                "flush_again: %0d ACKs and %0d hand-overs wait, more than 12 and 8 expected",
+                rsp_q.size(),
+                start_q.size()
+                ));
+
+    // ERR to ERR with a tag after the waiting ACKs
+    push_state(x, QPS_ERR);
+    flush_wait_seen = 0;
+    release_held("flush_again");
+    expect_true(!flush_wait_seen,
+                "flush_again: the change from ERR to ERR must not make the flush wait");
+    expect_true(
+        count_status(x, WC_WR_FLUSH_ERR) == posted, $sformatf(
+        "flush_again: qp %0d flushed %0d of %0d WQEs", x, count_status(x, WC_WR_FLUSH_ERR), posted
+        ));
+    expect_acked(ys, "flush_again");
+    check_settled("flush_again");
+    retire_all();
+  endtask
+
+  // Modify to ERR shortly before the ACK timer of X expires, taken while ACKs before the flush
+  // tag wait, so the flush waits with X's lost Writes in the ring past the deadline. The change
+  // stops the timer, so the Writes complete with flush status, with no rewind and no timeout,
+  // whether retries are left or not.
+  task automatic scenario_flush_wait_timer();
+    wqe_start_t s;
+    int x = qp(200);
+    int ys[8] = '{qp(201), qp(202), qp(203), qp(204), qp(205), qp(206), qp(207), qp(208)};
+    int first = 24'hFFFFFC;
+    int slots[$];
+    int retries[2] = '{0, 3};
+    int timeouts;
+    int wqes = (WQE_INFLIGHT < 8) ? WQE_INFLIGHT : 8;
+    $display("scenario flush_wait_timer: ACK timer deadline passes while the flush waits");
+    foreach (retries[trial]) begin
+      open_qp(x, first, 1, 1, retries[trial], 7, 4);
+      engine.qps.delete(x);
+      foreach (ys[i]) open_qp(ys[i], 11000 + 1000 * i, 1, 0, 7, 7, 5);
+      engine_on = 1;
+      wait_quiet(10000);
+      for (int group = 0; group < wqes / 4; group++) begin
+        s = new_event(x, 0);
+        for (int index = 0; index < 4; index++) begin
+          slots.push_back(engine.bind_slot(buffer()));
+          add_entry(s, slots[$], group * 4 + index, first + group * 4 + index, 1, WQE_OP_WRITE, 64);
+        end
+        start_q.push_back(s);
+      end
+      wait_quiet(10000);
+      timeouts = count_total[CNT_TIMEOUTS];
+
+      // The change is taken half a tick before the earliest expiry of timeout code 1 (4 ticks)
+      hold_behind_acks(ys, "flush_wait_timer");
+      while (cycle < start_cycle[x] + 3 * TIMER_TICK_CYCLES + TIMER_TICK_CYCLES / 2) begin
+        @(posedge clk);
+      end
+      push_state(x, QPS_ERR);
+      take_commands_held();
+      repeat (20) @(posedge clk);
+      expect_true(dut.flush_front_valid, "flush_wait_timer: the flush must wait for the ACKs");
+
+      // Hold the writes until well past the latest expiry
+      while (cycle < start_cycle[x] + 8 * TIMER_TICK_CYCLES) @(posedge clk);
+      expect_true(dut.flush_front_valid, "flush_wait_timer: the flush must still wait");
+      release_held("flush_wait_timer");
+      expect_true(count_status(x, WC_WR_FLUSH_ERR) == wqes && count_status(x, WC_RETRY_EXC_ERR
+                  ) == 0, $sformatf(
+                  "flush_wait_timer: qp %0d flushed %0d of %0d WQEs with retry_cnt %0d",
+                  x,
+                  count_status(
+                      x, WC_WR_FLUSH_ERR
+                  ),
+                  wqes,
+                  retries[trial]
+                  ));
+      expect_true(!rewind_log.exists(x) && count_total[CNT_TIMEOUTS] == timeouts, $sformatf(
+                  "flush_wait_timer: qp %0d rewound or timed out in ERR", x));
+      expect_acked(ys, "flush_wait_timer");
+      check_settled("flush_wait_timer");
+      foreach (slots[i]) engine.free_slot(slots[i]);
+      slots.delete();
+      retire_all();
+    end
+  endtask
+
+  // The scheduler hands over X's posted WQEs after 65,535 frames of other units have passed
+  // since X entered ERR, while the host holds the completion writes, and an ACK of another QP
+  // then takes the number of X's flush tag. The hand-over's completions must name a frame the
+  // tracker has taken, or the completion writer holds them until the drain passes the ACK, which
+  // the tracker cannot take with its completion output full.
+  task automatic scenario_flush_tag_age();
+    peer_qp p;
+    wqe_start_t s;
+    int x = qp(210);
+    int y = qp(211);
+    int first = 24'hFFFFF0;
+    int slot;
+    int flush_tag;
+    int ack_tag;
+    int posted;
+    longint start_cycle;
+    $display("scenario flush_tag_age: flush hand-over 65,535 frames after the change into ERR");
+    open_qp(x, 4000, 1, 0, 7, 7, 9);
+    p = engine.qps[x];
+    repeat (300) void'(engine.post_one(p, 1, 64));
+    p.drop_all_req = 1;
+    open_qp(y, first, 1, 0, 7, 7, 4);
+    engine.qps.delete(y);
+    engine_on   = 1;
+    start_cycle = cycle;
+    while (p.ring.size() < p.depth && cycle - start_cycle < 10000) @(posedge clk);
+    wait_quiet(20000);
+    posted = p.posted.size() + p.ring.size();
+    slot = engine.bind_slot(buffer());
+    s = new_event(y, 0);
+    add_entry(s, slot, 0, first, 1, WQE_OP_WRITE, 64);
+    start_q.push_back(s);
+    wait_quiet(10000);
+
+    // X flushes its ring, and its hand-over is kept back
+    drain_tag = tag_next;
+    drain_disposed.delete();
+    cq_intake.delete();
+    cq_model = 1;
+    hold_flush_qpn = x;
+    push_state(x, QPS_ERR);
+    flush_tag = (tag_next + 65535) % 65536;
+    wait_quiet(20000);
+    expect_true(flush_held_q.size() > 8, $sformatf(
+                "flush_tag_age: %0d hand-overs kept back, more than 8 expected", flush_held_q.size()
+                ));
+
+    // Frames of other units pass until the next tag given has the flush tag's number
+    while (tag_next != flush_tag) pass_foreign();
+    repeat (10) @(posedge clk);
+
+    // The host holds the writes while the hand-over fills the completion path, then Y's ACK
+    // arrives
+    cq_frozen = 1;
+    hold_flush_qpn = -1;
+    while (flush_held_q.size() != 0) start_q.push_back(flush_held_q.pop_front());
+    repeat (1000) @(posedge clk);
+    expect_true(start_q.size() > 4, $sformatf(
+                "flush_tag_age: %0d hand-overs wait, more than 4 expected", start_q.size()));
+    ack_tag = send_response(y, OP_ACKNOWLEDGE, first, 0, {AETH_ACK, 5'd16}, 1);
+    expect_true(ack_tag == flush_tag, "flush_tag_age: the ACK must take the flush tag's number");
+    repeat (200) @(posedge clk);
+    release_held("flush_tag_age");
+    expect_true(
+        count_status(x, WC_WR_FLUSH_ERR) == posted, $sformatf(
+        "flush_tag_age: qp %0d flushed %0d of %0d WQEs", x, count_status(x, WC_WR_FLUSH_ERR), posted
+        ));
+    expect_true(count_status(y, WC_SUCCESS) == 1, "flush_tag_age: the ACKed Write must complete");
+    check_settled("flush_tag_age");
+    engine.free_slot(slot);
+    retire_all();
+  endtask
+
   // Row reset while responses and starts of the old generation still travel
   task automatic scenario_reset();
     peer_qp p;
@@ -1406,6 +1740,7 @@ module tb #(
     model = new();
     engine = new();
     cfg_q.delete();
+    cfg_seq_q.delete();
     start_q.delete();
     rsp_q.delete();
     err_due.delete();
@@ -1947,6 +2282,7 @@ module tb #(
     cq_model = 0;
     cq_frozen = 0;
     drain_tag = 0;
+    hold_flush_qpn = -1;
     measure = 0;
     state_stalls = 0;
     psn_stalls = 0;
@@ -1965,6 +2301,10 @@ module tb #(
     if (only == "all" || only == "ghost") scenario_ghost();
     if (only == "all" || only == "flush") scenario_flush();
     if (only == "all" || only == "flush_held") scenario_flush_held();
+    if (only == "all" || only == "flush_wait_read") scenario_flush_wait_read();
+    if (only == "all" || only == "flush_again") scenario_flush_again();
+    if (only == "all" || only == "flush_wait_timer") scenario_flush_wait_timer();
+    if (only == "all" || only == "flush_tag_age") scenario_flush_tag_age();
     if (only == "all" || only == "error_nak") scenario_error_nak();
     if (only == "all" || only == "retry") scenario_retry();
     if (only == "all" || only == "rnr") scenario_rnr();

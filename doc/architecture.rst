@@ -1133,9 +1133,11 @@ as well. The WQE consumers (the scheduler and the responder) must therefore drai
 time. The last flag of a WQE beat marks the burst's highest-numbered beat, which is not always
 the last one delivered. Payload beat indices wrap at 64.
 
-An error response marks the affected beat and every later beat of the request, in request order
-for payload clients and in delivery order for WQE clients. The consumer completes the WQE with
-an error and moves the QP to ERR, and a packet with bad payload is not sent or is aborted.
+For a payload client an error response marks the affected beat and every later beat of the
+request, in request order, and a packet with bad payload is not sent or is aborted. A WQE beat
+carries only its own response, so the scheduler fails only the WQEs of a batch whose own reads
+failed (see `WQE pool`_). The consumer completes such a WQE with an error and moves the QP to
+ERR.
 
 Each payload client also gets a registered ready-beat count, the number of beats the read DMA
 will deliver on consecutive cycles, saturating at 127. The builder uses it to decide when a frame

@@ -77,7 +77,6 @@ module rcz_dma_rd
   logic [RD_CLIENTS-1:0][6:0] split_issue_beats;
   logic [RD_CLIENTS-1:0][5:0] split_issue_beat_index;
   logic [RD_CLIENTS-1:0][RD_TAG_W-1:0] split_issue_tag;
-  logic [RD_CLIENTS-1:0] split_issue_first;
   logic [RD_CLIENTS-1:0] split_issue_last;
   logic [RD_CLIENTS-1:0] issue_split_take;
 
@@ -86,15 +85,12 @@ module rcz_dma_rd
   rd_client_e grant_client;
   logic [IdWidth-1:0] grant_id;
   logic grant_payload;
-  logic grant_wqe;
   logic [1:0] grant_payload_index;
-  logic grant_wqe_index;
   logic [6:0] grant_beats;
   logic [5:0] grant_beat_index;
   logic [OrderWidth-1:0] grant_order_slot;
   logic [PositionWidth-1:0] grant_position;
   logic [RD_TAG_W-1:0] grant_tag;
-  logic grant_first;
   logic grant_last;
 
   // Per-ID table
@@ -106,19 +102,7 @@ module rcz_dma_rd
   logic [5:0] id_beat_index_q[RD_IDS];
   logic [RD_IDS-1:0] id_last_q;
   logic [RD_IDS-1:0][5:0] id_received_q;
-  logic [RD_IDS-1:0] id_error_q;
   logic [RD_IDS-1:0] id_counted_q;
-  logic [RD_IDS-1:0] id_partner_valid_q;
-  logic [IdWidth-1:0] id_partner_q[RD_IDS];
-
-  // First burst of a split WQE request, by WQE client
-  logic [IdWidth-1:0] wqe_first_id_q[WqeClients];
-  logic [WqeClients-1:0] wqe_first_live_q;
-  logic [WqeClients-1:0] wqe_inherit_error_q;
-  logic wqe_second;
-  logic wqe_first_ending;
-  logic wqe_link;
-  logic wqe_second_error;
 
   // Read data stage
   logic r_push_ready;
@@ -134,10 +118,6 @@ module rcz_dma_rd
   logic [5:0] r_received;
   logic r_end;
   logic r_resp_error;
-  logic r_error;
-  logic r_wqe_fire;
-  logic [IdWidth-1:0] r_partner;
-  logic r_partner_valid;
   logic [WqeClients-1:0] wqe_push_ready;
   dma_rd_beat_t wqe_beat;
   logic [WqeClients-1:0] wqe_out_valid;
@@ -185,7 +165,6 @@ module rcz_dma_rd
         .split_issue_beats     (split_issue_beats[client]),
         .split_issue_beat_index(split_issue_beat_index[client]),
         .split_issue_tag       (split_issue_tag[client]),
-        .split_issue_first     (split_issue_first[client]),
         .split_issue_last      (split_issue_last[client])
     );
   end
@@ -219,22 +198,18 @@ module rcz_dma_rd
 
   // Take the granted burst's fields
   assign grant_payload = is_payload(grant_client);
-  assign grant_wqe = grant_valid && !grant_payload;
   assign grant_payload_index = payload_index(grant_client);
-  assign grant_wqe_index = grant_client == RD_CLIENT_RQ_WQE;
 
   always_comb begin
     grant_beats = '0;
     grant_beat_index = '0;
     grant_tag = '0;
-    grant_first = 1'b0;
     grant_last = 1'b0;
     for (int client = 0; client < RD_CLIENTS; client++) begin
       if (issue_split_take[client]) begin
         grant_beats = grant_beats | split_issue_beats[client];
         grant_beat_index = grant_beat_index | split_issue_beat_index[client];
         grant_tag = grant_tag | split_issue_tag[client];
-        grant_first = grant_first | split_issue_first[client];
         grant_last = grant_last | split_issue_last[client];
       end
     end
@@ -309,7 +284,6 @@ module rcz_dma_rd
   // Payload beats always have buffer space, so only a full WQE queue holds the read channel
   assign r_ready = r_payload || wqe_push_ready[r_client==RD_CLIENT_RQ_WQE];
   assign r_fire = r_valid && r_ready;
-  assign r_wqe_fire = r_fire && !r_payload;
 
   // Count each burst with an error response once, at its first error beat
   assign dma_rd_csr_error = r_fire && r_resp_error && !id_counted_q[r_id];
@@ -328,90 +302,14 @@ module rcz_dma_rd
     end
   end
 
-  // Mark WQE beats after an error in their request, in delivery order
-  // A WQE request across a page has two bursts that may return interleaved. While both are in
-  // flight they are linked and each reads the other's error, and a burst that ends hands its
-  // error to the other one, or to the second burst that is still to be issued.
-  assign r_partner = id_partner_q[r_id];
-  assign r_partner_valid = id_partner_valid_q[r_id];
-  assign r_error = r_resp_error || id_error_q[r_id] || (r_partner_valid && id_error_q[r_partner]);
-
-  assign wqe_second = grant_wqe && !grant_first;
-  assign wqe_first_ending = r_wqe_fire && r_end && wqe_first_live_q[grant_wqe_index] &&
-      (r_id == wqe_first_id_q[grant_wqe_index]);
-  assign wqe_link = wqe_second && wqe_first_live_q[grant_wqe_index] && !wqe_first_ending;
-  assign wqe_second_error = wqe_inherit_error_q[grant_wqe_index] || (wqe_first_ending && r_error);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_error_q <= '0;
-      id_partner_valid_q <= '0;
-    end else begin
-      for (int id = 0; id < RD_IDS; id++) begin
-        if (grant_wqe && grant_id == IdWidth'(id)) begin
-          id_error_q[id] <= wqe_second && wqe_second_error;
-        end else if (r_wqe_fire && r_id == IdWidth'(id)) begin
-          id_error_q[id] <= r_error;
-        end else if (r_wqe_fire && r_end && r_partner_valid && r_partner == IdWidth'(id)) begin
-          id_error_q[id] <= id_error_q[id] || r_error;
-        end
-
-        if (grant_wqe && grant_id == IdWidth'(id)) begin
-          id_partner_valid_q[id] <= wqe_link;
-        end else if (wqe_link && wqe_first_id_q[grant_wqe_index] == IdWidth'(id)) begin
-          id_partner_valid_q[id] <= 1'b1;
-        end else if (r_wqe_fire && r_end &&
-                     (r_id == IdWidth'(id) || (r_partner_valid && r_partner == IdWidth'(id)))) begin
-          id_partner_valid_q[id] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wqe_link) begin
-      id_partner_q[grant_id] <= wqe_first_id_q[grant_wqe_index];
-      id_partner_q[wqe_first_id_q[grant_wqe_index]] <= grant_id;
-    end
-  end
-
-  for (genvar wqe = 0; wqe < WqeClients; wqe++) begin : g_wqe_link
-    logic grant_here;
-    logic first_ending;
-
-    assign grant_here = grant_wqe && grant_wqe_index == 1'(wqe);
-    assign first_ending = r_wqe_fire && r_end && wqe_first_live_q[wqe] &&
-        (r_id == wqe_first_id_q[wqe]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        wqe_first_live_q[wqe] <= 1'b0;
-        wqe_inherit_error_q[wqe] <= 1'b0;
-      end else if (grant_here && grant_first && !grant_last) begin
-        wqe_first_live_q[wqe] <= 1'b1;
-        wqe_inherit_error_q[wqe] <= 1'b0;
-      end else if (grant_here && !grant_first) begin
-        wqe_first_live_q[wqe] <= 1'b0;
-      end else if (first_ending) begin
-        wqe_first_live_q[wqe] <= 1'b0;
-        wqe_inherit_error_q[wqe] <= r_error;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (grant_here && grant_first) begin
-        wqe_first_id_q[wqe] <= grant_id;
-      end
-    end
-  end
-
-  // Hand WQE beats to their consumers with tag and beat index
+  // Hand WQE beats to their consumers with tag and beat index. A WQE beat carries only its own
+  // response, so the scheduler can fail only the WQEs of a batch whose own reads failed.
   assign wqe_beat = '{
           data: r_data,
           tag: id_tag_q[r_id],
           beat: id_beat_index_q[r_id] + r_received,
           last: id_last_q[r_id] && r_end,
-          error: r_error
+          error: r_resp_error
       };
 
   for (genvar wqe = 0; wqe < WqeClients; wqe++) begin : g_wqe_out

@@ -17,7 +17,6 @@ module rcz_dma_rd_split
     output logic        [                          6:0] split_issue_beats,
     output logic        [                          5:0] split_issue_beat_index,
     output logic        [                 RD_TAG_W-1:0] split_issue_tag,
-    output logic                                        split_issue_first,
     output logic                                        split_issue_last
 );
 
@@ -48,7 +47,6 @@ module rcz_dma_rd_split
   logic [            6:0] hold_beats_q;
   logic [            5:0] hold_beat_index_q;
   logic [   RD_TAG_W-1:0] hold_tag_q;
-  logic                   hold_first_q;
 
   assign split_client_req_ready = run && !hold_valid_q;
   assign load = client_split_req_valid && split_client_req_ready;
@@ -83,13 +81,11 @@ module rcz_dma_rd_split
       hold_beats_q      <= load_beats;
       hold_beat_index_q <= '0;
       hold_tag_q        <= client_split_req.tag;
-      hold_first_q      <= 1'b1;
     end else if (issue_split_take) begin
       hold_line_q       <= next_line;
       hold_remaining_q  <= next_remaining;
       hold_beats_q      <= next_beats;
       hold_beat_index_q <= hold_beat_index_q + hold_beats_q[5:0];
-      hold_first_q      <= 1'b0;
     end
   end
 
@@ -98,7 +94,6 @@ module rcz_dma_rd_split
   assign split_issue_beats = hold_beats_q;
   assign split_issue_beat_index = hold_beat_index_q;
   assign split_issue_tag = hold_tag_q;
-  assign split_issue_first = hold_first_q;
   assign split_issue_last = hold_beats_q == hold_remaining_q;
 
 endmodule

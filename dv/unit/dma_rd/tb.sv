@@ -160,7 +160,7 @@ module tb
   longint              error_bursts_sent;
   longint              multi_error_bursts;
   longint              r_stalls;
-  longint              race_hits;
+  longint              clean_after_error;
   longint              last_progress;
 
   // Ready count state
@@ -401,8 +401,8 @@ module tb
     end
   endtask
 
-  // WQE beats may come in any order across the bursts of a request. An error marks the beat and
-  // every beat of its request delivered after it.
+  // WQE beats may come in any order across the bursts of a request. An error marks its own beat
+  // only.
   task automatic check_wqe_beat(input int client, input dma_rd_beat_t beat);
     wqe_exp_t        entry;
     logic     [63:0] line;
@@ -425,7 +425,7 @@ module tb
       return;
     end
     line = (entry.addr >> 6) + 64'(index);
-    expect_error = entry.error_seen || line_error(line);
+    expect_error = line_error(line);
     if (beat.last != (index == entry.beats - 1)) begin
       fail($sformatf("client %0d tag %0h beat %0d last %0b", client, beat.tag, index, beat.last));
     end
@@ -443,7 +443,8 @@ module tb
       fail($sformatf("client %0d tag %0h beat %0d data differs", client, beat.tag, index));
     end
     if (expect_error) error_beats_done++;
-    entry.error_seen  = expect_error;
+    if (entry.error_seen && !expect_error) clean_after_error++;
+    entry.error_seen  = entry.error_seen || expect_error;
     entry.seen[index] = 1'b1;
     entry.delivered++;
     beats_done[client]++;
@@ -708,7 +709,6 @@ module tb
       if (m_axi_arvalid && m_axi_arready) take_address();
       if (m_axi_rvalid && m_axi_rready) take_read_beat();
       if (dma_rd_csr_error) error_pulses++;
-      if (dut.wqe_second && dut.wqe_first_ending) race_hits++;
       if (m_axi_rvalid && !m_axi_rready) r_stalls++;
 
       if (measuring) begin
@@ -1148,7 +1148,7 @@ module tb
     error_bursts_sent = 0;
     multi_error_bursts = 0;
     r_stalls = 0;
-    race_hits = 0;
+    clean_after_error = 0;
     addressed_beats = 0;
     read_beats_taken = 0;
     promise_checks = 0;
@@ -1214,7 +1214,7 @@ module tb
     end
 
     // Short WQE reads across a page edge at short latency with slow consumers, so IDs run out
-    // and a first burst often ends in the cycle its second burst is issued
+    // and the two bursts of a read return interleaved, with clean beats after error beats
     $display("[%0d] phase WQE split: two-burst WQE reads with errors", cycle);
     set_random_phase(5, 1'b0);
     traffic = TRAFFIC_WQE_SPLIT;
@@ -1227,11 +1227,12 @@ module tb
     consume_percent = 70;
     for (int client = 0; client < WqeClients; client++) consume_mode[client] = CONSUME_RANDOM;
     error_divisor = 3;
-    race_hits = 0;
+    clean_after_error = 0;
     run_cycles(15000, "WQE split");
     drain("WQE split");
-    $display("[%0d] a first burst ended as its second was issued %0d times", cycle, race_hits);
-    if (race_hits == 0) fail("no first burst ended as its second was issued");
+    $display("[%0d] %0d WQE beats without error delivered after an error beat of their read",
+             cycle, clean_after_error);
+    if (clean_after_error == 0) fail("no WQE beat without error followed an error beat");
 
     // Exact ready counts once every beat has arrived, and their saturation
     $display("[%0d] phase ready count: held payload reads taken in steps", cycle);

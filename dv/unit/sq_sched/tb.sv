@@ -1550,11 +1550,14 @@ module tb
           beat.beat = 6'(wqe_reads[pick].sent);
           beat.last = wqe_reads[pick].sent == wqe_reads[pick].beats - 1;
           beat.error = 1'b0;
-          // A one-shot error answers only the first read of its line
+          // A one-shot error answers only the first read of its line. As in the read DMA, a
+          // beat carries only its own error.
           if (line == wqe_reads[pick].error_line) begin
             wqe_reads[pick].error_from = wqe_reads[pick].sent;
+            beat.error = 1'b1;
           end else if (host_error_lines.exists(line)) begin
             wqe_reads[pick].error_from = wqe_reads[pick].sent;
+            beat.error = 1'b1;
             if (host_error_once) begin
               host_error_lines.delete(line);
               host_error_fired[line] = 1'b1;
@@ -1562,7 +1565,6 @@ module tb
           end else if (host_error_fired.exists(line) && wqe_reads[pick].error_from < 0) begin
             error_refetches++;
           end
-          if (wqe_reads[pick].error_from >= 0) beat.error = 1'b1;
           dma_sched_wqe_beat <= beat;
           dma_sched_wqe_beat_valid <= 1'b1;
           wqe_reads[pick].sent++;

@@ -471,24 +471,32 @@ opcode. A Read response that arrives while its entry has no slot is dropped, bec
 Read request brings it again. A dead peer therefore holds no pool slots while it waits, and
 software must leave a posted WQE unchanged until its CQE arrives.
 
-A host read error on a WQE fetch marks the WQE's slot, and the segmenter ends the QP with
-HOST_ERR when it reaches that slot with the WQE still incomplete. A WQE that progress has
-completed is skipped before its mark is looked at, because nothing is sent from it. The mark alone would be lost when a release gives the slot
-back before the WQE starts, and a second read may succeed. The fetch unit therefore also reports
-the first WQE of each batch read in error with the batch's wake, and the scheduler keeps that
-index (fetch_err_wqe) in the QP's row, stamped with the QP generation. The segmenter treats a
-new WQE at that index as read in error, whatever its slot holds. A record of a WQE that has
-started since gives way to a newer one, and progress past the WQE drops the record, so it can
-never match the same index after a wrap.
+A host read error on a WQE fetch marks the slot of that WQE alone, because the read DMA hands
+each WQE beat its own response. The segmenter ends the QP with HOST_ERR when it reaches a marked
+slot with the WQE still incomplete. A WQE that progress has completed is skipped before its mark
+is looked at, because nothing is sent from it. In SQD the segmenter neither starts nor fails a
+new WQE, whatever its slot holds, because the error of a new WQE takes effect only when it
+starts.
+
+The mark alone would be lost when a release gives the slot back before the WQE starts, and a
+second read may succeed. The fetch issue therefore carries the end of the QP's started WQEs
+(started_end), and the fetch unit reports with the batch's wake the first WQE read in error
+among those not started at the issue. The scheduler keeps that index (fetch_err_wqe) in the QP's row, stamped
+with the QP generation, and the segmenter treats a new WQE at that index as read in error,
+whatever its slot holds. One record per QP is enough, because the first unstarted WQE read in
+error ends the QP when it would start, and the later ones then flush. A record gives way to
+an earlier WQE and to any WQE once its own WQE has started, and progress past the WQE drops it,
+so it can never match the same index after a wrap. A read error of a WQE that had already
+started is only marked in its slot, because the record acts on a new start alone.
 
 The record only helps if it reaches the row before a second read of the WQE can start it. Each
 release therefore marks the QP's fetches still in flight as given back, and a fetch entry whose
-batch had a read error stays taken until the scheduler has applied that batch's wake. While the
-QP has such an entry, the fetch plan gives it a batch of zero, as for a full fetch table, and
-the QP waits on the slot-wait list. A WQE read again after a release is thus never read before
-an earlier read of it has landed and its error, if any, is in the row. No visit of the QP can
-hold an older copy of the row meanwhile, because a release aborts the visit and clears the
-send slot, so no visit loads until the new fetch lands.
+batch had a read error on an unstarted WQE stays taken until the scheduler has applied that
+batch's wake. While the QP has such an entry, the fetch plan gives it a batch of zero, as for a
+full fetch table, and the QP waits on the slot-wait list. A WQE read again after a release is
+thus never read before an earlier read of it has landed and its error, if any, is in the row.
+No visit of the QP can hold an older copy of the row meanwhile, because a release aborts the
+visit and clears the send slot, so no visit loads until the new fetch lands.
 
 The tracker decides each release. It marks the rewind (release_slots) on a timeout or RNR
 rewind and on a rewind into a WQE whose ring entry has no bound slot, and every WQE before the

@@ -304,7 +304,8 @@ module rcz_sq_emit
         end
       end else if (overtaken) begin
         action = ACT_SKIP;
-      end else if (bad) begin
+      end else if (bad && !(new_start && ctx_q.state != QPS_RTS)) begin
+        // A new WQE in SQD neither starts nor fails, because its error takes effect at its start
         action = ACT_END;
         end_reason = END_ERROR;
         end_status = bad_status;

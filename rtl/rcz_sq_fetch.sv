@@ -53,11 +53,14 @@ module rcz_sq_fetch
   logic [BeatIndexWidth:0] entry_received_q[FETCH_ENTRIES];
   gen_t entry_gen_q[FETCH_ENTRIES];
   wqe_idx_t entry_first_q[FETCH_ENTRIES];
+  batch_count_t entry_unstarted_q[FETCH_ENTRIES];
   logic [FETCH_ENTRIES-1:0] entry_error_q;
   batch_count_t entry_error_index_q[FETCH_ENTRIES];
   logic [FETCH_ENTRIES-1:0] entry_stale_q;
   logic [FETCH_ENTRIES-1:0] entry_qpn_match;
   fetch_tag_t free_tag;
+  wqe_idx_t issue_started;
+  batch_count_t issue_unstarted;
   logic beat_hold;
 
   // Request space is reserved before each issue and the beat ready keeps room for wakes
@@ -77,6 +80,7 @@ module rcz_sq_fetch
   logic beat_fire;
   logic beat_last;
   batch_count_t beat_wqe;
+  logic beat_error_unstarted;
   logic beat_error_first;
   batch_count_t beat_error_index;
   fetch_error_t beat_wake_error;
@@ -107,9 +111,10 @@ module rcz_sq_fetch
 
   assign fetch_modify_entry_free = !(&entry_valid_q);
 
-  // Hold the fetches of a QP while a read it gave back is on its way, or while a batch read in
-  // error waits for its error to reach the row. A WQE read again therefore never lands before
-  // an earlier read of it, and the segmenter finds the error in the row.
+  // Hold the fetches of a QP while a read it gave back is on its way, or while a batch with a
+  // read error on a WQE not started yet waits for its error to reach the row. A WQE read again
+  // therefore never lands before an earlier read of it, and the segmenter finds the error in the
+  // row.
   always_comb begin
     for (int index = 0; index < FETCH_ENTRIES; index++) begin
       entry_qpn_match[index] = entry_qpn_q[index] == modify_fetch_qpn;
@@ -127,15 +132,18 @@ module rcz_sq_fetch
   assign beat_fire = dma_sched_wqe_beat_valid && sched_dma_wqe_beat_ready;
   assign beat_received = entry_received_q[beat_tag] + 1'b1;
   assign beat_last = beat_received == {entry_count_q[beat_tag], 1'b0};
-  assign beat_hold = entry_error_q[beat_tag] || dma_sched_wqe_beat.error;
+  assign beat_hold = entry_error_q[beat_tag] || beat_error_unstarted;
 
-  // Keep the earliest WQE of the batch with an error beat, as beats may land out of order
+  // Keep the earliest WQE of the batch with an error beat that had not started at the issue, as
+  // beats may land out of order. The error of a WQE started before is only marked in its slot,
+  // because a kept record acts only on a new start.
   assign beat_wqe = batch_count_t'(beat_index[BeatIndexWidth-1:1]);
-  assign beat_error_first = dma_sched_wqe_beat.error &&
+  assign beat_error_unstarted = dma_sched_wqe_beat.error && beat_wqe >= entry_unstarted_q[beat_tag];
+  assign beat_error_first = beat_error_unstarted &&
       (!entry_error_q[beat_tag] || beat_wqe < entry_error_index_q[beat_tag]);
   assign beat_error_index = beat_error_first ? beat_wqe : entry_error_index_q[beat_tag];
   assign beat_wake_error = '{
-          valid: entry_error_q[beat_tag] || dma_sched_wqe_beat.error,
+          valid: entry_error_q[beat_tag] || beat_error_unstarted,
           gen: entry_gen_q[beat_tag],
           wqe: entry_first_q[beat_tag] + wqe_idx_t'(beat_error_index)
       };
@@ -157,6 +165,12 @@ module rcz_sq_fetch
     end
   end
 
+  // Count the WQEs of the batch started before the issue
+  assign issue_started = wqe_idx_t'(modify_fetch_issue.started_end - modify_fetch_issue.first);
+  assign issue_unstarted = issue_started[WQE_IDX_W-1] ? '0 :
+      ((issue_started >= wqe_idx_t'(FETCH_BATCH)) ? batch_count_t'(FETCH_BATCH) :
+                                                     batch_count_t'(issue_started));
+
   always_ff @(posedge clk) begin
     if (modify_fetch_issue_valid) begin
       entry_qpn_q[free_tag]   <= modify_fetch_issue.qpn;
@@ -165,6 +179,10 @@ module rcz_sq_fetch
       entry_slots_q[free_tag] <= modify_fetch_issue_slots;
       entry_gen_q[free_tag]   <= modify_fetch_issue.gen;
       entry_first_q[free_tag] <= modify_fetch_issue.first;
+    end
+    // Keep where the unstarted WQEs of the batch begin
+    if (modify_fetch_issue_valid) begin
+      entry_unstarted_q[free_tag] <= issue_unstarted;
     end
     for (int index = 0; index < FETCH_ENTRIES; index++) begin
       if (modify_fetch_issue_valid && free_tag == fetch_tag_t'(index)) begin
@@ -193,7 +211,7 @@ module rcz_sq_fetch
         end
         if (modify_fetch_issue_valid && free_tag == fetch_tag_t'(index)) begin
           entry_error_q[index] <= 1'b0;
-        end else if (beat_fire && dma_sched_wqe_beat.error && beat_tag == fetch_tag_t'(index)) begin
+        end else if (beat_fire && beat_error_unstarted && beat_tag == fetch_tag_t'(index)) begin
           entry_error_q[index] <= 1'b1;
         end
       end

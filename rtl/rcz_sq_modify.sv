@@ -697,6 +697,8 @@ module rcz_sq_modify
         modify_pool_link_slot  = mod_row.tail_slot;
         modify_pool_link_next  = pool_modify_ring_slots[0];
       end
+      // Only a read error of a WQE not started yet is kept in the row
+      modify_fetch_issue.started_end = mod_row.started_end;
     end
 
     modify_active_push = modify_active_push || wake_push;

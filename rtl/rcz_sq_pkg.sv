@@ -235,6 +235,7 @@ package rcz_sq_pkg;
     pmtu_e pmtu;
     batch_count_t count;
     addr_t addr;
+    wqe_idx_t started_end;
   } fetch_issue_t;
 
   // A row with the slot walk its op launches

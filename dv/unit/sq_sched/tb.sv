@@ -3320,6 +3320,113 @@ module tb
     finish_phase(name);
   endtask
 
+  // Writes 0 to 3 of 16 packets fill the window with 4 to 7 fetched behind them, and their ACKs
+  // wait. A timeout gives back all eight, and their new read, answered late, fails on WQE 2 and,
+  // if second is 4 to 7, on WQE second. The ACKs complete 0 to 3 while it is on its way. With a
+  // second error the QP also goes to SQD during the read and back to RTS once it has landed.
+  // Only WQE second may fail, with HOST_ERR when it would start, and nothing may start or fail
+  // in SQD.
+  task automatic phase_reread_errors(input string name, input int second);
+    bit second_error;
+    int qpns[$];
+    int qpn;
+    int packets;
+    longint reads;
+    longint start;
+    longint errors_before;
+    longint lines[$];
+    phase_name   = name;
+    second_error = second >= 4;
+    default_knobs();
+    host_error_once = 1'b1;
+    wqe_latency_max = 20;
+    reset_all();
+    pick_qpns(1, qpns);
+    qpn = qpns[0];
+    open_qp(qpn, 1, 4, 8);
+    packets = WINDOW_PKTS / 4;
+
+    // Eight Writes, and the ACKs of the first four wait
+    ack_hold_qpn = qpn;
+    acks_allowed = 0;
+    for (int k = 0; k < 8; k++)
+      post_wqe(qpn, int'(WQE_OP_WRITE), packets * pmtu_bytes(qpn), 1'b0, 1'b0);
+    ring_doorbell(qpn, posted[qpn]);
+    start = cycle;
+    while (next_start[qpn] != 4 && cycle - start < 5000) @(posedge clk);
+    repeat (200) @(posedge clk);
+    $display("[%0d] %s: QP %0d started %0d WQEs, %0d WQE reads", cycle, name, qpn, next_start[qpn],
+             qp_wqe_reads[qpn]);
+    if (next_start[qpn] != 4) fail("the first four Writes did not fill the window");
+
+    // Time out, with the new read failing and answered late
+    lines.push_back((qp_sq_base[qpn] + 2 * 128) >> 6);
+    if (second_error) begin
+      lines.push_back((qp_sq_base[qpn] + longint'(second) * 128) >> 6);
+      wqes[key(qpn, second)].host_error = 1'b1;
+      wqes[key(qpn, second)].expect_status = int'(WC_HOST_ERR);
+    end
+    foreach (lines[index]) host_error_lines[lines[index]] = 1'b1;
+    host_error_slow = 1500;
+    reads = qp_wqe_reads[qpn];
+    timeout_cycles = 200;
+    start = cycle;
+    while (qp_wqe_reads[qpn] == reads && cycle - start < 5000) @(posedge clk);
+    timeout_cycles  = 0;
+    host_error_slow = 0;
+    if (qp_wqe_reads[qpn] == reads) fail("no WQE read after the timeout");
+    errors_before = err_events_seen;
+    if (second_error) send_cfg(qpn, CFG_STATE, QPS_SQD);
+
+    // The ACKs complete 0 to 3 before the read lands
+    acks_allowed = 1 << 20;
+    start = cycle;
+    while (completed[qpn] != 4 && cycle - start < 1000) @(posedge clk);
+    $display("[%0d] %s: QP %0d completed %0d WQEs with the read on its way", cycle, name, qpn,
+             completed[qpn]);
+    if (completed[qpn] != 4 || wqe_reads.size() == 0) fail("the ACKs did not pass the read");
+    start = cycle;
+    while (wqe_reads.size() != 0 && cycle - start < 5000) @(posedge clk);
+    repeat (500) @(posedge clk);
+    foreach (lines[index]) begin
+      if (host_error_lines.exists(lines[index])) fail("a WQE line was not answered in error");
+    end
+
+    // Nothing starts or fails in SQD, then back to RTS
+    if (second_error) begin
+      if (next_start[qpn] != 4 || err_events_seen != errors_before) begin
+        fail($sformatf(
+             "QP %0d in SQD started %0d WQEs and reported %0d errors",
+             qpn,
+             next_start[qpn] - 4,
+             err_events_seen - errors_before
+             ));
+      end
+      send_cfg(qpn, CFG_STATE, QPS_RTS);
+    end
+    drain(100000);
+    $display("[%0d] %s: QP %0d completed %0d of %0d WQEs, state %0d", cycle, name, qpn,
+             completed[qpn], posted[qpn], qp_state[qpn]);
+    // The WQE before the failed one may also flush, if its ACK comes after the QP went to ERR
+    for (int k = 0; k < 8; k++) begin
+      int expected;
+      int status;
+      expected = int'(WC_SUCCESS);
+      if (second_error && k == second) expected = int'(WC_HOST_ERR);
+      if (second_error && k > second) expected = int'(WC_WR_FLUSH_ERR);
+      status = comp_status.exists(key(qpn, k)) ? comp_status[key(qpn, k)] : -1;
+      if (status != expected && !(second_error && k == second - 1 && k >= 4 &&
+                                  status == int'(WC_WR_FLUSH_ERR))) begin
+        fail($sformatf(
+             "QP %0d WQE %0d ended with status %0d, expected %0d", qpn, k, status, expected));
+      end
+    end
+    if (qp_state[qpn] != int'(second_error ? QPS_ERR : QPS_RTS)) begin
+      fail($sformatf("QP %0d ended in state %0d", qpn, qp_state[qpn]));
+    end
+    finish_phase(name);
+  endtask
+
   // Wait up to 5,000 cycles for the segmenter to hold a QP at its full ring, and say whether
   // it did
   task automatic wait_ring_hold(input int qpn, output bit held);
@@ -3550,6 +3657,11 @@ module tb
     if (only == "hold_abort") phase_hold_abort("hold_abort");
     if (only == "late_ack_read_error") phase_late_ack_read_error("late_ack_read_error");
     if (only == "hold_credits") phase_hold_credits("hold_credits");
+    if (only == "reread_errors") begin
+      phase_reread_errors("reread_error", -1);
+      phase_reread_errors("two_read_errors", 6);
+      phase_reread_errors("two_read_errors_next", 4);
+    end
     if (errors == 0) $display("PASS sq_sched");
     else $fatal(1, "FAIL sq_sched: %0d errors", errors);
     $finish;

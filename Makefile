@@ -203,8 +203,6 @@ TOP_KNOWN_FAIL := \
   random_faults.NUM_QP-64.1 \
   review_pool_two_stuck.1 \
   review_pool_two_stuck.2 \
-  review_reread_error.1 \
-  review_reread_error.2 \
   review_two_read_errors.1 \
   review_two_read_errors.2 \
   unit/rresp_review_retire/default.1 \

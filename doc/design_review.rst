@@ -1013,7 +1013,8 @@ Review of the fetch hold and the segmenter review's fixes
 This review covers the hold of a QP's WQE fetches while a read it gave back or a batch read in
 error is pending, and the fixes of the review of the segmenter hold, the unstarted-WQE limit and
 the kept WQE read error, with only the requirements and the plan. Rows 1 to 5 are faults, shown
-by reading and still open, and rows 6 to 8 are cases that hold.
+by reading. Rows 2 and 3 are fixed and rows 1, 4 and 5 are still open. Rows 6 to 8 are cases
+that hold.
 
 .. list-table::
    :header-rows: 1
@@ -1057,9 +1058,16 @@ by reading and still open, and rows 6 to 8 are cases that hold.
        skip before the mark covers only the WQEs that progress completed. With SLVERR on WQE 6
        as well, the plan fails 4 where the specification fails 6.
      - medium
-     - open
-     - review_reread_error, fails at seeds 1 and 2, known issue. WQE 4 completes with
-       HOST_ERR and 5 to 7 flush
+     - Fixed at the cause. The read DMA now hands each WQE beat its own response and marks
+       the later beats of a read only for payload clients, so only the slot of WQE 2 is marked,
+       and the skip of completed WQEs passes it. The architecture's "Host DMA" and "WQE pool"
+       sections say so
+     - review_reread_error, passes at seeds 1 and 2. dv/unit/dma_rd now checks each WQE beat
+       against its own line's response and counts the clean beats delivered after an error
+       beat of the same read, and fails on the design before the fix.
+       dv/unit/sq_review_reread_error phase reread_error (the same case on the scheduler's
+       testbench, whose read model marks beats as the read DMA does) passes at every seed and
+       parameter set
    * - 3
      - As in row 2, with SLVERR on the beats of WQE 2 and of WQE 6, and a Modify into SQD
        taken while the read is in flight. SQD releases the unstarted WQEs 4 to 7, so the read
@@ -1073,10 +1081,19 @@ by reading and still open, and rows 6 to 8 are cases that hold.
        same way when the first WQE in error had started before, as in the README's known issue
        of that case.
      - low
-     - open
-     - review_two_read_errors, fails at seeds 1 and 2, known issue. The fault of row 2
-       comes first: WQE 4 completes with HOST_ERR while the QP is in SQD and 5 to 7 flush,
-       so the loss of the error of 6 is not reached
+     - Fixed for WQEs not started yet. The fetch issue carries the QP's started_end, and the
+       wake reports the first WQE read in error among those not started at the issue, here 6,
+       whose record then survives the give-back and fails 6 with HOST_ERR when it would start.
+       One record suffices, because that WQE ends the QP and the later ones flush. The
+       segmenter neither starts nor fails a new WQE in SQD, so an error on 4 also waits for
+       RTS. The loss for a WQE that had started before stays, as the README's known issue says
+     - dv/unit/sq_review_reread_error phases two_read_errors (SLVERR on 2 and 6) and
+       two_read_errors_next (on 2 and 4), with SQD during the read. Each passes at every seed and
+       parameter set, and fails on the design before the fix (6 starts, or 4 fails in SQD).
+       review_two_read_errors now ends with 0 to 4 in ``SUCCESS``, 6 in ``HOST_ERR`` and 7 in
+       ``WR_FLUSH_ERR``, but still fails at seeds 1 and 2, known issue, because it expects
+       ``SUCCESS`` for 5. The ACK of 5 reaches A after the error of 6 has moved the QP to ERR,
+       and "QP states" in the interface specification then gives 5 ``WR_FLUSH_ERR``
    * - 4
      - One QP sends 64-byte inline Writes in the setup of the one-QP figure, with DRR_QUANTUM
        set to 16,384, so a visit may start 256 Writes. The slice frees the slot of a WQE

@@ -187,7 +187,8 @@ output.
        epoch, a releasing rewind that progress overtook, also after a late ACK completed its
        WQE, a timeout rewind overtaken by an RNR entry, row reset, reset in mid-traffic, the lag
        of a WQE started event behind the WQE's first packet, 60 QPs sending one packet per visit
-       behind a full visit FIFO, latency and rate phases
+       behind a full visit FIFO, read errors on WQEs read again after a timeout with SQD during
+       that read, latency and rate phases
      - independent segmentation of each WQE, a tracker and peer model in the testbench, no read
        of the SQ entry of a completed WQE, no QP with fetched work passed over in a round, rate
        and latency targets
@@ -480,13 +481,14 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        rewinds. The second read of the WQEs returns SLVERR on the beats of WQE 2 and is held
        2,000 cycles, and the held ACKs reach A while it is. All eight complete with
        ``SUCCESS``, ``HOST_RD_ERRS`` is 1 and the QP stays in RTS
-     - fails at seeds 1 and 2, known issue
+     - passes
    * - review_two_read_errors
      - as review_reread_error, with SLVERR on the beats of WQE 6 in the same read and a Modify
        into SQD while the read is held, and back to RTS once it has landed and 0 to 3 have
        completed. 0 to 5 complete with ``SUCCESS``, 6 with ``HOST_ERR`` and 7 with
        ``WR_FLUSH_ERR``, and the QP ends in ERR
-     - fails at seeds 1 and 2, known issue
+     - fails at seeds 1 and 2, known issue: 5 completes with ``WR_FLUSH_ERR``, which the
+       specification allows
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -400,7 +400,11 @@ pops one QP per visit and grants it up to DRR_QUANTUM bytes (4,096 after reset).
 only while the visit FIFO has a place for its visit beside the visits still in the op pipeline,
 so a QP that is ready to send is never sent back to the tail for want of room. A QP that still
 has work after its visit returns to the tail of the list. The list and the visit FIFO bypass
-their RAM when empty, which the one-QP 64-byte figure needs.
+their RAM when empty, which the one-QP 64-byte figure needs. The modify stage decides a push
+onto the active list or the slot-wait list late in its cycle, so the push is registered before
+it reaches the list. While the list is empty, the registered QP can be popped at once, and it
+enters the list only if it is not, so the register adds no cycle to a QP's return into the
+round.
 
 A visit may issue one fetch of up to 16 consecutive WQEs into free pool slots. The fetch index
 advances when the fetch is issued, which lets several fetches of one QP be in flight. A QP fetches

@@ -72,6 +72,47 @@ module rcz_sq_lists
   /* verilator lint_on UNUSEDSIGNAL */
   logic [VisitCountWidth-1:0] visit_count;
 
+  // List pushes, one cycle behind the modify stage
+  logic active_push_q;
+  logic slot_push_q;
+  qpn_t push_qpn_q;
+  logic active_fifo_push;
+  logic active_fifo_valid;
+  qpn_t active_fifo_qpn;
+  logic [$clog2(NUM_QP+1)-1:0] active_fifo_count;
+  logic slot_fifo_push;
+  logic slot_fifo_valid;
+  qpn_t slot_fifo_qpn;
+
+  // Register the pushes onto the active and slot-wait lists, because the modify stage decides
+  // them late in the cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_push_q <= 1'b0;
+      slot_push_q   <= 1'b0;
+    end else begin
+      active_push_q <= modify_lists_active;
+      slot_push_q   <= modify_lists_slot_wait;
+    end
+  end
+
+  // Load the QPN every cycle, so the late pushes decide nothing but the valid flags
+  always_ff @(posedge clk) begin
+    push_qpn_q <= modify_lists_qpn;
+  end
+
+  // Offer a registered push while its list is empty, so a QP that joins an empty list can be
+  // popped in the same cycle as without the register. It enters the list only if it is not
+  // popped there.
+  assign lists_sched_active_valid = active_fifo_valid || active_push_q;
+  assign lists_sched_active_qpn = active_fifo_valid ? active_fifo_qpn : push_qpn_q;
+  assign active_fifo_push = active_push_q && (active_fifo_valid || !sched_lists_active_pop);
+  assign lists_sched_active_count = active_fifo_count + ($clog2(NUM_QP + 1))'(active_push_q);
+
+  assign lists_sched_slot_valid = slot_fifo_valid || slot_push_q;
+  assign lists_sched_slot_qpn = slot_fifo_valid ? slot_fifo_qpn : push_qpn_q;
+  assign slot_fifo_push = slot_push_q && (slot_fifo_valid || !sched_lists_slot_pop);
+
   // Active list, a FIFO in RAM that bypasses its RAM when empty
   rcz_fifo #(
       .WIDTH(ListWidth),
@@ -79,13 +120,13 @@ module rcz_sq_lists
   ) u_active (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(modify_lists_active),
+      .push_valid(active_fifo_push),
       .push_ready(active_push_ready),
-      .push_data (modify_lists_qpn),
-      .pop_valid (lists_sched_active_valid),
+      .push_data (push_qpn_q),
+      .pop_valid (active_fifo_valid),
       .pop_ready (sched_lists_active_pop),
-      .pop_data  (lists_sched_active_qpn),
-      .count     (lists_sched_active_count)
+      .pop_data  (active_fifo_qpn),
+      .count     (active_fifo_count)
   );
 
   // Visits waiting for the segmenter, and rewinds ahead of them
@@ -126,12 +167,12 @@ module rcz_sq_lists
   ) u_slot_wait (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(modify_lists_slot_wait),
+      .push_valid(slot_fifo_push),
       .push_ready(slot_push_ready),
-      .push_data (modify_lists_qpn),
-      .pop_valid (lists_sched_slot_valid),
+      .push_data (push_qpn_q),
+      .pop_valid (slot_fifo_valid),
       .pop_ready (sched_lists_slot_pop),
-      .pop_data  (lists_sched_slot_qpn),
+      .pop_data  (slot_fifo_qpn),
       .count     (slot_count)
   );
 

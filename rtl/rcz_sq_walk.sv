@@ -28,7 +28,13 @@ module rcz_sq_walk
     slot_t next;
   } walk_done_t;
 
-  // Job queue
+  // Job queue, with the push one cycle behind the modify stage
+  logic job_push_valid_q;
+  walk_pair_t job_push_q;
+  logic job_fifo_push;
+  logic job_fifo_valid;
+  walk_pair_t job_fifo_pop;
+  logic [$clog2(JobDepth+1)-1:0] job_taken;
   logic job_pop_valid;
   logic job_pop_ready;
   walk_pair_t job_pop;
@@ -62,22 +68,44 @@ module rcz_sq_walk
   logic [$clog2(DoneDepth+1)-1:0] done_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Register the job push, because the modify stage decides it late in the cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_push_valid_q <= 1'b0;
+    end else begin
+      job_push_valid_q <= modify_walk_push_valid;
+    end
+  end
+
+  // Load the job every cycle, so the late push decides nothing but the valid flag
+  always_ff @(posedge clk) begin
+    job_push_q <= modify_walk_push;
+  end
+
+  // Offer the registered job while the queue is empty, so the walker takes it in the same
+  // cycle as without the register. It enters the queue only if the walker does not take it.
+  assign job_pop_valid = job_fifo_valid || job_push_valid_q;
+  assign job_pop = job_fifo_valid ? job_fifo_pop : job_push_q;
+  assign job_fifo_push = job_push_valid_q && (job_fifo_valid || !job_pop_ready);
+
   rcz_fifo #(
       .WIDTH($bits(walk_pair_t)),
       .DEPTH(JobDepth)
   ) u_jobs (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(modify_walk_push_valid),
+      .push_valid(job_fifo_push),
       .push_ready(job_push_ready),
-      .push_data (modify_walk_push),
-      .pop_valid (job_pop_valid),
+      .push_data (job_push_q),
+      .pop_valid (job_fifo_valid),
       .pop_ready (job_pop_ready),
-      .pop_data  (job_pop),
+      .pop_data  (job_fifo_pop),
       .count     (job_count)
   );
 
-  assign walk_sched_space = job_count <= ($clog2(JobDepth + 1))'(JobDepth - 3);
+  // Space for the three ops that may push before the next issue, beside the registered job
+  assign job_taken = job_count + ($clog2(JobDepth + 1))'(job_push_valid_q);
+  assign walk_sched_space = job_taken <= ($clog2(JobDepth + 1))'(JobDepth - 3);
 
   // Take the held second job, then the next pair
   assign load = !active_q && (second_q.valid || job_pop_valid) && done_push_ready;

@@ -71,7 +71,7 @@ bind rcz_sq_sched rcz_sq_sched_chk #(
     .ring_slots                  (ring_slots),
     .fetch_issue_valid           (fetch_issue_valid),
     .fetch_request_ready         (u_fetch.request_push_ready),
-    .walk_push_valid             (walk_push_valid),
+    .walk_push_valid             (u_walk.job_fifo_push),
     .walk_job_ready              (u_walk.job_push_ready),
     .visit_push                  (visit_push),
     .visit_push_ready            (visit_push_ready),

@@ -124,6 +124,12 @@ package rcz_sq_pkg;
     logic [31:0] rkey;
   } wqe_summary_t;
 
+  // A decoded control segment whose packet count still lacks its round-up
+  typedef struct packed {
+    wqe_summary_t summary;
+    logic round_up;
+  } wqe_decode_t;
+
   // Segmenter state handed back at the end of a visit
   typedef struct packed {
     logic rewind_visit;
@@ -299,7 +305,8 @@ package rcz_sq_pkg;
 
   // Decode the control segment of a WQE for a QP with this PMTU; reserved fields are not read
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic wqe_summary_t summarize(input sq_wqe_ctrl_t ctrl, input pmtu_e pmtu);
+  function automatic wqe_decode_t decode_wqe(input sq_wqe_ctrl_t ctrl, input pmtu_e pmtu);
+    wqe_decode_t decode;
     wqe_summary_t summary;
     logic [3:0] shift;
     logic [LEN_W:0] whole;
@@ -324,7 +331,7 @@ package rcz_sq_pkg;
     summary.remote_addr = ctrl.remote_addr;
     summary.rkey = ctrl.rkey;
 
-    // Count packets; a zero-length message is one packet. The length check compares the
+    // Count whole packets; a zero-length message is one packet. The length check compares the
     // whole packets before the round-up, so no increment sits in front of the compare.
     round_up = (ctrl.length != '0) && (remainder != '0);
     if (ctrl.length == '0) begin
@@ -332,7 +339,7 @@ package rcz_sq_pkg;
       summary.last_length = '0;
       packets_over = 1'b0;
     end else begin
-      summary.packets = psn_t'(whole) + psn_t'(round_up);
+      summary.packets = psn_t'(whole);
       summary.last_length = round_up ? pkt_len_t'(remainder) : pkt_len_t'(len_t'(1) << shift);
       packets_over = round_up ? (64'(whole) >= MESSAGE_PACKETS_MAX) :
           (64'(whole) > MESSAGE_PACKETS_MAX);
@@ -347,9 +354,19 @@ package rcz_sq_pkg;
     end else begin
       summary.status = WC_SUCCESS;
     end
-    return summary;
+    decode.summary  = summary;
+    decode.round_up = round_up;
+    return decode;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Round the packet count of a decoded control segment up
+  function automatic wqe_summary_t summarize(input wqe_decode_t decode);
+    wqe_summary_t summary;
+    summary = decode.summary;
+    summary.packets = decode.summary.packets + psn_t'(decode.round_up);
+    return summary;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Row rules of the SQ slice

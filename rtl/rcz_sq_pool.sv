@@ -81,6 +81,9 @@ module rcz_sq_pool
   logic walk_go;
 
   // RAM ports
+  logic summary_write_q;
+  slot_t summary_slot_q;
+  wqe_decode_t beat_decode_q;
   wqe_summary_t beat_summary;
   logic [AddressWidth-1:0] address_rd_data;
 
@@ -243,8 +246,25 @@ module rcz_sq_pool
   assign pool_emit_link = link_q[emit_pool_slot];
   assign pool_emit_error = error_q[emit_pool_slot];
 
-  // Decode and store WQEs
-  assign beat_summary = summarize(sq_wqe_ctrl_t'(fetch_pool_beat_data), fetch_pool_beat_pmtu);
+  // Decode the control beat, and count its packets and store it in the next cycle, because
+  // the decode and the count together are too long in front of the RAM. The slot becomes
+  // FILLED only with the second beat, so no read of the summary can come before the write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      summary_write_q <= 1'b0;
+    end else begin
+      summary_write_q <= fetch_pool_beat_valid && !fetch_pool_beat_second;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_pool_beat_valid && !fetch_pool_beat_second) begin
+      summary_slot_q <= fetch_pool_beat_slot;
+      beat_decode_q  <= decode_wqe(sq_wqe_ctrl_t'(fetch_pool_beat_data), fetch_pool_beat_pmtu);
+    end
+  end
+
+  assign beat_summary = summarize(beat_decode_q);
 
   rcz_ram_1r1w #(
       .WIDTH($bits(wqe_summary_t)),
@@ -254,8 +274,8 @@ module rcz_sq_pool
       .rd_en  (1'b1),
       .rd_addr(emit_pool_read_slot),
       .rd_data(pool_emit_summary),
-      .wr_en  (fetch_pool_beat_valid && !fetch_pool_beat_second),
-      .wr_addr(fetch_pool_beat_slot),
+      .wr_en  (summary_write_q),
+      .wr_addr(summary_slot_q),
       .wr_data(beat_summary)
   );
 
@@ -280,8 +300,8 @@ module rcz_sq_pool
       .rd_en  (1'b1),
       .rd_addr(retx_sched_slot),
       .rd_data(address_rd_data),
-      .wr_en  (fetch_pool_beat_valid && !fetch_pool_beat_second),
-      .wr_addr(fetch_pool_beat_slot),
+      .wr_en  (summary_write_q),
+      .wr_addr(summary_slot_q),
       .wr_data({beat_summary.local_addr, beat_summary.length})
   );
 

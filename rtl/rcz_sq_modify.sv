@@ -452,7 +452,14 @@ module rcz_sq_modify
                   PARK_FETCH : PARK_NONE;
             end
           end
-          if (wakes(row, pool_modify_lookup_state, WQE_INFLIGHT)) begin
+          // Give the wake the plan's compare of the send WQE with the fetch index after a
+          // fetch, rather than a compare behind the fetch index's add
+          if (wakes_at(
+                  row,
+                  pool_modify_lookup_state,
+                  WQE_INFLIGHT,
+                  fetch_go ? send_before_batch : send_before_fetch
+              )) begin
             row.sched = 1'b1;
             row.park  = PARK_NONE;
             wake_push = 1'b1;
@@ -659,8 +666,7 @@ module rcz_sq_modify
             row.park = (wb.gen == row.gen && wb.epoch == row.epoch) ? park_of(wb.reason) :
                 PARK_NONE;
             // Wait for slots to fetch further ahead while the next batch is on its way
-            if (row.park == PARK_FETCH && fetchable != '0 &&
-                slot_count_t'(wqe_idx_t'(row.fetch_idx - row.head_wqe)) < slot_count_t'(CHAIN_MAX)) begin
+            if (row.park == PARK_FETCH && fetchable != '0 && rw.chain_short) begin
               row.park = PARK_SLOT;
               if (!row.slot_wait) begin
                 row.slot_wait = 1'b1;

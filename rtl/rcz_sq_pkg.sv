@@ -243,10 +243,11 @@ package rcz_sq_pkg;
     addr_t addr;
   } fetch_issue_t;
 
-  // A row with the slot walk its op launches
+  // A row with the slot walk its op launches, and whether its chain is then below CHAIN_MAX
   typedef struct packed {
     sq_row_t   row;
     walk_job_t job;
+    logic      chain_short;
   } row_walk_t;
 
   // Chain fields a fetch changes
@@ -394,23 +395,18 @@ package rcz_sq_pkg;
         idx_before(r.fetch_idx, r.oldest_incomplete);
   endfunction
 
-  // The limit a parked QP waits for still holds
+  // The limit a parked QP waits for still holds. The compare of the send WQE with the fetch
+  // index comes in, so an op that has just moved the fetch index can give its own.
   function automatic logic park_holds(input sq_row_t r, input slot_state_e send_state,
-                                      input int inflight);
+                                      input int inflight, input logic send_before_fetch);
     case (r.park)
       PARK_RING: return wqe_idx_t'(r.started_end - r.oldest_incomplete) >= wqe_idx_t'(inflight);
       PARK_WINDOW: return window_used(r.next_psn, r.una) >= psn_t'(WINDOW_PKTS);
       PARK_LSN: return !lsn_allows(r.ssn, r.lsn, r.started_end, r.oldest_incomplete);
       PARK_READ: return reads_t'(r.reads_started - r.reads_completed) >= reads_t'(r.max_rd_atomic);
-      PARK_FETCH:
-      return r.send_slot_valid && idx_before(
-          r.send_wqe, r.fetch_idx
-      ) && (send_state != SLOT_FILLED);
+      PARK_FETCH: return r.send_slot_valid && send_before_fetch && (send_state != SLOT_FILLED);
       // A QP waiting to fetch ahead also goes on once its next WQE has landed
-      PARK_SLOT:
-      return !(r.send_slot_valid && idx_before(
-          r.send_wqe, r.fetch_idx
-      ) && (send_state == SLOT_FILLED));
+      PARK_SLOT: return !(r.send_slot_valid && send_before_fetch && (send_state == SLOT_FILLED));
       default: return 1'b0;
     endcase
   endfunction
@@ -418,9 +414,15 @@ package rcz_sq_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A parked QP goes back on the active list
+  function automatic logic wakes_at(input sq_row_t r, input slot_state_e send_state,
+                                    input int inflight, input logic send_before_fetch);
+    return !r.sched && may_send(r) && has_work(r) &&
+        !park_holds(r, send_state, inflight, send_before_fetch);
+  endfunction
+
   function automatic logic wakes(input sq_row_t r, input slot_state_e send_state,
                                  input int inflight);
-    return !r.sched && may_send(r) && has_work(r) && !park_holds(r, send_state, inflight);
+    return wakes_at(r, send_state, inflight, idx_before(r.send_wqe, r.fetch_idx));
   endfunction
 
   // Give back every slot of the chain; a walk already running for the QP leaves it pending
@@ -430,6 +432,7 @@ package rcz_sq_pkg;
     slot_count_t count;
     result.row = row_in;
     result.job = '0;
+    result.chain_short = 1'b1;
     count = slot_count_t'(wqe_idx_t'(row_in.fetch_idx - row_in.head_wqe));
     if (count != '0) begin
       if (!row_in.walk_busy) begin
@@ -465,40 +468,84 @@ package rcz_sq_pkg;
     return result;
   endfunction
 
+  // A chain of this many slots is below CHAIN_MAX
+  function automatic logic chain_below_max(input slot_count_t length);
+    return length < slot_count_t'(CHAIN_MAX);
+  endfunction
+
+  // Index a comes before index b on the way from base, as (a - base) < (b - base) modulo the
+  // index width, worked out from three compares side by side rather than from the distances
+  function automatic logic nearer(input wqe_idx_t a, input wqe_idx_t b, input wqe_idx_t base);
+    logic a_wraps;
+    logic b_wraps;
+    a_wraps = a < base;
+    b_wraps = b < base;
+    return (a_wraps == b_wraps) ? (a < b) : b_wraps;
+  endfunction
+
   // Free the completed WQEs behind the send position, oldest first
   function automatic row_walk_t free_completed(input sq_row_t r, input qpn_t qpn);
-    row_walk_t result;
-    wqe_idx_t  chain;
-    wqe_idx_t  target;
-    wqe_idx_t  to_send;
-    wqe_idx_t  target_end;
+    row_walk_t   result;
+    slot_count_t chain;
+    slot_count_t to_oldest;
+    slot_count_t to_send;
+    logic        oldest_behind;
+    logic        send_behind;
+    logic        send_first;
+    logic        chain_first;
+    slot_count_t target;
+    wqe_idx_t    target_end;
+    logic        target_some;
+    logic        target_known;
+    logic        target_short;
     result.row = r;
     result.job = '0;
-    chain = wqe_idx_t'(r.fetch_idx - r.head_wqe);
-    target = idx_before(r.oldest_incomplete, r.head_wqe) ? '0 :
-        wqe_idx_t'(r.oldest_incomplete - r.head_wqe);
-    target_end = idx_before(r.oldest_incomplete, r.head_wqe) ? r.head_wqe : r.oldest_incomplete;
-    to_send = idx_before(r.send_wqe, r.head_wqe) ? '0 : wqe_idx_t'(r.send_wqe - r.head_wqe);
-    if (to_send < target) begin
-      target = to_send;
-      target_end = r.send_wqe;
+    chain = slot_count_t'(wqe_idx_t'(r.fetch_idx - r.head_wqe));
+    oldest_behind = idx_before(r.oldest_incomplete, r.head_wqe);
+    send_behind = idx_before(r.send_wqe, r.head_wqe);
+    to_oldest = oldest_behind ? '0 : slot_count_t'(wqe_idx_t'(r.oldest_incomplete - r.head_wqe));
+    to_send = send_behind ? '0 : slot_count_t'(wqe_idx_t'(r.send_wqe - r.head_wqe));
+
+    // Take the nearest of the three limits. The limits are compared in pairs from the indices
+    // themselves, and the chain each choice leaves is compared beside them, so no compare waits
+    // for a distance or a choice.
+    send_first = !oldest_behind && (send_behind ? (r.oldest_incomplete != r.head_wqe) :
+                                    nearer(r.send_wqe, r.oldest_incomplete, r.head_wqe));
+    if (send_first) begin
+      chain_first = !send_behind && nearer(r.fetch_idx, r.send_wqe, r.head_wqe);
+    end else begin
+      chain_first = !oldest_behind && nearer(r.fetch_idx, r.oldest_incomplete, r.head_wqe);
     end
-    if (chain < target) begin
+    if (chain_first) begin
       target = chain;
       target_end = r.fetch_idx;
+      target_some = r.fetch_idx != r.head_wqe;
+      target_known = 1'b1;
+      target_short = 1'b1;
+    end else if (send_first) begin
+      target = to_send;
+      target_end = r.send_wqe;
+      target_some = !send_behind && (r.send_wqe != r.head_wqe);
+      target_known = send_behind ? (r.fetch_idx == r.head_wqe) : (r.send_wqe == r.fetch_idx);
+      target_short = chain_below_max(slot_count_t'(wqe_idx_t'(r.fetch_idx - r.send_wqe)));
+    end else begin
+      target = to_oldest;
+      target_end = oldest_behind ? r.head_wqe : r.oldest_incomplete;
+      target_some = !oldest_behind && (r.oldest_incomplete != r.head_wqe);
+      target_known = oldest_behind ? (r.fetch_idx == r.head_wqe) :
+          (r.oldest_incomplete == r.fetch_idx);
+      target_short = oldest_behind ? chain_below_max(chain) :
+          chain_below_max(slot_count_t'(wqe_idx_t'(r.fetch_idx - r.oldest_incomplete)));
     end
-    if (!r.walk_busy && !r.release_pending && target != '0) begin
-      result.job = '{
-          valid: 1'b1,
-          report: 1'b1,
-          qpn: qpn,
-          start: r.head_slot,
-          count: slot_count_t'(target)
-      };
+
+    result.chain_short = chain_below_max(chain);
+    if (!r.walk_busy && !r.release_pending && target_some) begin
+      result.job = '{valid: 1'b1, report: 1'b1, qpn: qpn, start: r.head_slot, count: target};
       result.row.walk_busy = 1'b1;
       // Take the new head from the limit that set the target, to keep the add off the loop
       result.row.head_wqe = target_end;
-      result.row.head_known = target == chain;
+      result.row.head_known = target_known;
+      result.chain_short = target_short;
     end
     return result;
   endfunction

@@ -32,7 +32,10 @@ module rcz_sq_plan
   batch_sat_t wait_room;
   wqe_idx_t sqd_room;
   batch_sat_t sqd_room_sat;
-  logic [16:0] ring_space;
+  wqe_idx_t ring_mask;
+  logic ring_near_end;
+  logic [6:0] ring_base;
+  logic [6:0] ring_space_low;
   wqe_idx_t ring_index;
   batch_sat_t fetchable_sat;
   batch_sat_t room_sat;
@@ -77,14 +80,17 @@ module rcz_sq_plan
     if (mod_row.state == QPS_SQD && sqd_room_sat < room_sat) begin
       room_sat = sqd_room_sat;
     end
-    ring_index = mod_row.fetch_idx & wqe_idx_t'((17'd1 << mod_row.sq_log_size) - 17'd1);
-    ring_space = (17'd1 << mod_row.sq_log_size) - {1'b0, ring_index};
+    ring_mask = wqe_idx_t'((17'd1 << mod_row.sq_log_size) - 17'd1);
+    ring_index = mod_row.fetch_idx & ring_mask;
+
+    // Find the WQEs left before the SQ wraps, saturated, without a subtract on the whole index:
+    // fewer than 64 are left only if every index bit from bit 6 up to the ring size is set
+    ring_near_end = &(mod_row.fetch_idx[WQE_IDX_W-1:6] | ~ring_mask[WQE_IDX_W-1:6]);
+    ring_base = ring_mask[6] ? 7'd64 : 7'({1'b0, ring_mask[5:0]} + 7'd1);
+    ring_space_low = ring_base - {1'b0, ring_index[5:0]};
+    ring_space_sat = (ring_near_end && !ring_space_low[6]) ? batch_sat_t'(ring_space_low) : '1;
 
     fetchable_sat = sat_batch(fetchable);
-    ring_space_sat = sat_batch(wqe_idx_t'(ring_space));
-    if (ring_space[16]) begin
-      ring_space_sat = '1;
-    end
     ring_count_sat = sat_batch(wqe_idx_t'(pool_modify_ring_count));
 
     batch_small = batch_sat_t'(FETCH_BATCH);

@@ -18,12 +18,12 @@ comma := ,
 .PHONY: ci lint test elab formal model synth clean FORCE
 .DELETE_ON_ERROR:
 
-# Lint, elaboration, the tests and the proofs share one make's job slots, so the serial checks
-# run beside the simulations. The mutants follow, because they schedule their own jobs. Every
-# check runs even after another has failed, and any failure fails the target.
+# Lint, elaboration, the tests, the proofs and coverage share one make's job slots, so the serial
+# checks run beside the simulations. The mutants follow, because they schedule their own jobs.
+# Every check runs even after another has failed, and any failure fails the target.
 ci:
 	@status=0; \
-	$(MAKE) -k -j$(JOBS) lint elab test formal || status=1; \
+	$(MAKE) -k -j$(JOBS) lint elab test formal coverage || status=1; \
 	$(MAKE) mutants || status=1; \
 	exit $$status
 

@@ -54,7 +54,7 @@ The table says what has been run and what has not.
    * - coverage
      - make coverage exists and builds the top-level parameter ends. Its full run passes, with
        98.7% of lines, 97.7% of branches and every cover point hit, and the README names the
-       files under 90% in one measure. make ci does not run it yet.
+       files under 90% in one measure. make ci runs it.
    * - synthesis and layout
      - make synth synthesizes the whole default build at the slow corner with the RAM macros and
        times it against syn/rcz_top.sdc. make pnr is not written and has not been run.
@@ -914,7 +914,7 @@ Make targets
    * - coverage
      - the unit and top-level tests under Verilator against the coverage goal, and the cover
        points
-     - by hand, outside CI
+     - make ci
      - exists
    * - synth
      - synthesis and timing of the full-size design

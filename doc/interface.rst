@@ -2938,7 +2938,8 @@ This section states the outcome wherever two requests meet on one address or res
      - Not allowed before its CQE. The engine may fetch it again.
    * - Retransmissions and new packets of one QP
      - Request packets leave with consecutive PSNs between rewinds. A rewind restarts them
-       at the rewind PSN. New packets never overtake the re-sent ones.
+       at the rewind PSN, or at u if ACKs or Read responses move u past it first (see
+       "Segmentation and PSNs"). New packets never overtake the re-sent ones.
    * - Aborted frame
      - A frame aborted for a missing payload beat is recovered by go-back-N. After such an
        abort the engine raises its start threshold, doubling it up to the whole payload.

@@ -36,6 +36,7 @@ rcz_resp_out.sv
 rcz_resp.sv
 rcz_qpc_rules.sv
 rcz_qpc_freelist.sv
+rcz_qpc_pending.sv
 rcz_qpc_engine.sv
 rcz_qpc.sv
 rcz_csr.sv

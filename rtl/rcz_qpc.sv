@@ -52,7 +52,6 @@ module rcz_qpc
 );
 
   localparam int IndexW = $clog2(NUM_QP);
-  localparam int ErrPortW = (NUM_ERR_PORTS > 1) ? $clog2(NUM_ERR_PORTS) : 1;
 
   // Check parameters
   localparam bit NumQpBad = NUM_QP < NUM_QP_MIN || NUM_QP > NUM_QP_MAX ||
@@ -68,32 +67,34 @@ module rcz_qpc
     $error("WRITE_COUNT_W must be at least 2");
   end
 
-  tag_t                          arrival_next_q;
-  tag_t                          drain_next_q;
-  logic      [WRITE_COUNT_W-1:0] write_issued_q;
-  logic      [WRITE_COUNT_W-1:0] write_responded_q;
-  logic      [NUM_ERR_PORTS-1:0] err_grant;
-  logic      [     ErrPortW-1:0] err_port;
-  qp_err_t                       err_selected;
-  logic      [     ErrPortW-1:0] err_last_q;
-  logic                          err_take;
-  logic                          err_hold_valid_q;
-  qp_err_t                       err_hold_q;
-  logic                          engine_arbiter_err_ready;
-  logic                          list_engine_init_done;
-  logic                          list_engine_empty;
-  logic                          engine_list_pop;
-  qpn_t                          list_engine_pop_qpn;
-  logic                          engine_list_push;
-  logic      [       IndexW-1:0] engine_list_push_qpn;
-  logic                          engine_hdr_write;
-  logic      [       IndexW-1:0] engine_hdr_addr;
-  tx_hdr_t                       engine_hdr_data;
-  logic                          engine_rx_write;
-  logic      [       IndexW-1:0] engine_rx_addr;
-  rx_state_t                     engine_rx_data;
-  rx_state_t                     rx_table_data;
-  logic                          rx_in_range_q;
+  tag_t                           arrival_next_q;
+  tag_t                           drain_next_q;
+  logic       [WRITE_COUNT_W-1:0] write_issued_q;
+  logic       [WRITE_COUNT_W-1:0] write_responded_q;
+  logic                           pend_engine_next_valid;
+  logic       [       IndexW-1:0] pend_engine_next_qpn;
+  logic       [       IndexW-1:0] engine_pend_probe_qpn;
+  logic                           pend_engine_probe_hit;
+  logic                           engine_pend_take;
+  logic       [       IndexW-1:0] engine_pend_take_qpn;
+  logic                           pend_engine_err;
+  err_cause_e                     pend_engine_cause;
+  logic                           pend_engine_drained;
+  logic                           engine_rx_closed;
+  logic                           list_engine_init_done;
+  logic                           list_engine_empty;
+  logic                           engine_list_pop;
+  qpn_t                           list_engine_pop_qpn;
+  logic                           engine_list_push;
+  logic       [       IndexW-1:0] engine_list_push_qpn;
+  logic                           engine_hdr_write;
+  logic       [       IndexW-1:0] engine_hdr_addr;
+  tx_hdr_t                        engine_hdr_data;
+  logic                           engine_rx_write;
+  logic       [       IndexW-1:0] engine_rx_addr;
+  rx_state_t                      engine_rx_data;
+  rx_state_t                      rx_table_data;
+  logic                           rx_in_range_q;
 
   // Register the flush inputs
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,104 +111,90 @@ module rcz_qpc
     end
   end
 
-  // Take one error event at a time, round robin after the last port served
-  always_comb begin
-    logic                found_above;
-    logic [ErrPortW-1:0] port_above;
-    logic [ErrPortW-1:0] port_lowest;
-    found_above = 1'b0;
-    port_above  = '0;
-    port_lowest = '0;
-    for (int index = NUM_ERR_PORTS - 1; index >= 0; index--) begin
-      if (unit_qpc_err_valid[index]) begin
-        port_lowest = ErrPortW'(index);
-        if (ErrPortW'(index) > err_last_q) begin
-          found_above = 1'b1;
-          port_above  = ErrPortW'(index);
-        end
-      end
-    end
-    err_port = found_above ? port_above : port_lowest;
-    err_grant = '0;
-    err_selected = unit_qpc_err[0];
-    for (int index = 0; index < NUM_ERR_PORTS; index++) begin
-      if (ErrPortW'(index) == err_port) begin
-        err_grant[index] = unit_qpc_err_valid[index];
-        err_selected = unit_qpc_err[index];
-      end
-    end
-  end
-
-  assign qpc_unit_err_ready = (err_hold_valid_q || qpc_csr_init_busy) ? '0 : err_grant;
-  assign err_take = |qpc_unit_err_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_hold_valid_q <= 1'b0;
-      err_last_q <= '0;
-    end else if (err_take) begin
-      err_hold_valid_q <= 1'b1;
-      err_last_q <= err_port;
-    end else if (engine_arbiter_err_ready) begin
-      err_hold_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (err_take) begin
-      err_hold_q <= err_selected;
-    end
-  end
-
   rcz_qpc_engine #(
       .NUM_QP       (NUM_QP),
       .PMTU_MAX     (PMTU_MAX),
       .NUM_CFG_PORTS(NUM_CFG_PORTS),
       .WRITE_COUNT_W(WRITE_COUNT_W)
   ) u_engine (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .csr_qpc_cmd_valid       (csr_qpc_cmd_valid),
-      .qpc_csr_cmd_ready       (qpc_csr_cmd_ready),
-      .csr_qpc_cmd             (csr_qpc_cmd),
-      .qpc_csr_rsp_valid       (qpc_csr_rsp_valid),
-      .qpc_csr_rsp             (qpc_csr_rsp),
-      .qpc_csr_init_busy       (qpc_csr_init_busy),
-      .qpc_csr_stale_event     (qpc_csr_stale_event),
-      .qpc_csr_event_valid     (qpc_csr_event_valid),
-      .csr_qpc_event_ready     (csr_qpc_event_ready),
-      .qpc_csr_event           (qpc_csr_event),
-      .arbiter_engine_err_valid(err_hold_valid_q),
-      .engine_arbiter_err_ready(engine_arbiter_err_ready),
-      .arbiter_engine_err      (err_hold_q),
-      .retx_qpc_drained_valid  (retx_qpc_drained_valid),
-      .qpc_retx_drained_ready  (qpc_retx_drained_ready),
-      .retx_qpc_drained_qpn    (retx_qpc_drained_qpn),
-      .retx_qpc_drained_gen    (retx_qpc_drained_gen),
-      .qpc_owner_cfg_valid     (qpc_owner_cfg_valid),
-      .owner_qpc_cfg_ready     (owner_qpc_cfg_ready),
-      .qpc_owner_cfg           (qpc_owner_cfg),
-      .owners_engine_init_done (&owner_qpc_init_done),
-      .qpc_resp_mr_valid       (qpc_resp_mr_valid),
-      .resp_qpc_mr_ready       (resp_qpc_mr_ready),
-      .qpc_resp_mr_index       (qpc_resp_mr_index),
-      .qpc_resp_mr_entry       (qpc_resp_mr_entry),
-      .arrival_next            (arrival_next_q),
-      .drain_next              (drain_next_q),
-      .write_issued            (write_issued_q),
-      .write_responded         (write_responded_q),
-      .list_engine_init_done   (list_engine_init_done),
-      .list_engine_empty       (list_engine_empty),
-      .engine_list_pop         (engine_list_pop),
-      .list_engine_pop_qpn     (list_engine_pop_qpn),
-      .engine_list_push        (engine_list_push),
-      .engine_list_push_qpn    (engine_list_push_qpn),
-      .engine_hdr_write        (engine_hdr_write),
-      .engine_hdr_addr         (engine_hdr_addr),
-      .engine_hdr_data         (engine_hdr_data),
-      .engine_rx_write         (engine_rx_write),
-      .engine_rx_addr          (engine_rx_addr),
-      .engine_rx_data          (engine_rx_data)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .csr_qpc_cmd_valid      (csr_qpc_cmd_valid),
+      .qpc_csr_cmd_ready      (qpc_csr_cmd_ready),
+      .csr_qpc_cmd            (csr_qpc_cmd),
+      .qpc_csr_rsp_valid      (qpc_csr_rsp_valid),
+      .qpc_csr_rsp            (qpc_csr_rsp),
+      .qpc_csr_init_busy      (qpc_csr_init_busy),
+      .qpc_csr_event_valid    (qpc_csr_event_valid),
+      .csr_qpc_event_ready    (csr_qpc_event_ready),
+      .qpc_csr_event          (qpc_csr_event),
+      .pend_engine_next_valid (pend_engine_next_valid),
+      .pend_engine_next_qpn   (pend_engine_next_qpn),
+      .engine_pend_probe_qpn  (engine_pend_probe_qpn),
+      .pend_engine_probe_hit  (pend_engine_probe_hit),
+      .engine_pend_take       (engine_pend_take),
+      .engine_pend_take_qpn   (engine_pend_take_qpn),
+      .pend_engine_err        (pend_engine_err),
+      .pend_engine_cause      (pend_engine_cause),
+      .pend_engine_drained    (pend_engine_drained),
+      .qpc_owner_cfg_valid    (qpc_owner_cfg_valid),
+      .owner_qpc_cfg_ready    (owner_qpc_cfg_ready),
+      .qpc_owner_cfg          (qpc_owner_cfg),
+      .owners_engine_init_done(&owner_qpc_init_done),
+      .qpc_resp_mr_valid      (qpc_resp_mr_valid),
+      .resp_qpc_mr_ready      (resp_qpc_mr_ready),
+      .qpc_resp_mr_index      (qpc_resp_mr_index),
+      .qpc_resp_mr_entry      (qpc_resp_mr_entry),
+      .arrival_next           (arrival_next_q),
+      .drain_next             (drain_next_q),
+      .write_issued           (write_issued_q),
+      .write_responded        (write_responded_q),
+      .list_engine_init_done  (list_engine_init_done),
+      .list_engine_empty      (list_engine_empty),
+      .engine_list_pop        (engine_list_pop),
+      .list_engine_pop_qpn    (list_engine_pop_qpn),
+      .engine_list_push       (engine_list_push),
+      .engine_list_push_qpn   (engine_list_push_qpn),
+      .engine_hdr_write       (engine_hdr_write),
+      .engine_hdr_addr        (engine_hdr_addr),
+      .engine_hdr_data        (engine_hdr_data),
+      .engine_rx_write        (engine_rx_write),
+      .engine_rx_addr         (engine_rx_addr),
+      .engine_rx_data         (engine_rx_data)
+  );
+
+  assign engine_rx_closed = engine_rx_data.state == QPS_ERR || engine_rx_data.state == QPS_RST;
+
+  // Error events and drained notices wait here, one row per QP, so no event waits on the engine
+  rcz_qpc_pending #(
+      .NUM_QP       (NUM_QP),
+      .NUM_ERR_PORTS(NUM_ERR_PORTS)
+  ) u_pending (
+      .clk(clk),
+      .rst_n(rst_n),
+      .init_busy(qpc_csr_init_busy),
+      .unit_qpc_err_valid(unit_qpc_err_valid),
+      .qpc_unit_err_ready(qpc_unit_err_ready),
+      .unit_qpc_err(unit_qpc_err),
+      .retx_qpc_drained_valid(retx_qpc_drained_valid),
+      .qpc_retx_drained_ready(qpc_retx_drained_ready),
+      .retx_qpc_drained_qpn(retx_qpc_drained_qpn),
+      .retx_qpc_drained_gen(retx_qpc_drained_gen),
+      .engine_pend_update(engine_rx_write),
+      .engine_pend_update_qpn(engine_rx_addr),
+      .engine_pend_update_allocated(engine_rx_data.allocated),
+      .engine_pend_update_closed   (engine_rx_closed),
+      .engine_pend_update_gen(engine_rx_data.gen),
+      .engine_pend_take(engine_pend_take),
+      .engine_pend_take_qpn(engine_pend_take_qpn),
+      .pend_engine_err(pend_engine_err),
+      .pend_engine_cause(pend_engine_cause),
+      .pend_engine_drained(pend_engine_drained),
+      .pend_engine_next_valid(pend_engine_next_valid),
+      .pend_engine_next_qpn(pend_engine_next_qpn),
+      .engine_pend_probe_qpn(engine_pend_probe_qpn),
+      .pend_engine_probe_hit(pend_engine_probe_hit),
+      .pend_csr_stale_event(qpc_csr_stale_event)
   );
 
   rcz_qpc_freelist #(

@@ -18,17 +18,18 @@ module rcz_qpc_engine
     output logic                             qpc_csr_rsp_valid,
     output cmd_rsp_t                         qpc_csr_rsp,
     output logic                             qpc_csr_init_busy,
-    output logic                             qpc_csr_stale_event,
     output logic                             qpc_csr_event_valid,
     input  logic                             csr_qpc_event_ready,
     output async_event_t                     qpc_csr_event,
-    input  logic                             arbiter_engine_err_valid,
-    output logic                             engine_arbiter_err_ready,
-    input  qp_err_t                          arbiter_engine_err,
-    input  logic                             retx_qpc_drained_valid,
-    output logic                             qpc_retx_drained_ready,
-    input  qpn_t                             retx_qpc_drained_qpn,
-    input  gen_t                             retx_qpc_drained_gen,
+    input  logic                             pend_engine_next_valid,
+    input  logic         [      INDEX_W-1:0] pend_engine_next_qpn,
+    output logic         [      INDEX_W-1:0] engine_pend_probe_qpn,
+    input  logic                             pend_engine_probe_hit,
+    output logic                             engine_pend_take,
+    output logic         [      INDEX_W-1:0] engine_pend_take_qpn,
+    input  logic                             pend_engine_err,
+    input  err_cause_e                       pend_engine_cause,
+    input  logic                             pend_engine_drained,
     output logic         [NUM_CFG_PORTS-1:0] qpc_owner_cfg_valid,
     input  logic         [NUM_CFG_PORTS-1:0] owner_qpc_cfg_ready,
     output qp_cfg_t                          qpc_owner_cfg,
@@ -94,10 +95,9 @@ module rcz_qpc_engine
     ST_RESPOND
   } engine_state_e;
 
-  typedef enum logic [1:0] {
-    JOB_CMD     = 2'd0,
-    JOB_ERR     = 2'd1,
-    JOB_DRAINED = 2'd2
+  typedef enum logic {
+    JOB_CMD  = 1'b0,
+    JOB_PEND = 1'b1
   } job_e;
 
   // Steps a job takes after its decision, in this order
@@ -169,8 +169,9 @@ module rcz_qpc_engine
   engine_state_e                     state_next;
   job_e                              job_q;
   qpn_t                              qpn_q;
-  gen_t                              event_gen_q;
+  logic                              pend_err_q;
   err_cause_e                        cause_q;
+  logic                              pend_drained_q;
   logic          [      INDEX_W-1:0] sweep_index_q;
   attr_row_t                         row_q;
   attr_row_t                         row_new_q;
@@ -184,8 +185,6 @@ module rcz_qpc_engine
   logic                              reset_kind_q;
   logic                              reset_kind;
   logic                              init_busy_q;
-  logic                              stale_q;
-  logic                              stale;
   logic          [      SettleW-1:0] settle_q;
   tag_t                              flush_tag_q;
   logic          [WRITE_COUNT_W-1:0] fence_target_q;
@@ -199,13 +198,14 @@ module rcz_qpc_engine
   logic          [NUM_CFG_PORTS-1:0] accepted_q;
   logic                              bcast_active;
   logic                              bcast_done;
-  logic          [              1:0] pick_last_q;
+  logic                              pick_last_pend_q;
   logic                              pick_cmd;
-  logic                              pick_err;
-  logic                              pick_drained;
+  logic                              pick_pend;
+  logic          [      INDEX_W-1:0] pick_pend_qpn;
+  logic                              cmd_names_qp;
+  logic                              cmd_behind_pend;
   logic                              cmd_qpn_bad;
   logic                              create_misaligned;
-  logic                              event_qpn_bad;
   logic                              drain_passed;
   logic                              fence_reached;
   logic          [WRITE_COUNT_W-1:0] fence_distance;
@@ -231,42 +231,38 @@ module rcz_qpc_engine
   assign cmd_valid = csr_qpc_cmd_valid && !park_q;
   assign resume = park_q && park_fence_q && fence_reached;
 
-  // Arbitrate commands, error events and drain notices, round robin
-  always_comb begin
-    pick_cmd = 1'b0;
-    pick_err = 1'b0;
-    pick_drained = 1'b0;
-    if (!resume) begin
-      case (pick_last_q)
-        2'd0: begin
-          pick_err = arbiter_engine_err_valid;
-          pick_drained = !pick_err && retx_qpc_drained_valid;
-          pick_cmd = !pick_err && !pick_drained && cmd_valid;
-        end
-        2'd1: begin
-          pick_drained = retx_qpc_drained_valid;
-          pick_cmd = !pick_drained && cmd_valid;
-          pick_err = !pick_drained && !pick_cmd && arbiter_engine_err_valid;
-        end
-        default: begin
-          pick_cmd = cmd_valid;
-          pick_err = !pick_cmd && arbiter_engine_err_valid;
-          pick_drained = !pick_cmd && !pick_err && retx_qpc_drained_valid;
-        end
-      endcase
-    end
-  end
-
-  assign engine_arbiter_err_ready = state_q == ST_IDLE && pick_err;
-  assign qpc_retx_drained_ready = state_q == ST_IDLE && pick_drained;
-
   // Check what the idle cycle can decide alone
   assign cmd_qpn_bad = csr_qpc_cmd.qpn < QPN_W'(2) || int'(csr_qpc_cmd.qpn) >= NUM_QP;
   assign create_misaligned = csr_qpc_cmd.queues.sq_base[6:0] != '0 ||
       csr_qpc_cmd.queues.rq_base[3:0] != '0 || csr_qpc_cmd.queues.scq_base[4:0] != '0 ||
       csr_qpc_cmd.queues.rcq_base[4:0] != '0;
-  assign event_qpn_bad = pick_err ? int'(arbiter_engine_err.qpn) >= NUM_QP :
-      int'(retx_qpc_drained_qpn) >= NUM_QP;
+  assign cmd_names_qp = (csr_qpc_cmd.op == CMD_MODIFY || csr_qpc_cmd.op == CMD_QUERY ||
+      csr_qpc_cmd.op == CMD_DESTROY) && !cmd_qpn_bad;
+  assign engine_pend_probe_qpn = csr_qpc_cmd.qpn[INDEX_W-1:0];
+  assign cmd_behind_pend = cmd_valid && cmd_names_qp && pend_engine_probe_hit;
+
+  // Alternate commands and pending QPs. A command whose QP has an event waiting takes that QP
+  // first, so every event in the table when the command starts applies before it.
+  always_comb begin
+    pick_cmd = 1'b0;
+    pick_pend = 1'b0;
+    pick_pend_qpn = pend_engine_next_qpn;
+    if (!resume) begin
+      if (cmd_behind_pend) begin
+        pick_pend = 1'b1;
+        pick_pend_qpn = csr_qpc_cmd.qpn[INDEX_W-1:0];
+      end else if (pick_last_pend_q) begin
+        pick_cmd  = cmd_valid;
+        pick_pend = !cmd_valid && pend_engine_next_valid;
+      end else begin
+        pick_pend = pend_engine_next_valid;
+        pick_cmd  = !pend_engine_next_valid && cmd_valid;
+      end
+    end
+  end
+
+  assign engine_pend_take = state_q == ST_IDLE && pick_pend;
+  assign engine_pend_take_qpn = pick_pend_qpn;
 
   rcz_qpc_rules #(
       .PMTU_MAX(PMTU_MAX)
@@ -316,7 +312,6 @@ module rcz_qpc_engine
     status = CMD_OK;
     event_type = EV_CMD_DONE;
     reset_kind = 1'b0;
-    stale = 1'b0;
     case (job_q)
       JOB_CMD: begin
         plan.respond = 1'b1;
@@ -387,10 +382,9 @@ module rcz_qpc_engine
           default: ;
         endcase
       end
-      JOB_ERR: begin
-        if (!row_q.allocated || row_q.gen != event_gen_q) begin
-          stale = 1'b1;
-        end else if (row_q.state != QPS_ERR && row_q.state != QPS_RST) begin
+      default: begin
+        // An error and a drained notice can wait together, and the error wins
+        if (pend_err_q && row_q.state != QPS_ERR && row_q.state != QPS_RST) begin
           row_new.state = QPS_ERR;
           row_new.drained = 1'b0;
           event_type = cause_event(cause_q);
@@ -398,12 +392,7 @@ module rcz_qpc_engine
           plan.state = 1'b1;
           plan.row = 1'b1;
           plan.event_push = 1'b1;
-        end
-      end
-      default: begin
-        if (!row_q.allocated || row_q.gen != event_gen_q) begin
-          stale = 1'b1;
-        end else if (row_q.state == QPS_SQD && !row_q.drained) begin
+        end else if (pend_drained_q && row_q.state == QPS_SQD && !row_q.drained) begin
           row_new.drained = 1'b1;
           event_type = EV_SQ_DRAINED;
           plan.row = 1'b1;
@@ -414,8 +403,7 @@ module rcz_qpc_engine
   end
 
   // Wait for the drain to pass the flush tag, then for the write fence. The command waits
-  // parked, off the engine, so error events and drain notices are still taken. Otherwise a unit
-  // whose error the engine does not take could hold up the very drain the command waits for.
+  // parked, off the engine, so pending error events and drained notices are still applied.
   assign wait_tag = park_q ? park_tag_q : flush_tag_q;
   assign drain_passed = tag_passed(wait_tag, drain_next, arrival_next);
   assign fence_distance = write_responded - fence_target_q;
@@ -464,8 +452,8 @@ module rcz_qpc_engine
       ST_IDLE: begin
         if (resume) begin
           state_next = ST_EVENT;
-        end else if (pick_err || pick_drained) begin
-          state_next = event_qpn_bad ? ST_IDLE : ST_ROW_READ;
+        end else if (pick_pend) begin
+          state_next = ST_ROW_READ;
         end else if (pick_cmd) begin
           case (csr_qpc_cmd.op)
             CMD_NOP: state_next = ST_RESPOND;
@@ -510,23 +498,17 @@ module rcz_qpc_engine
       state_q <= ST_SWEEP;
       sweep_index_q <= '0;
       init_busy_q <= 1'b1;
-      pick_last_q <= 2'd2;
-      stale_q <= 1'b0;
+      pick_last_pend_q <= 1'b0;
     end else begin
       state_q <= state_next;
-      stale_q <= 1'b0;
       if (state_q == ST_SWEEP) begin
         sweep_index_q <= sweep_index_q + 1'b1;
       end
       if (state_q == ST_INIT_WAIT && state_next == ST_IDLE) begin
         init_busy_q <= 1'b0;
       end
-      if (state_q == ST_IDLE && (pick_cmd || pick_err || pick_drained)) begin
-        pick_last_q <= pick_err ? 2'd1 : (pick_drained ? 2'd2 : 2'd0);
-        stale_q <= (pick_err || pick_drained) && event_qpn_bad;
-      end
-      if (state_q == ST_DECIDE) begin
-        stale_q <= stale;
+      if (state_q == ST_IDLE && (pick_cmd || pick_pend)) begin
+        pick_last_pend_q <= pick_pend;
       end
     end
   end
@@ -536,7 +518,7 @@ module rcz_qpc_engine
     if (!rst_n) begin
       job_q <= JOB_CMD;
     end else if (state_q == ST_IDLE) begin
-      job_q <= pick_err ? JOB_ERR : (pick_drained ? JOB_DRAINED : JOB_CMD);
+      job_q <= pick_pend ? JOB_PEND : JOB_CMD;
     end
   end
 
@@ -544,18 +526,22 @@ module rcz_qpc_engine
     if (state_q == ST_IDLE) begin
       if (resume) begin
         qpn_q <= park_qpn_q;
-      end else if (pick_err) begin
-        qpn_q <= arbiter_engine_err.qpn;
-        event_gen_q <= arbiter_engine_err.gen;
-        cause_q <= arbiter_engine_err.cause;
-      end else if (pick_drained) begin
-        qpn_q <= retx_qpc_drained_qpn;
-        event_gen_q <= retx_qpc_drained_gen;
+      end else if (pick_pend) begin
+        qpn_q <= qpn_t'(pick_pend_qpn);
       end else begin
         qpn_q <= csr_qpc_cmd.qpn;
       end
     end else if (state_q == ST_FREE_POP) begin
       qpn_q <= list_engine_pop_qpn;
+    end
+  end
+
+  // The pending row arrives in the cycle after the take
+  always_ff @(posedge clk) begin
+    if (state_q == ST_ROW_READ && job_q == JOB_PEND) begin
+      pend_err_q <= pend_engine_err;
+      cause_q <= pend_engine_cause;
+      pend_drained_q <= pend_engine_drained;
     end
   end
 
@@ -714,7 +700,7 @@ module rcz_qpc_engine
       };
 
   // Free list
-  assign engine_list_pop = state_q == ST_IDLE && !pick_err && !pick_drained && pick_cmd &&
+  assign engine_list_pop = state_q == ST_IDLE && pick_cmd &&
       csr_qpc_cmd.op == CMD_CREATE && !create_misaligned && !list_engine_empty;
   assign engine_list_push = state_q == ST_ROW_WRITE && job_q == JOB_CMD &&
       csr_qpc_cmd.op == CMD_DESTROY;
@@ -761,6 +747,5 @@ module rcz_qpc_engine
       };
 
   assign qpc_csr_init_busy = init_busy_q;
-  assign qpc_csr_stale_event = stale_q;
 
 endmodule

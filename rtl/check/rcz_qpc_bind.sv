@@ -37,5 +37,9 @@ bind rcz_qpc rcz_qpc_chk #(
     .list_fill_active      (u_freelist.fill_active_q),
     .list_count            (u_freelist.count_q),
     .list_pop              (engine_list_pop),
-    .list_push             (engine_list_push)
+    .list_push             (engine_list_push),
+    .pend_take             (engine_pend_take),
+    .pend_update           (engine_rx_write),
+    .pend_stale_owed       (u_pending.stale_owed_q),
+    .pend_stale_count      (u_pending.stale_count)
 );

@@ -45,8 +45,15 @@ module rcz_qpc_chk
     input logic                                list_fill_active,
     input logic         [$clog2(NUM_QP+1)-1:0] list_count,
     input logic                                list_pop,
-    input logic                                list_push
+    input logic                                list_push,
+    input logic                                pend_take,
+    input logic                                pend_update,
+    input logic                                pend_stale_owed,
+    input logic         [                 1:0] pend_stale_count
 );
+
+  localparam int ErrSources = NUM_ERR_PORTS + 1;
+  localparam int ErrWaitMax = 4 * ErrSources;
 
   logic                     flush_cfg;
   logic                     flush_pending_q;
@@ -168,6 +175,38 @@ module rcz_qpc_chk
   drained_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     qpc_retx_drained_ready |-> retx_qpc_drained_valid);
+
+  // Every error event and drained notice is taken within a few cycles, also during a broadcast
+  logic [ErrSources-1:0] source_valid;
+  logic [ErrSources-1:0] source_ready;
+  int                    source_wait_q[ErrSources];
+
+  assign source_valid = {retx_qpc_drained_valid, unit_qpc_err_valid};
+  assign source_ready = {qpc_retx_drained_ready, qpc_unit_err_ready};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int source = 0; source < ErrSources; source++) source_wait_q[source] <= 0;
+    end else begin
+      for (int source = 0; source < ErrSources; source++) begin
+        source_wait_q[source] <= (source_valid[source] && !source_ready[source] &&
+            !qpc_csr_init_busy) ? source_wait_q[source] + 1 : 0;
+      end
+    end
+  end
+
+  for (genvar source = 0; source < ErrSources; source++) begin : g_source
+    source_wait_a :
+    assert property (@(posedge clk) disable iff (!rst_n) source_wait_q[source] < ErrWaitMax);
+  end
+
+  // The engine takes a pending row only in a cycle without a table write of its own
+  pend_take_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pend_take && pend_update));
+
+  // A second discarded event of one cycle is counted in the next, which has no other
+  stale_owed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_stale_owed |-> pend_stale_count == '0);
 
   // Free list bounds
   list_count_a :

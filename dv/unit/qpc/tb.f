@@ -1,6 +1,7 @@
 -F ../../../rtl/common.f
 ../../../rtl/rcz_qpc_rules.sv
 ../../../rtl/rcz_qpc_freelist.sv
+../../../rtl/rcz_qpc_pending.sv
 ../../../rtl/rcz_qpc_engine.sv
 ../../../rtl/rcz_qpc.sv
 ../../../rtl/rcz_csr.sv

@@ -383,6 +383,7 @@ module tb;
   doorbell_t rq_db_log[$];
   bit sink_always_ready;
   bit traffic_free_run;
+  bit owners_held;
   bit sweep_seen_doorbell;
   bit sweep_seen_cmd;
   longint init_done_cycle[NumCfgPorts];
@@ -400,7 +401,7 @@ module tb;
         owner_qpc_cfg_ready = '0;
       end else begin
         for (int port = 0; port < NumCfgPorts; port++) begin
-          owner_qpc_cfg_ready[port] = owner_wait[port] >= owner_delay[port];
+          owner_qpc_cfg_ready[port] = !owners_held && owner_wait[port] >= owner_delay[port];
           if (qpc_owner_cfg_valid[port] && owner_qpc_cfg_ready[port]) begin
             cfg_log[port].push_back(qpc_owner_cfg);
             if (port == 0) cfg_arrival_log.push_back(arrival_next);
@@ -503,6 +504,12 @@ module tb;
   // when the coverage build is made, and the nested register and command tasks grew that build
   // past 50 MB of C++. A method is compiled once.
   class tb_steps;
+
+    // Streams of error events and drained notices still running
+    int streams_left;
+
+    // Broadcasts of pending QPs run between commands, so they are checked later per QP
+    bit broadcasts_deferred;
 
     // ---------------------------------------------------------------------------
     // AXI4-Lite master
@@ -803,7 +810,7 @@ module tb;
       if (op == 3 && expected.status == StatusOk) begin
         model_query_regs(expected.state, expected.attr, expected.queues);
       end
-      check_broadcasts(what, arrival_at_start);
+      if (!broadcasts_deferred) check_broadcasts(what, arrival_at_start);
       check(mr_log.size() == int'(expected.has_mr), $sformatf(
             "%s: %0d MR writes, expected %0d", what, mr_log.size(), expected.has_mr));
       if (expected.has_mr && mr_log.size() != 0) begin
@@ -954,6 +961,187 @@ module tb;
     task automatic settle(input string what);
       repeat (SettleCycles) @(negedge clk);
       check_broadcasts(what, arrival_next);
+    endtask
+
+    // Offer a port's events back to back, a new one in the cycle after each is taken
+    task automatic stream_errors(input int port, input qp_err_t events[$]);
+      int index;
+      bit taken;
+      index = 0;
+      @(negedge clk);
+      while (index < events.size()) begin
+        unit_qpc_err_valid[port] = 1'b1;
+        unit_qpc_err[port] = events[index];
+        #1;
+        taken = qpc_unit_err_ready[port];
+        @(negedge clk);
+        if (taken) begin
+          model.error_event(int'(events[index].qpn), int'(events[index].gen), events[index].cause);
+          index++;
+        end
+      end
+      unit_qpc_err_valid[port] = 1'b0;
+      streams_left--;
+    endtask
+
+    // Drained notices alike; only the QPN and generation of each entry are used
+    task automatic stream_drained(input qp_err_t events[$]);
+      int index;
+      bit taken;
+      index = 0;
+      @(negedge clk);
+      while (index < events.size()) begin
+        retx_qpc_drained_valid = 1'b1;
+        retx_qpc_drained_qpn   = events[index].qpn;
+        retx_qpc_drained_gen   = events[index].gen;
+        #1;
+        taken = qpc_retx_drained_ready;
+        @(negedge clk);
+        if (taken) begin
+          model.drained_notice(int'(events[index].qpn), int'(events[index].gen));
+          index++;
+        end
+      end
+      retx_qpc_drained_valid = 1'b0;
+      streams_left--;
+    endtask
+
+    // Run every port's stream at once; report whether all were taken within the limit, and leave
+    // the rest running
+    task automatic stream_all(input qp_err_t port_events[NumErrPorts][$],
+                              input qp_err_t drained_events[$], input int limit, output bit done);
+      streams_left = NumErrPorts + 1;
+      for (int port = 0; port < NumErrPorts; port++) begin
+        automatic int stream_port = port;
+        fork
+          stream_errors(stream_port, port_events[stream_port]);
+        join_none
+      end
+      fork
+        stream_drained(drained_events);
+      join_none
+      for (int wait_cycle = 0; wait_cycle < limit && streams_left != 0; wait_cycle++) begin
+        @(negedge clk);
+      end
+      done = streams_left == 0;
+    endtask
+
+    // On a stream not taken in time, let the owners go and wait for the stream to end
+    function automatic bit stream_taken(input bit done, input string what);
+      check(done, what);
+      if (!done) owners_held = 1'b0;
+      return done;
+    endfunction
+
+    // Start a Modify into a state and return once its first broadcast is offered
+    task automatic start_modify(input int qpn, input int target, output cmd_result_t expected);
+      logic [1:0] response;
+      reg_write(RegCmdQpn, qpn);
+      reg_write(RegCmdState, target);
+      reg_write(RegCmdMask, bit_of(BitState));
+      expected = model.command(2, qpn, target, bit_of(BitState), regs_attr(), regs_queues(), 0,
+                               regs_mr());
+      axil_write(RegCmdCtrl, 2, 4'hF, response);
+      check(response == 2'b00, "held Modify refused");
+      for (int wait_cycle = 0; wait_cycle < 200 && qpc_owner_cfg_valid == '0; wait_cycle++) begin
+        @(negedge clk);
+      end
+      check(qpc_owner_cfg_valid != '0, "held Modify sent no broadcast");
+    endtask
+
+    // Wait until every owner has taken every expected broadcast
+    task automatic wait_broadcasts(input string what, input int limit);
+      int wait_cycle;
+      for (wait_cycle = 0; wait_cycle < limit; wait_cycle++) begin
+        bit all_seen;
+        all_seen = 1'b1;
+        for (int port = 0; port < NumCfgPorts; port++) begin
+          if (cfg_log[port].size() < model.expected_cfgs.size()) all_seen = 1'b0;
+        end
+        if (all_seen) break;
+        @(negedge clk);
+      end
+      check(wait_cycle < limit, $sformatf("%s: broadcasts still missing after %0d cycles", what,
+                                          limit));
+      repeat (SettleCycles) @(negedge clk);
+    endtask
+
+    function automatic bit cfg_equal(qp_cfg_t seen, expected_cfg_t item);
+      return seen.kind == item.cfg.kind && seen.qpn == item.cfg.qpn && seen.gen == item.cfg.gen &&
+          seen.attr == item.cfg.attr && seen.queues == item.cfg.queues &&
+          seen.by_command == item.cfg.by_command && (!item.check_state ||
+          seen.state == item.cfg.state);
+    endfunction
+
+    // Every owner saw the expected broadcasts, each QP's in order, the QPs in any order
+    task automatic check_broadcasts_per_qp(input string what);
+      int expected_count;
+      expected_count = model.expected_cfgs.size();
+      for (int port = 0; port < NumCfgPorts; port++) begin
+        check(cfg_log[port].size() == expected_count, $sformatf(
+              "%s: owner %0d took %0d broadcasts, expected %0d",
+              what,
+              port,
+              cfg_log[port].size(),
+              expected_count
+              ));
+        if (cfg_log[port].size() != expected_count) continue;
+        for (int index = 0; index < expected_count; index++) begin
+          int qpn;
+          int rank;
+          int found;
+          qpn  = int'(model.expected_cfgs[index].cfg.qpn);
+          rank = 0;
+          for (int earlier = 0; earlier < index; earlier++) begin
+            if (int'(model.expected_cfgs[earlier].cfg.qpn) == qpn) rank++;
+          end
+          found = -1;
+          for (int position = 0; position < expected_count && found < 0; position++) begin
+            if (int'(cfg_log[port][position].qpn) == qpn) begin
+              if (rank == 0) found = position;
+              rank--;
+            end
+          end
+          check(found >= 0 && cfg_equal(cfg_log[port][found], model.expected_cfgs[index]),
+                $sformatf(
+                "%s: owner %0d broadcast %0d of QP %0d missing or different", what, port, index, qpn
+                ));
+        end
+      end
+    endtask
+
+    function automatic void clear_broadcasts();
+      for (int port = 0; port < NumCfgPorts; port++) cfg_log[port].delete();
+      cfg_arrival_log.delete();
+      model.expected_cfgs.delete();
+    endfunction
+
+    // Pop every event; each QP's events must come in the model's order, the QPs in any order
+    task automatic drain_events_per_qp(input string what);
+      int unsigned data;
+      int unsigned expected[$];
+      int unsigned seen[$];
+      axil_read(RegEventCount, data);
+      check(data[6:0] == 7'(model.event_fifo.size()) && data[31] == model.take_overflow(), $sformatf(
+            "%s: EVENT_COUNT 0x%08x, expected count %0d", what, data, model.event_fifo.size()));
+      while (model.event_fifo.size() != 0) begin
+        expected.push_back(model.event_fifo.pop_front());
+        axil_read(RegEvent, data);
+        seen.push_back(data);
+      end
+      for (int index = 0; index < expected.size(); index++) begin
+        int unsigned expected_of_qp[$];
+        int unsigned seen_of_qp[$];
+        expected_of_qp = expected.find(item) with (item[11:0] == expected[index][11:0]);
+        seen_of_qp = seen.find(item) with (item[11:0] == expected[index][11:0]);
+        check(seen_of_qp == expected_of_qp, $sformatf(
+              "%s: events of QP %0d differ from the model", what, expected[index][11:0]));
+      end
+      expected.sort();
+      seen.sort();
+      check(seen == expected, $sformatf("%s: events differ from the model as a set", what));
+      axil_read(RegEvent, data);
+      check(data == 0, $sformatf("%s: EVENT read 0x%08x from an empty FIFO", what, data));
     endtask
 
     // ---------------------------------------------------------------------------
@@ -1689,6 +1877,257 @@ module tb;
       drain_events_any_order("error during a flush wait");
     endtask
 
+    // Pick distinct QPs at random, none of them in the excluded list
+    function automatic void pick_qps(ref int qpns[$], input int count, input int excluded[$],
+                                     output int picked[$]);
+      int pool[$];
+      pool = qpns;
+      foreach (excluded[index]) begin
+        int found[$];
+        found = pool.find_first_index(item) with (item == excluded[index]);
+        if (found.size() != 0) pool.delete(found[0]);
+      end
+      pool.shuffle();
+      picked.delete();
+      for (int index = 0; index < count && index < pool.size(); index++) begin
+        picked.push_back(pool[index]);
+      end
+    endfunction
+
+    // Error events offered on every port in every cycle while a broadcast waits are all taken
+    // during it. Each QP with an error of its generation then goes to ERR with the cause of its
+    // first error, in QPN order from where the search stands.
+    task automatic test_errors_in_broadcast(ref int qpns[$]);
+      int held;
+      int targets[$];
+      int states[$];
+      int excluded[$];
+      int total;
+      bit done;
+      int unsigned status_value;
+      cmd_result_t expected;
+      qp_err_t port_events[NumErrPorts][$];
+      qp_err_t drained_events[$];
+      int order[$];
+      int descents;
+      $display("[%0d] error events in every cycle of a held broadcast", cycle);
+      held = qpns[8];
+      excluded = '{held};
+      pick_qps(qpns, NUM_QP > 64 ? 48 : 40, excluded, targets);
+      goto_state(held, StateRts);
+      foreach (targets[index]) begin
+        int state;
+        state = StateInit + $urandom_range(4);
+        if (state == StateSqe) state = StateErr;
+        goto_state(targets[index], state);
+        states.push_back(state);
+      end
+      drain_events("before the held broadcast");
+
+      // Two errors of the current generation with different causes and one of the last, on
+      // random ports; drained notices for the QPs in SQD that get no error
+      total = 0;
+      foreach (targets[index]) begin
+        int qpn;
+        int first_cause;
+        int second_cause;
+        qpn = targets[index];
+        if (states[index] == StateSqd && $urandom_range(2) == 0) begin
+          drained_events.push_back('{qpn: qpn_t'(qpn), gen: gen_t'(model.gen[qpn]),
+                                     cause: ERR_CAUSE_RETRY_EXC});
+          drained_events.push_back('{qpn: qpn_t'(qpn), gen: gen_t'((model.gen[qpn] + 255) % 256),
+                                     cause: ERR_CAUSE_RETRY_EXC});
+          total += 2;
+          continue;
+        end
+        first_cause = $urandom_range(11, 1);
+        do second_cause = $urandom_range(11, 1); while (second_cause == first_cause);
+        port_events[$urandom_range(NumErrPorts - 1)].push_back('{qpn: qpn_t'(qpn),
+            gen: gen_t'(model.gen[qpn]), cause: err_cause_e'(first_cause)});
+        port_events[$urandom_range(NumErrPorts - 1)].push_back('{qpn: qpn_t'(qpn),
+            gen: gen_t'(model.gen[qpn]), cause: err_cause_e'(second_cause)});
+        port_events[$urandom_range(NumErrPorts - 1)].push_back('{qpn: qpn_t'(qpn),
+            gen: gen_t'((model.gen[qpn] + 255) % 256), cause: err_cause_e'(first_cause)});
+        total += 3;
+      end
+      port_events[0].push_back('{qpn: qpn_t'(1), gen: '0, cause: ERR_CAUSE_BAD_RESP});
+      port_events[NumErrPorts-1].push_back('{qpn: qpn_t'(NUM_QP < 4096 ? NUM_QP : 0), gen: '0,
+                                             cause: ERR_CAUSE_BAD_RESP});
+      total += 2;
+      for (int port = 0; port < NumErrPorts; port++) port_events[port].shuffle();
+
+      // Hold the owners on a Modify into ERR and offer every event meanwhile
+      owners_held = 1'b1;
+      start_modify(held, StateErr, expected);
+      stream_all(port_events, drained_events, 4 * total + 100, done);
+      check(done, $sformatf("%0d error events and notices were not taken during a broadcast",
+                            total));
+      check(qpc_owner_cfg_valid == '1, "the held broadcast ended while its owners held it");
+      owners_held = 1'b0;
+      wait (streams_left == 0);
+
+      // The Modify completes, then every QP with an error reaches ERR
+      poll_done(status_value);
+      check(status_value[3:0] == 4'(expected.status), $sformatf(
+            "held Modify: CMD_STATUS 0x%08x", status_value));
+      wait_broadcasts("errors after a held broadcast", 40 * total + 1000);
+      check(cfg_log[0].size() != 0 && int'(cfg_log[0][0].qpn) == held,
+            "the held Modify's broadcast was not first");
+      for (int index = 1; index < cfg_log[0].size(); index++) begin
+        order.push_back(int'(cfg_log[0][index].qpn));
+      end
+      descents = 0;
+      for (int index = 1; index < order.size(); index++) begin
+        if (order[index] < order[index-1]) descents++;
+      end
+      if (order.size() > 1 && order[order.size()-1] > order[0]) descents++;
+      check(descents <= 1, $sformatf(
+            "QPs went to ERR out of round-robin QPN order (%0d descents)", descents));
+      check_broadcasts_per_qp("errors after a held broadcast");
+      clear_broadcasts();
+      drain_events_per_qp("errors after a held broadcast");
+      check_tables(held);
+      foreach (targets[index]) check_tables(targets[index]);
+      check_counters("stale events after a held broadcast");
+    endtask
+
+    // Events that wait while commands reach their QPs: a drained notice ahead of an error, a
+    // Modify into RST and a Destroy of QPs with an event waiting
+    task automatic test_pending_commands(ref int qpns[$]);
+      int held;
+      int drain_first;
+      int error_first;
+      int waiting[$];
+      int excluded[$];
+      int target;
+      int freed;
+      int total;
+      bit done;
+      int unsigned status_value;
+      cmd_result_t expected;
+      qp_err_t port_events[NumErrPorts][$];
+      qp_err_t drained_events[$];
+      $display("[%0d] events waiting for commands of their QPs", cycle);
+      held = qpns[9];
+      excluded = '{held};
+      pick_qps(qpns, 24, excluded, waiting);
+      drain_first = waiting.pop_front();
+      error_first = waiting.pop_front();
+      freed = waiting.pop_front();
+      goto_state(held, StateRts);
+      goto_state(drain_first, StateSqd);
+      goto_state(error_first, StateSqd);
+      goto_state(freed, StateErr);
+      goto_state(freed, StateRst);
+      foreach (waiting[index]) goto_state(waiting[index], StateRts);
+      drain_events("before the waiting events");
+
+      // A drained notice then an error, an error then a drained notice, one after the other
+      owners_held = 1'b1;
+      start_modify(held, StateSqd, expected);
+      drained_events.push_back('{qpn: qpn_t'(drain_first), gen: gen_t'(model.gen[drain_first]),
+                                 cause: ERR_CAUSE_RETRY_EXC});
+      stream_all(port_events, drained_events, 100, done);
+      if (!stream_taken(done, "drained notice not taken during a broadcast")) return;
+      drained_events.delete();
+      port_events[1].push_back('{qpn: qpn_t'(drain_first), gen: gen_t'(model.gen[drain_first]),
+                                 cause: ERR_CAUSE_HOST_WRITE});
+      port_events[2].push_back('{qpn: qpn_t'(error_first), gen: gen_t'(model.gen[error_first]),
+                                 cause: ERR_CAUSE_LOC_INV_REQ});
+      stream_all(port_events, drained_events, 100, done);
+      if (!stream_taken(done, "errors not taken during a broadcast")) return;
+      for (int port = 0; port < NumErrPorts; port++) port_events[port].delete();
+      drained_events.push_back('{qpn: qpn_t'(error_first), gen: gen_t'(model.gen[error_first]),
+                                 cause: ERR_CAUSE_RETRY_EXC});
+      total = 0;
+      foreach (waiting[index]) begin
+        port_events[index % NumErrPorts].push_back('{qpn: qpn_t'(waiting[index]),
+            gen: gen_t'(model.gen[waiting[index]]), cause: err_cause_e'($urandom_range(11, 1))});
+        total++;
+      end
+      stream_all(port_events, drained_events, 4 * total + 100, done);
+      if (!stream_taken(done, "errors of the waiting QPs not taken during a broadcast")) return;
+      check(qpc_owner_cfg_valid == '1, "the held broadcast ended while its owners held it");
+      owners_held = 1'b0;
+      poll_done(status_value);
+      check(status_value[3:0] == 4'(expected.status), $sformatf(
+            "held Modify: CMD_STATUS 0x%08x", status_value));
+
+      // Hold the first QP the engine moves to ERR and run a Modify into RST of one still waiting,
+      // then a Destroy of the QP in RST with an error waiting
+      owners_held = 1'b1;
+      for (int wait_cycle = 0; wait_cycle < 400 && qpc_owner_cfg_valid == '0; wait_cycle++) begin
+        @(negedge clk);
+      end
+      check(qpc_owner_cfg_valid != '0, "no QP moved to ERR after the held broadcast");
+      target = -1;
+      foreach (waiting[index]) begin
+        bit seen;
+        seen = int'(qpc_owner_cfg.qpn) == waiting[index];
+        foreach (cfg_log[0][position]) begin
+          if (int'(cfg_log[0][position].qpn) == waiting[index]) seen = 1'b1;
+        end
+        if (!seen && target < 0) target = waiting[index];
+      end
+      check(target >= 0, "every waiting QP reached ERR before the next command");
+      for (int port = 0; port < NumErrPorts; port++) port_events[port].delete();
+      drained_events.delete();
+      port_events[3].push_back('{qpn: qpn_t'(freed), gen: gen_t'(model.gen[freed]),
+                                 cause: ERR_CAUSE_HOST_READ});
+      if (target >= 0) begin
+        port_events[0].push_back('{qpn: qpn_t'(target), gen: gen_t'((model.gen[target] + 255) % 256),
+                                   cause: ERR_CAUSE_HOST_READ});
+      end
+      stream_all(port_events, drained_events, 100, done);
+      if (!stream_taken(done, "errors not taken while a QP's change into ERR is held")) return;
+      broadcasts_deferred = 1'b1;
+      fork
+        begin
+          repeat (20) @(negedge clk);
+          owners_held = 1'b0;
+        end
+        if (target >= 0) begin
+          modify(target, StateRst, bit_of(BitState), StatusOk, "Modify into RST of a waiting QP");
+        end
+      join
+      reg_write(RegCmdQpn, freed);
+      expect_cmd(4, StatusOk, "Destroy of a QP with an error waiting");
+      expect_cmd(3, StatusBadQpn, "Query after the Destroy");
+      broadcasts_deferred = 1'b0;
+      wait_broadcasts("events waiting for commands", 40 * total + 1000);
+      check_broadcasts_per_qp("events waiting for commands");
+      clear_broadcasts();
+      drain_events_per_qp("events waiting for commands");
+      check_tables(drain_first);
+      check_tables(error_first);
+      check_tables(freed);
+      foreach (waiting[index]) check_tables(waiting[index]);
+      check_counters("stale events with commands");
+
+      // Errors of a QP in ERR on every port in every cycle keep no Query of it waiting
+      check(model.state[error_first] == StateErr, "QP not in ERR for the error stream");
+      for (int port = 0; port < NumErrPorts; port++) begin
+        port_events[port].delete();
+        repeat (250) begin
+          port_events[port].push_back('{qpn: qpn_t'(error_first), gen: gen_t'(model.gen[error_first]),
+                                      cause: err_cause_e'($urandom_range(11, 1))});
+        end
+      end
+      drained_events.delete();
+      stream_all(port_events, drained_events, 0, done);
+      reg_write(RegCmdQpn, error_first);
+      total = 0;
+      while (streams_left != 0) begin
+        expect_cmd(3, StatusOk, "Query beside a stream of errors in ERR");
+        if (streams_left != 0) total++;
+      end
+      check(total >= 2, $sformatf("only %0d Queries completed beside the error stream", total));
+      check(regs[RegCmdState] == StateErr, "Query beside the error stream did not show ERR");
+      settle("errors of a QP in ERR");
+      drain_events("errors of a QP in ERR");
+      check_counters("errors of a QP in ERR");
+    endtask
+
     // MR write and invalidate, bounds
     task automatic test_mr();
       longint unsigned length;
@@ -1928,6 +2367,7 @@ module tb;
     mr_delay = 0;
     sink_always_ready = 1'b0;
     traffic_free_run = 1'b1;
+    owners_held = 1'b0;
     sweep_seen_doorbell = 1'b0;
     sweep_seen_cmd = 1'b0;
     reset_release_cycle = 0;
@@ -1949,6 +2389,8 @@ module tb;
     steps.test_destroy(qpns);
     steps.test_refusals(qpns);
     steps.test_errors(qpns);
+    steps.test_errors_in_broadcast(qpns);
+    steps.test_pending_commands(qpns);
     steps.test_mr();
     steps.test_counters_events();
     steps.test_reset_mid_traffic(qpns[7]);

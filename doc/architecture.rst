@@ -209,6 +209,10 @@ attributes its owner needs. A datapath operation is then one row read and one ro
      - rcz_qpc, read by rcz_rx
      - 1 read per packet
      - 8 bits
+   * - pending table (error events and drained reports)
+     - rcz_qpc
+     - 1 event per cycle
+     - 17 bits, and a pending flag per QP in flops
 
 The slice primitive
 ~~~~~~~~~~~~~~~~~~~
@@ -317,6 +321,34 @@ the change (see `Responder`_), and the read-response engine whether to stop the 
    * - every other cause
      - EV_QP_ERR
 
+The command engine takes error events and the tracker's SQ drained reports at any time, also
+during a broadcast or a command's wait, because a unit whose event waited for the engine could
+hold up the very broadcast or drain that the engine waits for. The events go into a pending
+table (rcz_qpc_pending) that has one row per QP, so it cannot overflow. One event enters per
+cycle, in round robin over the error ports and the drained port, and the engine's own accesses
+to the table come first, so no port waits more than 4 × (NUM_ERR_PORTS + 1) cycles. The rules
+of the table are these:
+
+* A row holds the QP's allocation and generation, and whether it is in ERR or RST, as the
+  engine last wrote them into the RX state table. An event of another generation, of a free QP
+  or of a QPN beyond the table is discarded and counted in STALE_EVENTS. An error of a QP in ERR
+  or RST raises nothing and is dropped, so a stream of such errors cannot keep a command of the
+  QP waiting (see below).
+* An error joins its QP's row. The first error's cause stays, as "Event registers" in the
+  interface specification asks, and a later error of the same generation changes nothing.
+* A write of a new generation or a free QP into the row (Create, Modify into RST, Destroy)
+  discards what waits and counts it in STALE_EVENTS.
+* A drained report that came before the QP's error is applied first, and the error waits for
+  the next take of the row. A drained report that came after the error is moot.
+
+Between jobs the engine alternates commands with pending QPs. It finds the next pending QP with
+a flag per QP and a search in four pipelined steps (a flag per group of 32 QPs, the group, its
+word, the lowest flag) that starts after the QP taken last, so every pending QP is taken within
+one round of the QPNs. A taken error moves the QP to ERR with ``by_command`` clear and pushes the
+cause's event, unless the QP is already in ERR or RST. A command that names a QP with a row
+waiting takes that QP first, so every event in the table when a command starts applies before
+that command.
+
 On a change into ERR or RST the command engine records a flush tag, arrival_next - 1 sampled
 after the RX state table write, so it names the last frame that can still have been classified
 in the old state. The state broadcast carries it, also when an error event caused the change.
@@ -328,10 +360,8 @@ The command's own completion waits for two things:
 The second condition uses the same write-fence counters as the read-response engine. Together
 they make sure that no payload write lands in a buffer that software already got back with a
 reset completion. The command waits parked beside the engine, with its QPN and tag in registers of
-their own, and the engine goes on taking error events and SQ drained reports meanwhile. It
-takes no new command until the parked one has pushed CMD_DONE and responded. Units must be
-able to hand over their error events at any time, because a unit whose error waited for the
-engine could otherwise hold up the very drain that the parked command waits for.
+their own, and the engine goes on applying pending error events and SQ drained reports
+meanwhile. It takes no new command until the parked one has pushed CMD_DONE and responded.
 The builder also receives the broadcast, once the scheduler has taken it and moved
 the QP's send epoch on, and once the responder has applied it and handed over every ACK and NAK
 built before it. The builder takes a row reset or a change into ERR or RST only once every frame
@@ -1090,8 +1120,8 @@ after that frame's report and names its job. While the builder holds the retirem
 (build_rresp_error_hold, see `Transmit builder`_), rcz_rresp offers no job to the responder unless
 the offer had already begun. At most one mark per slot can wait, so no error is lost while the
 command engine is busy with a long command. A marked slot is handed on into a two-entry error
-queue, so a third marked job waits at retirement for the command engine, which takes no error
-event during a broadcast (see the README's known issues).
+queue, so a third marked job waits at retirement until the command engine takes an error, which
+it does within a few cycles at any time (see `Command engine`_).
 
 The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A
 write counts as issued when its request is taken into the write queue, on the same edge as the

@@ -1239,17 +1239,16 @@ on job retirement. Rows 1 to 5 are faults, and rows 6 to 8 are cases that hold.
        error queue. A response frame cut by its own read error closes the same cycle when the
        broadcast already waits at the tracker, for example behind CQE writes slowed by the host.
      - medium
-     - Open. Confirmed, with more errors than the case gives. rcz_rresp clears a mark as it
-       queues the error into its own two-entry queue, and rcz_qpc holds one more, so one read
-       error lets its slot retire. With the engine's port closed the third marked job (the
-       fourth if rcz_qpc's hold register is free) keeps its slot, and the cycle closes as
-       described. A queue of any fixed depth in rcz_rresp or the command engine only raises the
-       count, because jobs go on retiring and failing while the broadcast waits. A sound mend
-       keeps one pending error per QP (a flag per QPN and a queue of up to NUM_QP QPNs), which
-       changes the unit testbench's rule of one QP error per failed job, or lets the tracker
-       take a change into ERR without output room. Neither fitted this change. Listed in the
-       README's known issues.
-     - dv/unit/rresp_review_retire, fails at every seed (2 of 8 jobs retire)
+     - Confirmed, with more errors than the case gives, and fixed in the command engine. A queue
+       of any fixed depth would only raise the count. The engine takes error events and SQ
+       drained reports at any time into a pending table with a row per QP (see "Command engine"
+       in the architecture), so rcz_rresp's error queue and slot hold wait only a few cycles.
+       The tracker's need for output room no longer closes a cycle through the engine either,
+       because its error and drained queues empty into the same table. The rresp testbench
+       holds the port for 3,000 cycles, which the engine never does, and the README's known
+       issues list that test.
+     - dv/unit/qpc (events in every cycle of a held broadcast), passes. dv/unit/rresp_review_retire
+       fails at every seed (2 of 8 jobs retire)
    * - 4
      - QP X sends a three-packet Write k at PSNs 10 to 12. Packet 10 is lost and packet 11 draws
        a sequence NAK for 10, while the host holds the first read of packet 12's payload for

@@ -197,10 +197,15 @@ output.
      - every register, doorbells, every command and transition, SQD drain, flush wait on the
        drain and the write fence, an error event taken while a flush waits, Destroy and QPN
        reuse, every refusal followed by a Query,
-       error causes, a Modify into ERR behind an error event of the same QP, MR commands,
-       counters with same-cycle strobes from four sources, events and irq, reset in
+       error causes, a Modify into ERR behind an error event of the same QP, error events and
+       drained notices on every port in every cycle of a held broadcast (two errors of one QP
+       with different causes, errors of an older generation, free and out-of-range QPNs), a
+       drained notice ahead of an error and behind one, a Modify into RST and a Destroy of QPs
+       with an error waiting, Queries beside errors of their QP in ERR on every port, MR
+       commands, counters with same-cycle strobes from four sources, events and irq, reset in
        mid-traffic, access in the first cycle after reset
-     - register and command model in the testbench
+     - register and command model in the testbench, every event taken while the broadcast
+       waits, round-robin QPN order of the QPs moved to ERR after it
      - NUM_QP 64, 1,024 and 4,096, two seeds
    * - rcz_dma_wr (dv/unit/dma_wr)
      - payload and CQE writes of random length and alignment, backpressure, error responses,
@@ -635,7 +640,8 @@ the whole design.
      - exists
    * - rcz_qpc_chk
      - command handshake, nothing leaves before the sweep ends, held events and MR writes, free
-       list bounds, known outputs
+       list bounds, every error event and drained notice taken within the bound that
+       "Command engine" in the architecture gives, no stale count lost, known outputs
      - exists
    * - rcz_csr_chk
      - closed port in the first cycle after reset, one request waiting behind the one answered,

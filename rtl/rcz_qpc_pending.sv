@@ -142,8 +142,8 @@ module rcz_qpc_pending
   logic       [    INDEX_W-1:0]                next_qpn_q;
 
   // Take one event a cycle, round robin after the last source served. The engine's own table
-  // writes and takes come first, and no event enters beside an update's decision, so that
-  // cycle's stale strobe is free for a second discarded entry.
+  // writes and takes come first. No event enters in the cycle an update is decided, so the next
+  // cycle's stale strobe is free for the update's second discarded event.
   assign source_valid = {retx_qpc_drained_valid, unit_qpc_err_valid};
 
   always_comb begin

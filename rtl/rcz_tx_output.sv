@@ -37,6 +37,8 @@ module rcz_tx_output
     output qpn_t                          build_rresp_done_qpn,
     output gen_t                          build_rresp_done_gen,
     output job_t                          build_rresp_done_job,
+    output logic                          build_rresp_done_replay,
+    output wire_psn_t                     build_rresp_done_psn,
     output logic                          build_rresp_error_valid,
     output qpn_t                          build_rresp_error_qpn,
     output gen_t                          build_rresp_error_gen,
@@ -166,12 +168,15 @@ module rcz_tx_output
       build_csr_tx_frame <= 1'b0;
       build_csr_tx_abort <= 1'b0;
       build_rresp_done_valid <= 1'b0;
+      build_rresp_done_replay <= 1'b0;
       build_rresp_error_valid <= 1'b0;
       build_retx_error_valid <= 1'b0;
     end else begin
       build_csr_tx_frame <= transfer && out_head.last;
       build_csr_tx_abort <= transfer && out_head.last && out_head.aborted;
       build_rresp_done_valid <= transfer && out_head.report;
+      // A response frame cut by an underrun is sent again
+      build_rresp_done_replay <= transfer && out_head.report && out_head.aborted && !out_head.fault;
       build_rresp_error_valid <= error_end || response_take;
       build_retx_error_valid <= request_error_end || report_take;
     end
@@ -182,6 +187,7 @@ module rcz_tx_output
       build_rresp_done_qpn <= out_head.qpn;
       build_rresp_done_gen <= out_head.gen;
       build_rresp_done_job <= out_head.job;
+      build_rresp_done_psn <= out_head.psn;
     end else if (response_take) begin
       build_rresp_done_qpn <= pay_out_report[PAY_RSP].qpn;
       build_rresp_done_gen <= pay_out_report[PAY_RSP].gen;

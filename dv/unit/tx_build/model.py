@@ -781,7 +781,7 @@ def read_capture(path):
         elif tag == "L":
             releases[int(fields[1])] = int(fields[2])
         elif tag == "J":
-            reports.append(tuple(int(value) for value in fields[1:5]))
+            reports.append(tuple(int(value) for value in fields[1:7]))
         elif tag == "F":
             error_reports.append(tuple(int(value) for value in fields[1:5]))
         elif tag == "H":
@@ -1152,14 +1152,27 @@ class Checker:
         else:
             self.results.append("order: new requests and responses took turns")
 
+    @staticmethod
+    def underrun_cut(desc, frame):
+        """Whether a response frame ended for a missing beat rather than on its error beat."""
+        if not frame["aborted"]:
+            return False
+        _, beats, _, _ = placement(desc)
+        if desc["stall"] != 255 and frame["beats"] - 1 == desc["stall_beat"] and \
+                desc["stall"] <= desc["error_beat"] < beats:
+            return True
+        return desc["fault_beat"] is None
+
     def check_reports(self, matched):
         expected = []
         for desc in self.descs:
             # Every response frame is reported as it leaves, aborted ones and those that
-            # are not the last of their job included
+            # are not the last of their job included, with its PSN and, for a frame cut by an
+            # underrun, the mark that has it sent again
             if desc["port"] == PORT_RSP and desc["id"] in matched:
                 frame = matched[desc["id"]]
-                expected.append((frame["end"] + 1, desc["qpn"], desc["gen"], desc["job"]))
+                expected.append((frame["end"] + 1, desc["qpn"], desc["gen"], desc["job"],
+                                 desc["psn"], int(self.underrun_cut(desc, frame))))
         expected.sort()
         if sorted(self.reports) != expected:
             missing = set(expected) - set(self.reports)
@@ -1173,13 +1186,15 @@ class Checker:
             aborted = sum(1 for desc in self.descs
                           if desc["port"] == PORT_RSP and desc["id"] in matched
                           and matched[desc["id"]]["aborted"])
-            if not_last == 0 or aborted == 0:
+            marked = sum(item[5] for item in expected)
+            if not_last == 0 or marked == 0 or marked == aborted:
                 self.error(f"frame reports not exercised: {not_last} frames not last of their "
-                           f"job, {aborted} aborted")
+                           f"job, {aborted} aborted, {marked} of them cut by an underrun")
             else:
                 self.results.append(f"frame reports: {len(expected)}, each one cycle after its "
                                     f"response frame ({not_last} not last of their job, "
-                                    f"{aborted} aborted)")
+                                    f"{aborted} aborted, {marked} of them marked as cut by an "
+                                    f"underrun)")
 
         # A response frame aborted by an error beat is reported to the read response engine
         # with its frame report. An error beat in the rest that the builder discards after an

@@ -90,6 +90,8 @@ module tb
   qpn_t                                           done_qpn;
   gen_t                                           done_gen;
   job_t                                           done_job;
+  logic                                           done_replay;
+  wire_psn_t                                      done_psn;
   logic                                           error_valid;
   qpn_t                                           error_qpn;
   gen_t                                           error_gen;
@@ -142,6 +144,8 @@ module tb
       .build_rresp_done_qpn   (done_qpn),
       .build_rresp_done_gen   (done_gen),
       .build_rresp_done_job   (done_job),
+      .build_rresp_done_replay(done_replay),
+      .build_rresp_done_psn   (done_psn),
       .build_rresp_error_valid(error_valid),
       .build_rresp_error_qpn  (error_qpn),
       .build_rresp_error_gen  (error_gen),
@@ -405,7 +409,8 @@ module tb
     end
     tready <= $urandom_range(99) < tready_percent;
     if (rst_n && done_valid) begin
-      $fwrite(capture, "J %0d %0d %0d %0d\n", cycle, done_qpn, done_gen, done_job);
+      $fwrite(capture, "J %0d %0d %0d %0d %0d %0d\n", cycle, done_qpn, done_gen, done_job,
+              done_psn, done_replay);
     end
     if (rst_n && error_valid) begin
       $fwrite(capture, "F %0d %0d %0d %0d\n", cycle, error_qpn, error_gen, done_job);
@@ -675,7 +680,7 @@ module tb
           $fwrite(capture, "C %0d %0d\n", qpn, cycle);
           cfg_release = 1'b1;
         end
-        "W": wait_idle();
+        "W":     wait_idle();
         "V": begin
           do @(posedge clk); while (!tvalid);
         end
@@ -697,7 +702,7 @@ module tb
           $display("tb: cycle %0d, reset in mid-traffic", cycle);
           apply_reset();
         end
-        "X": break;
+        "X":     break;
         default: $fatal(1, "unknown stimulus line: %s", line);
       endcase
     end

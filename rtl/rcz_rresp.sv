@@ -37,6 +37,8 @@ module rcz_rresp
     input  gen_t                               build_rresp_done_gen,
     /* verilator lint_on UNUSEDSIGNAL */
     input  job_t                               build_rresp_done_job,
+    input  logic                               build_rresp_done_replay,
+    input  wire_psn_t                          build_rresp_done_psn,
     input  logic                               build_rresp_error_valid,
     // An error names its frame's job, which names the QP; the checker compares these
     /* verilator lint_off UNUSEDSIGNAL */
@@ -69,6 +71,16 @@ module rcz_rresp
     logic live;
   } qp_view_t;
 
+  // What the segmenter needs to send a job again, beside the slot's QPN and generation
+  typedef struct packed {
+    wire_psn_t  first_psn;
+    addr_t      host_addr;
+    len_t       length;
+    pmtu_e      pmtu;
+    msn_t       msn;
+    logic [4:0] credit;
+  } replay_job_t;
+
   // Intake and init sweep
   logic                                   accept_en_q;
   logic                                   init_done_q;
@@ -86,7 +98,10 @@ module rcz_rresp
 
   // Fence stage
   logic                                   fence_valid_q;
+  // The tag stage has spent the tag
+  /* verilator lint_off UNUSEDSIGNAL */
   read_job_t                              fence_job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [      WRITE_COUNT_W-1:0] fence_target_q;
   logic         [      WRITE_COUNT_W-1:0] fence_distance;
   logic                                   fence_reached;
@@ -113,10 +128,12 @@ module rcz_rresp
 
   // Segmenter
   logic                                   seg_valid_q;
-  // The segmenter counts address, length and PSN in registers of its own, and the tag is spent
+  // The segmenter counts address, length and PSN in registers of its own
   /* verilator lint_off UNUSEDSIGNAL */
-  read_job_t                              seg_job_q;
+  replay_job_t                            seg_job_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  qpn_t                                   seg_qpn_q;
+  gen_t                                   seg_gen_q;
   job_t                                   seg_slot_q;
   logic                                   seg_live_q;
   logic                                   seg_first_q;
@@ -160,6 +177,31 @@ module rcz_rresp
   logic                                   retire_fire;
   logic                                   done_offered_q;
 
+  // Replay from a frame cut by an underrun
+  logic                                   rewind;
+  logic                                   report_stale;
+  logic                                   stale_q;
+  frame_count_t                           stale_end_q;
+  slot_ptr_t                              rewind_ptr;
+  slot_ptr_t                              rewind_span;
+  logic         [              Slots-1:0] rewind_slots;
+  logic                                   replay_q;
+  logic                                   replay_first_q;
+  logic         [                    2:0] replay_step_q;
+  logic                                   replay_next;
+  logic                                   replay_last;
+  logic                                   replay_load;
+  slot_ptr_t                              replay_ptr_q;
+  wire_psn_t                              replay_psn_q;
+  replay_job_t                            replay_job_q;
+  len_t                                   replay_skip_q;
+  wire_psn_t                              replay_start_q;
+  replay_job_t                            store_wr_data;
+  replay_job_t                            store_rd_data;
+  wire_psn_t                              store_skip;
+  logic         [              Slots-1:0] slot_live_q;
+  logic         [              Slots-1:0] slot_stop;
+
   // Error reports
   logic         [              Slots-1:0] slot_error_q;
   job_t                                   err_slot;
@@ -187,6 +229,17 @@ module rcz_rresp
       PMTU_2048: return (LowW + 1)'(2048);
       PMTU_4096: return (LowW + 1)'(4096);
       default:   return (LowW + 1)'(256);
+    endcase
+  endfunction
+
+  // Bytes of a number of whole response packets
+  function automatic len_t packet_bytes(input wire_psn_t packets, input pmtu_e pmtu);
+    case (pmtu)
+      PMTU_512:  return len_t'(packets) << 9;
+      PMTU_1024: return len_t'(packets) << 10;
+      PMTU_2048: return len_t'(packets) << 11;
+      PMTU_4096: return len_t'(packets) << 12;
+      default:   return len_t'(packets) << 8;
     endcase
   endfunction
 
@@ -270,7 +323,7 @@ module rcz_rresp
   assign fence_distance = dma_wr_fence_responded - fence_target_q;
   assign fence_reached = !fence_distance[WRITE_COUNT_W-1];
   assign fence_advance = fence_valid_q && fence_reached && (!seg_valid_q || seg_finish) &&
-      !slots_full;
+      !slots_full && !replay_q && !rewind;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,10 +425,10 @@ module rcz_rresp
       (LowW + 1)'(seg_remaining_q[LowW-1:0]) <= pmtu_bytes;
   assign seg_length = seg_last ? pkt_len_t'(seg_remaining_q) : pkt_len_t'(pmtu_bytes);
   assign seg_addr = {seg_addr_high_q, seg_addr_low_q};
-  assign seg_stop = cfg_seen && qpc_rresp_cfg.qpn == seg_job_q.qpn &&
-      !(cfg_view.live && cfg_view.gen == seg_job_q.gen);
+  assign seg_stop = cfg_seen && qpc_rresp_cfg.qpn == seg_qpn_q &&
+      !(cfg_view.live && cfg_view.gen == seg_gen_q);
   assign seg_emit = seg_valid_q && seg_live_q && !seg_stop && desc_push_ready && read_push_ready &&
-      emit_room;
+      emit_room && !rewind;
   assign seg_finish = seg_valid_q && ((seg_emit && seg_last) || !seg_live_q || seg_stop);
   assign seg_load = fence_advance;
 
@@ -388,10 +441,13 @@ module rcz_rresp
 
   assign addr_low_sum = (LowW + 1)'(seg_addr_low_q) + pmtu_bytes;
 
+  // A rewind drops the job in the segmenter, which its replay sends again from the start
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg_valid_q <= 1'b0;
-    end else if (seg_load) begin
+    end else if (rewind) begin
+      seg_valid_q <= 1'b0;
+    end else if (seg_load || replay_load) begin
       seg_valid_q <= 1'b1;
     end else if (seg_finish) begin
       seg_valid_q <= 1'b0;
@@ -400,7 +456,9 @@ module rcz_rresp
 
   always_ff @(posedge clk) begin
     if (seg_load) begin
-      seg_job_q <= fence_job_q;
+      seg_job_q <= store_wr_data;
+      seg_qpn_q <= fence_job_q.qpn;
+      seg_gen_q <= fence_job_q.gen;
       seg_slot_q <= alloc_ptr_q[JOB_W-1:0];
       seg_live_q <= fence_live;
       seg_first_q <= 1'b1;
@@ -408,6 +466,16 @@ module rcz_rresp
       seg_addr_low_q <= fence_job_q.host_addr[LowW-1:0];
       seg_remaining_q <= fence_job_q.length;
       seg_psn_q <= fence_job_q.first_psn;
+    end else if (replay_load) begin
+      seg_job_q <= replay_job_q;
+      seg_qpn_q <= slot_qpn_q[replay_ptr_q[JOB_W-1:0]];
+      seg_gen_q <= slot_gen_q[replay_ptr_q[JOB_W-1:0]];
+      seg_slot_q <= replay_ptr_q[JOB_W-1:0];
+      seg_live_q <= slot_live_q[replay_ptr_q[JOB_W-1:0]] && !slot_stop[replay_ptr_q[JOB_W-1:0]];
+      seg_first_q <= 1'b1;
+      {seg_addr_high_q, seg_addr_low_q} <= replay_job_q.host_addr + ADDR_W'(replay_skip_q);
+      seg_remaining_q <= replay_job_q.length - replay_skip_q;
+      seg_psn_q <= replay_start_q;
     end else if (seg_emit) begin
       seg_first_q <= 1'b0;
       seg_addr_low_q <= addr_low_sum[LowW-1:0];
@@ -420,8 +488,8 @@ module rcz_rresp
   end
 
   assign desc_push_data = '{
-          qpn: seg_job_q.qpn,
-          gen: seg_job_q.gen,
+          qpn: seg_qpn_q,
+          gen: seg_gen_q,
           job: seg_slot_q,
           opcode: seg_opcode,
           psn: seg_psn_q,
@@ -532,7 +600,7 @@ module rcz_rresp
       slot_reported_q <= '0;
     end else begin
       for (int slot = 0; slot < Slots; slot++) begin
-        if (retire_fire && retire_slot == job_t'(slot)) begin
+        if ((retire_fire && retire_slot == job_t'(slot)) || (rewind && rewind_slots[slot])) begin
           slot_finished_q[slot] <= 1'b0;
           slot_reported_q[slot] <= 1'b0;
         end else begin
@@ -557,6 +625,116 @@ module rcz_rresp
     if (seg_load) begin
       slot_qpn_q[alloc_ptr_q[JOB_W-1:0]] <= fence_job_q.qpn;
       slot_gen_q[alloc_ptr_q[JOB_W-1:0]] <= fence_job_q.gen;
+    end
+  end
+
+  // Keep whether each slot's job may still send, judged as the segmenter judges it
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_stop[slot] = cfg_seen && qpc_rresp_cfg.qpn == slot_qpn_q[slot] &&
+          !(cfg_view.live && cfg_view.gen == slot_gen_q[slot]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_live_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (seg_load && alloc_ptr_q[JOB_W-1:0] == job_t'(slot)) begin
+          slot_live_q[slot] <= fence_live;
+        end else if (slot_stop[slot]) begin
+          slot_live_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Store each job as it is loaded, for its replay
+  assign store_wr_data = '{
+          first_psn: fence_job_q.first_psn,
+          host_addr: fence_job_q.host_addr,
+          length: fence_job_q.length,
+          pmtu: fence_job_q.pmtu,
+          msn: fence_job_q.msn,
+          credit: fence_job_q.credit
+      };
+
+  rcz_ram_1r1w #(
+      .WIDTH($bits(replay_job_t)),
+      .DEPTH(Slots)
+  ) u_store (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(replay_ptr_q[JOB_W-1:0]),
+      .rd_data(store_rd_data),
+      .wr_en  (seg_load),
+      .wr_addr(alloc_ptr_q[JOB_W-1:0]),
+      .wr_data(store_wr_data)
+  );
+
+  // A frame cut by an underrun is sent again, and with it every frame handed out after it,
+  // because a go-back-N requester drops those of its QP and the error NAK of a QP may wait for
+  // them. Frames handed out before the rewind are stale, so their cuts start no rewind.
+  assign report_stale = stale_q && !count_reached(report_count_q, stale_end_q);
+  assign rewind = build_rresp_done_valid && build_rresp_done_replay && !report_stale;
+  assign rewind_ptr = retire_ptr_q +
+      slot_ptr_t'(job_t'(build_rresp_done_job - retire_ptr_q[JOB_W-1:0]));
+  assign rewind_span = alloc_ptr_q - rewind_ptr;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      rewind_slots[slot] = slot_ptr_t'(job_t'(job_t'(slot) - build_rresp_done_job)) < rewind_span;
+    end
+  end
+
+  // Replay the slots from the cut frame's job up to the newest, each read from the store
+  assign replay_next = replay_q && seg_finish && !rewind;
+  assign replay_last = replay_ptr_q + 1'b1 == alloc_ptr_q;
+  assign replay_load = replay_step_q[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= 1'b0;
+      stale_end_q <= '0;
+      replay_q <= 1'b0;
+      replay_first_q <= 1'b0;
+      replay_step_q <= '0;
+      replay_ptr_q <= '0;
+    end else if (rewind) begin
+      stale_q <= 1'b1;
+      stale_end_q <= emit_count_q;
+      replay_q <= 1'b1;
+      replay_first_q <= 1'b1;
+      replay_step_q <= 3'b001;
+      replay_ptr_q <= rewind_ptr;
+    end else begin
+      if (stale_q && count_reached(report_count_q, stale_end_q)) begin
+        stale_q <= 1'b0;
+      end
+      if (replay_next) begin
+        replay_q <= !replay_last;
+        replay_first_q <= 1'b0;
+        replay_ptr_q <= replay_ptr_q + 1'b1;
+      end
+      replay_step_q <= {replay_step_q[1:0], replay_next && !replay_last};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rewind) begin
+      replay_psn_q <= build_rresp_done_psn;
+    end
+  end
+
+  // Skip the packets of the cut frame's job before its PSN
+  assign store_skip = replay_first_q ? replay_psn_q - store_rd_data.first_psn : '0;
+
+  always_ff @(posedge clk) begin
+    if (replay_step_q[1]) begin
+      replay_job_q   <= store_rd_data;
+      replay_skip_q  <= packet_bytes(store_skip, store_rd_data.pmtu);
+      replay_start_q <= store_rd_data.first_psn + store_skip;
     end
   end
 

@@ -243,6 +243,8 @@ module rcz_top
   qpn_t                                                    build_rresp_done_qpn;
   gen_t                                                    build_rresp_done_gen;
   job_t                                                    build_rresp_done_job;
+  logic                                                    build_rresp_done_replay;
+  wire_psn_t                                               build_rresp_done_psn;
   logic                                                    build_rresp_error_valid;
   qpn_t                                                    build_rresp_error_qpn;
   gen_t                                                    build_rresp_error_gen;
@@ -559,6 +561,8 @@ module rcz_top
       .build_rresp_done_qpn   (build_rresp_done_qpn),
       .build_rresp_done_gen   (build_rresp_done_gen),
       .build_rresp_done_job   (build_rresp_done_job),
+      .build_rresp_done_replay(build_rresp_done_replay),
+      .build_rresp_done_psn   (build_rresp_done_psn),
       .build_rresp_error_valid(build_rresp_error_valid),
       .build_rresp_error_qpn  (build_rresp_error_qpn),
       .build_rresp_error_gen  (build_rresp_error_gen),
@@ -721,6 +725,8 @@ module rcz_top
       .build_rresp_done_qpn   (build_rresp_done_qpn),
       .build_rresp_done_gen   (build_rresp_done_gen),
       .build_rresp_done_job   (build_rresp_done_job),
+      .build_rresp_done_replay(build_rresp_done_replay),
+      .build_rresp_done_psn   (build_rresp_done_psn),
       .build_rresp_error_valid(build_rresp_error_valid),
       .build_rresp_error_qpn  (build_rresp_error_qpn),
       .build_rresp_error_gen  (build_rresp_error_gen),

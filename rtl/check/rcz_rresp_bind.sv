@@ -45,5 +45,7 @@ bind rcz_rresp rcz_rresp_chk #(
     .slot_gen               (slot_gen_q),
     .slot_finished          (slot_finished_q),
     .slot_done              (slot_done),
-    .slot_error             (slot_error_q)
+    .slot_error             (slot_error_q),
+    .rewind                 (rewind),
+    .replay                 (replay_q)
 );

@@ -50,7 +50,9 @@ module rcz_rresp_chk
     input gen_t                               slot_gen               [1<<JOB_W],
     input logic           [   (1<<JOB_W)-1:0] slot_finished,
     input logic           [   (1<<JOB_W)-1:0] slot_done,
-    input logic           [   (1<<JOB_W)-1:0] slot_error
+    input logic           [   (1<<JOB_W)-1:0] slot_error,
+    input logic                               rewind,
+    input logic                               replay
 );
 
   // The reset is read as a level by disable iff, not as a clocked input
@@ -208,6 +210,15 @@ module rcz_rresp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     seg_emit |-> !quiet_q[seg_desc.qpn] &&
         !(qpc_rresp_cfg_valid && cfg_stop && qpc_rresp_cfg.qpn == seg_desc.qpn));
+
+  // A rewind names a held job, hands out no frame in its cycle, and the fence stage loads no job
+  // until the replay is over
+  rewind_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rewind |-> build_rresp_done_valid && error_job_age < used && !seg_emit);
+
+  replay_load_a :
+  assert property (@(posedge clk) disable iff (!rst_n) replay |-> !seg_load);
 
   // A payload error comes with its frame's report, or later for discarded payload, and names
   // the frame's job while its slot is still held

@@ -24,6 +24,9 @@ module tb
     dma_rd_req_t       reads[$];
     int                desc_next;
     int                read_next;
+    int                restart;
+    int                handed;
+    int                replays;
     bit                slot_known;
     job_t              slot;
     bit                stop_allowed;
@@ -34,12 +37,16 @@ module tb
   } exp_job_t;
 
   typedef struct {
-    longint due;
-    job_t   slot;
-    qpn_t   qpn;
-    gen_t   gen;
-    int     job_index;
-    bit     error;
+    longint    due;
+    job_t      slot;
+    qpn_t      qpn;
+    gen_t      gen;
+    int        job_index;
+    int        packet;
+    int        pass;
+    wire_psn_t psn;
+    bit        payload;
+    bit        error;
   } report_t;
 
   logic                        clk;
@@ -65,6 +72,8 @@ module tb
   qpn_t                        build_rresp_done_qpn;
   gen_t                        build_rresp_done_gen;
   job_t                        build_rresp_done_job;
+  logic                        build_rresp_done_replay;
+  wire_psn_t                   build_rresp_done_psn;
   logic                        build_rresp_error_valid;
   qpn_t                        build_rresp_error_qpn;
   gen_t                        build_rresp_error_gen;
@@ -103,6 +112,8 @@ module tb
       .build_rresp_done_qpn   (build_rresp_done_qpn),
       .build_rresp_done_gen   (build_rresp_done_gen),
       .build_rresp_done_job   (build_rresp_done_job),
+      .build_rresp_done_replay(build_rresp_done_replay),
+      .build_rresp_done_psn   (build_rresp_done_psn),
       .build_rresp_error_valid(build_rresp_error_valid),
       .build_rresp_error_qpn  (build_rresp_error_qpn),
       .build_rresp_error_gen  (build_rresp_error_gen),
@@ -133,19 +144,19 @@ module tb
   bit             fence_frozen;
 
   // Model
-  gen_t           qp_gen          [Qps];
-  exp_job_t       jobs            [int];
+  gen_t           qp_gen            [Qps];
+  exp_job_t       jobs              [int];
   int             jobs_offered;
   int             jobs_retired;
   int             desc_job;
   int             read_job;
-  report_t        reports         [  $];
+  report_t        reports           [  $];
   longint         report_last_due;
   int             error_percent;
   bit             error_hold;
-  int             error_frames    [int];
-  int             error_jobs      [int];
-  int             qp_errors_seen  [int];
+  int             error_frames      [int];
+  int             error_jobs        [int];
+  int             qp_errors_seen    [int];
   int             qp_errors_total;
   int             errors;
   longint         cycle;
@@ -154,12 +165,28 @@ module tb
   longint         window_last;
   longint         window_descs;
   int             stops_seen;
-  bit             qp_quiet        [Qps];
+  bit             qp_quiet          [Qps];
   int             cfg_wait;
   int             last_cfg_wait;
   int             stops_waited;
   int             other_descs;
   int             outstanding_max;
+
+  // Frames cut by an underrun: each starts a replay from the cut frame of every frame handed out
+  // since, and a cut of a frame handed out before that replay began starts none
+  int             cut_percent;
+  int             stale_cut_percent;
+  int             cut_job;
+  int             cut_packet;
+  int             pass_now;
+  bit             rewind_pending;
+  int             rewind_job;
+  int             rewind_packet;
+  int             read_rewind_job   [  $];
+  int             read_rewind_packet[  $];
+  int             cuts_made;
+  int             stale_cuts;
+  int             replays_seen;
 
   // Sampled at the rising edge
   bit             s_job_fire;
@@ -249,6 +276,9 @@ module tb
     entry.job.credit = 5'($urandom);
     entry.desc_next = 0;
     entry.read_next = 0;
+    entry.restart = 0;
+    entry.handed = 0;
+    entry.replays = 0;
     entry.slot_known = 1'b0;
     entry.slot = '0;
     entry.stop_allowed = stale;
@@ -290,22 +320,67 @@ module tb
     end
   endtask
 
-  // Descriptors come in job order; a stopped or stale job leaves a prefix of its packets
-  task automatic check_rsp();
-    int           index;
-    tx_rsp_desc_t expected;
-    index = desc_job;
+  // Walk from a job's packet to the descriptor the engine may hand out next: that packet, or a
+  // later job's first when a stopped or stale job sends no more. A job sent again from packet
+  // restart opens with First, or Only at its last packet.
+  function automatic bit match_desc(input int start, input int packet, input int restart,
+                                    output int index, output tx_rsp_desc_t expected);
+    int next;
+    index = start;
+    next = packet;
+    expected = '0;
     forever begin
-      if (!jobs.exists(index)) begin
-        fail("response descriptor with no job");
-        return;
-      end
-      if (jobs[index].desc_next < jobs[index].descs.size()) begin
-        expected = jobs[index].descs[jobs[index].desc_next];
+      if (!jobs.exists(index)) return 1'b0;
+      if (next < jobs[index].descs.size()) begin
+        expected = jobs[index].descs[next];
+        if (index == start && next == restart && next > 0) begin
+          expected.opcode = expected.job_last ? OP_READ_RESP_ONLY : OP_READ_RESP_FIRST;
+        end
         expected.job = s_rsp.job;
-        if (s_rsp == expected || !jobs[index].stop_allowed) break;
+        if (s_rsp == expected) return 1'b1;
+        if (!jobs[index].stop_allowed) return 1'b0;
       end
       index++;
+      next = 0;
+    end
+  endfunction
+
+  // Start the tracked replay: the cut job again from the cut packet, later jobs from their first
+  task automatic start_replay();
+    for (int index = rewind_job; index < jobs_offered; index++) begin
+      jobs[index].desc_next = index == rewind_job ? rewind_packet : 0;
+      jobs[index].restart   = jobs[index].desc_next;
+    end
+    jobs[rewind_job].replays++;
+    pass_now++;
+    rewind_pending = 1'b0;
+    replays_seen++;
+  endtask
+
+  // Descriptors come in job order; a stopped or stale job leaves a prefix of its packets. After a
+  // cut the descriptors already queued go on in the old order until the replay begins.
+  task automatic check_rsp();
+    int           index;
+    int           replay_index;
+    tx_rsp_desc_t expected;
+    tx_rsp_desc_t replay_expected;
+    bit           matched;
+    matched = 1'b0;
+    index   = desc_job;
+    if (jobs.exists(desc_job)) begin
+      matched =
+          match_desc(desc_job, jobs[desc_job].desc_next, jobs[desc_job].restart, index, expected);
+    end
+    if (!matched && rewind_pending && match_desc(
+            rewind_job, rewind_packet, rewind_packet, replay_index, replay_expected
+        )) begin
+      start_replay();
+      index = replay_index;
+      expected = replay_expected;
+    end
+    if (!jobs.exists(index)) begin
+      fail("response descriptor with no job");
+      return;
     end
     if (index < jobs_retired) begin
       fail($sformatf("job %0d hands out a response after it was done", index));
@@ -313,7 +388,7 @@ module tb
     if (qp_quiet[int'(s_rsp.qpn)-FirstQpn]) begin
       fail($sformatf("response of qpn %0d after its stop was taken", s_rsp.qpn));
     end
-    if (jobs[index].desc_next == 0) begin
+    if (!jobs[index].slot_known) begin
       check_release(index);
       jobs[index].slot_known = 1'b1;
       jobs[index].slot = s_rsp.job;
@@ -342,6 +417,7 @@ module tb
            ));
     end
     jobs[index].desc_next++;
+    jobs[index].handed++;
     desc_job = index;
     if (s_rsp.job_last) desc_job = index + 1;
 
@@ -358,6 +434,10 @@ module tb
                             qpn: s_rsp.qpn,
                             gen: s_rsp.gen,
                             job_index: index,
+                            packet: jobs[index].desc_next - 1,
+                            pass: pass_now,
+                            psn: s_rsp.psn,
+                            payload: s_rsp.payload_length != '0,
                             error: $urandom_range(0, 99) < error_percent
                         });
     end
@@ -372,22 +452,46 @@ module tb
     last_progress = cycle;
   endtask
 
-  task automatic check_read();
-    int index;
-    index = read_job;
+  // Walk from a job's read to the read the engine may issue next, as for descriptors
+  function automatic bit match_read(input int start, input int read, output int index);
+    int next;
+    index = start;
+    next  = read;
     forever begin
-      if (!jobs.exists(index)) begin
-        fail("payload read with no job");
-        return;
-      end
-      if (jobs[index].read_next < jobs[index].reads.size()) begin
-        if ((jobs[index].reads[jobs[index].read_next].addr == s_read.addr &&
-             jobs[index].reads[jobs[index].read_next].length == s_read.length) ||
-            !jobs[index].stop_allowed) begin
-          break;
+      if (!jobs.exists(index)) return 1'b0;
+      if (next < jobs[index].reads.size()) begin
+        if (jobs[index].reads[next].addr == s_read.addr &&
+            jobs[index].reads[next].length == s_read.length) begin
+          return 1'b1;
         end
+        if (!jobs[index].stop_allowed) return 1'b0;
       end
       index++;
+      next = 0;
+    end
+  endfunction
+
+  // Reads follow the descriptors, so each replay's reads begin after the reads queued before it
+  task automatic check_read();
+    int index;
+    int replay_index;
+    bit matched;
+    matched = 1'b0;
+    index   = read_job;
+    if (jobs.exists(read_job)) matched = match_read(read_job, jobs[read_job].read_next, index);
+    if (!matched && read_rewind_job.size() != 0 && match_read(
+            read_rewind_job[0], read_rewind_packet[0], replay_index
+        )) begin
+      for (int job = read_rewind_job[0]; job < jobs_offered; job++) begin
+        jobs[job].read_next = job == read_rewind_job[0] ? read_rewind_packet[0] : 0;
+      end
+      void'(read_rewind_job.pop_front());
+      void'(read_rewind_packet.pop_front());
+      index = replay_index;
+    end
+    if (!jobs.exists(index) || jobs[index].read_next >= jobs[index].reads.size()) begin
+      fail("payload read with no job");
+      return;
     end
     if (s_read.addr != jobs[index].reads[jobs[index].read_next].addr ||
         s_read.length != jobs[index].reads[jobs[index].read_next].length) begin
@@ -423,12 +527,20 @@ module tb
            entry.job.gen
            ));
     end
-    if (entry.reports_seen != entry.desc_next) begin
+    if (entry.reports_seen != entry.handed) begin
       fail($sformatf(
            "job %0d done with %0d of its %0d frames reported",
            jobs_retired,
            entry.reports_seen,
-           entry.desc_next
+           entry.handed
+           ));
+    end
+    if (rewind_pending && rewind_job <= jobs_retired && !entry.stop_allowed) begin
+      fail($sformatf(
+           "job %0d done before the frames from the cut of job %0d packet %0d were sent again",
+           jobs_retired,
+           rewind_job,
+           rewind_packet
            ));
     end
     if (entry.desc_next != entry.descs.size()) begin
@@ -520,6 +632,7 @@ module tb
 
       // Builder: takes descriptors, reports sent jobs after a delay
       build_rresp_done_valid  = 1'b0;
+      build_rresp_done_replay = 1'b0;
       build_rresp_error_valid = 1'b0;
       if (reports.size() != 0 && reports[0].due <= cycle) begin
         report_t report;
@@ -528,7 +641,9 @@ module tb
         build_rresp_done_job = report.slot;
         build_rresp_done_qpn = report.qpn;
         build_rresp_done_gen = report.gen;
+        build_rresp_done_psn = report.psn;
         jobs[report.job_index].reports_seen++;
+        if (report.payload && !report.error) report_cut(report);
         if (report.error) begin
           build_rresp_error_valid = 1'b1;
           build_rresp_error_qpn   = report.qpn;
@@ -597,6 +712,28 @@ module tb
     jobs[report.job_index].error_frames++;
   endfunction
 
+  // Cut a frame as an underrun would: a frame handed out since the last replay began starts a
+  // replay, and any other cut must change nothing
+  function automatic void report_cut(input report_t report);
+    bit fresh;
+    bit chosen;
+    fresh  = report.pass == pass_now && !rewind_pending;
+    chosen = cut_job == report.job_index && cut_packet == report.packet;
+    if (fresh && (chosen || $urandom_range(0, 999) < cut_percent)) begin
+      build_rresp_done_replay = 1'b1;
+      rewind_pending = 1'b1;
+      rewind_job = report.job_index;
+      rewind_packet = report.packet;
+      read_rewind_job.push_back(report.job_index);
+      read_rewind_packet.push_back(report.packet);
+      cuts_made++;
+      if (chosen) cut_job = -1;
+    end else if (!fresh && $urandom_range(0, 99) < stale_cut_percent) begin
+      build_rresp_done_replay = 1'b1;
+      stale_cuts++;
+    end
+  endfunction
+
   // A QP error follows at least one error frame of its QP and generation
   function automatic void check_qp_error();
     int key;
@@ -659,6 +796,12 @@ module tb
     wait (jobs_retired == jobs_offered && reports.size() == 0);
     repeat (10) @(negedge clk);
     check_error_totals(name);
+    if (rewind_pending || read_rewind_job.size() != 0) begin
+      fail($sformatf("%s: the frames from a cut were not sent again", name));
+      rewind_pending = 1'b0;
+      read_rewind_job.delete();
+      read_rewind_packet.delete();
+    end
     $display("%s: %0d jobs retired, %0d descriptors, %0d stopped", name, jobs_retired,
              window_descs, stops_seen);
   endtask
@@ -705,6 +848,7 @@ module tb
 
   initial begin
     int stop_job;
+    int cut_target;
     string only;
     errors = 0;
     cycle = 0;
@@ -735,6 +879,8 @@ module tb
     build_rresp_done_qpn = '0;
     build_rresp_done_gen = '0;
     build_rresp_done_job = '0;
+    build_rresp_done_replay = 1'b0;
+    build_rresp_done_psn = '0;
     build_rresp_error_valid = 1'b0;
     build_rresp_error_qpn = '0;
     build_rresp_error_gen = '0;
@@ -746,6 +892,15 @@ module tb
     error_percent = 0;
     error_hold = 1'b0;
     qp_errors_total = 0;
+    cut_percent = 0;
+    stale_cut_percent = 0;
+    cut_job = -1;
+    cut_packet = 0;
+    pass_now = 0;
+    rewind_pending = 1'b0;
+    cuts_made = 0;
+    stale_cuts = 0;
+    replays_seen = 0;
     job_percent = 50;
     build_percent = 70;
     read_percent = 70;
@@ -787,6 +942,90 @@ module tb
     // Random jobs with backpressure everywhere
     jobs_left = JOBS;
     wait_idle("random");
+
+    // Frames cut by an underrun: each cut frame and every frame handed out after it is sent
+    // again before its job is done, and a cut of a frame queued before that replay changes nothing
+    cut_percent = 40;
+    stale_cut_percent = 30;
+    jobs_left = JOBS / 2;
+    wait_idle("cuts");
+    $display("cuts: %0d frames cut, %0d replays, %0d cuts of frames queued before a replay",
+             cuts_made, replays_seen, stale_cuts);
+    if (cuts_made < 10 || stale_cuts == 0) fail("cuts not exercised");
+    if (replays_seen != cuts_made) fail("a cut was not replayed");
+
+    // The same with reports far behind, so a cut finds up to the count range's half outstanding
+    cuts_made = 0;
+    replays_seen = 0;
+    stale_cuts = 0;
+    report_min = 300;
+    report_max = 300;
+    build_percent = 100;
+    read_percent = 100;
+    outstanding_max = 0;
+    fixed_length = 8 * 1024;
+    jobs_left = 30;
+    wait_idle("cuts with slow reports");
+    $display("cuts with slow reports: %0d frames cut, %0d replays, %0d outstanding at most",
+             cuts_made, replays_seen, outstanding_max);
+    if (cuts_made < 2 || outstanding_max < OutstandingMax - 8) begin
+      fail("cuts with slow reports not exercised");
+    end
+    fixed_length = -1;
+    report_min = 2;
+    report_max = 40;
+    build_percent = 70;
+    read_percent = 70;
+    cut_percent = 0;
+    stale_cut_percent = 0;
+
+    // The first response of a four-packet Read is cut while a job of another QP and a later one
+    // of the same QP wait behind it. All three are sent again whole, the Read from its first PSN.
+    cuts_made = 0;
+    replays_seen = 0;
+    offer_one(1, 4 * 4096, PMTU_4096, 1'b0);
+    cut_target = jobs_offered - 1;
+    cut_job = cut_target;
+    cut_packet = 0;
+    offer_one(2, 300, PMTU_256, 1'b0);
+    offer_one(1, 2 * 4096, PMTU_4096, 1'b0);
+    wait_idle("cut first response");
+    $display("cut first response: %0d cut, %0d frames handed out for the Read's %0d packets",
+             cuts_made, jobs[cut_target].handed, jobs[cut_target].descs.size());
+    if (cuts_made != 1 || jobs[cut_target].replays != 1) begin
+      fail("the first response of the Read was not sent again");
+    end
+
+    // A command's stop of a QP waits for its frames, and one of them is cut. The replay sends
+    // nothing more of the stopped QP but the other QP's job again.
+    cuts_made = 0;
+    replays_seen = 0;
+    stops_seen = 0;
+    report_min = 150;
+    report_max = 150;
+    build_percent = 100;
+    offer_one(1, 40 * 256, PMTU_256, 1'b0);
+    stop_job = jobs_offered - 1;
+    jobs[stop_job].stop_allowed = 1'b1;
+    offer_one(2, 24 * 256, PMTU_256, 1'b0);
+    wait (jobs[stop_job].desc_next >= 6);
+    cut_job = stop_job;
+    cut_packet = 2;
+    send_cfg(CFG_STATE, 1, QPS_ERR);
+    report_min = 2;
+    report_max = 40;
+    build_percent = 70;
+    wait_idle("cut while a stop waits");
+    $display(
+        "cut while a stop waits: taken after %0d cycles, %0d of %0d packets of the stopped job out, %0d frames for the other job's %0d",
+        last_cfg_wait, jobs[stop_job].handed, jobs[stop_job].descs.size(), jobs[stop_job+1].handed,
+        jobs[stop_job+1].descs.size());
+    if (cuts_made != 1 || replays_seen != 1) fail("the cut while a stop waited was not replayed");
+    if (stops_seen != 1) fail("the job of the QP in ERR was not stopped");
+    if (jobs[stop_job+1].handed <= jobs[stop_job+1].descs.size()) begin
+      fail("the other QP's job was not sent again");
+    end
+    open_qp(1);
 
     // Stop a long job in mid-stream with a change into ERR
     build_percent = 5;

@@ -382,8 +382,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
    * - host_err_discard
      - a Write's second packet is cut by an 800-cycle read stall, and a beat of its discarded
        rest returns a read error. The WQE completes with HOST_ERR and the QP goes to ERR. A
-       Read's second response meets the same at the responder, whose QP goes to ERR, so the
-       Read fails on retries
+       Read's second response meets the same at the responder, whose QP goes to ERR. The
+       responder sends that response again from a new read, and the Read completes
      - passes
    * - modify_err_nak_race
      - 48 Writes with a bad rkey, each met by a Modify of the responder's QP into ERR started

@@ -46,8 +46,9 @@ Units
        and credits, coalesced ACKs, receive completions, receive flush
      - responder slice, MR table
    * - rcz_rresp
-     - read-response engine: read jobs, write fence, segmentation of responses, duplicate replay
-     - job FIFO
+     - read-response engine: read jobs, write fence, segmentation of responses, duplicate replay,
+       replay after an underrun abort
+     - job FIFO, job store
    * - rcz_dma_rd
      - AXI4 read master with 16 IDs and a 16 KiB reorder buffer (ROB), five read clients
      - ROB
@@ -679,7 +680,9 @@ A frame with a host payload starts once its first TX_START beats (8 after reset)
 payload if shorter, are in the ROB. If the host then stalls and a beat is missing when due, the
 builder ends the frame at once with tuser set, so the MAC sends it with a bad FCS. It counts the
 abort in CNT_TX_ABORTS and discards the rest of that payload as it arrives. The peer does not
-accept the aborted frame, and go-back-N recovers it like a lost packet.
+accept the aborted frame. Go-back-N recovers a request frame like a lost packet. For a Read
+response frame the builder marks its report to rcz_rresp, which sends the responses again from
+that frame on (see `Read-response engine`_).
 
 While a frame runs, no other client takes beats from the read DMA, neither into its two-beat
 buffer nor for a discard of stale and aborted payload. The read DMA keeps its ROB read on the
@@ -1071,9 +1074,10 @@ rcz_rresp takes read jobs in order, up to 32 in flight, and retires them in orde
 waits until the drain has passed its tag and then for the write fence, so a Read sees every
 earlier Write. It then issues payload reads through the response read client and emits response
 descriptors (first, middle, last or only, with an AETH on first, last and only). The builder
-reports every response frame as it leaves, aborted ones included, in order. Once a job has
-emitted its last descriptor and every one of its frames is reported, the engine reports the job
-done to the responder, which then releases the held ACKs of that QP.
+reports every response frame as it leaves, aborted ones included, in order, with its PSN and a
+mark on a frame cut by an underrun. Once a job has emitted its last descriptor and every one of
+its frames is reported, the engine reports the job done to the responder, which then releases
+the held ACKs of that QP.
 
 rcz_rresp also receives the context broadcast. Every broadcast that a command makes with a state
 other than RTR, RTS or SQD stops the QP's jobs at the next packet boundary. For a QP that can have
@@ -1092,6 +1096,28 @@ the offer had already begun. At most one mark per slot can wait, so no error is 
 command engine is busy with a long command. A marked slot is handed on into a two-entry error
 queue, so a third marked job waits at retirement for the command engine, which takes no error
 event during a broadcast (see the README's known issues).
+
+A marked report of a frame cut by an underrun rewinds the segmenter. rcz_rresp drops the job in
+the segmenter and segments again the cut frame's job from the reported PSN, whose packet then
+goes out as First or Only, and after it every later job in slot order from its first packet. It
+reads these jobs from a store of 32 job records, written as each job leaves the fence stage, at
+a few cycles per job, and the fence stage loads no new job until the replay has caught up.
+rcz_rresp rewinds on every such report, not only for a QP whose error NAK the responder holds.
+The error can arrive after the cut frame's report while the peer's duplicate Read Request is
+still on its way, and the responder drops that request. The frames handed out after the cut one
+go out again as well, because a go-back-N requester drops those of the cut frame's QP, and
+replaying that QP alone would need a search of the slots. The frames in flight at the rewind,
+at most the 127 that may be outstanding, thus leave twice, and the peers drop the second copies
+as duplicates.
+
+The frame count runs on across a rewind. Frames handed out before it are stale. Their reports
+still count, which keeps the end counts of the jobs and of a waiting stop valid, but a cut among
+them starts no rewind, because the replay covers it. rcz_rresp keeps the count at the rewind and
+treats reports as stale until the report count reaches it. The slots from the cut frame's job up
+to the newest lose their finished mark, so none of them is done before its frames of the replay
+have been reported, and the responder's held ACKs and error NAK wait for them. Each slot keeps
+whether its job may still send, cleared by the same rule that stops the segmenter, and a replay
+sends nothing of a QP that a command has stopped.
 
 The write fence uses two counters in rcz_dma_wr, writes issued and write responses received. A
 write counts as issued when its request is taken into the write queue, on the same edge as the
@@ -1305,12 +1331,13 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - tx_rsp_desc_t
      - rcz_rresp
      - rcz_tx_build
-     - valid and ready, read-response queue, carrying the generation. The builder returns the
-       job number of a sent last frame, and reports a response frame aborted by a read error
+     - valid and ready, read-response queue, carrying the generation. The builder reports
+       every response frame back to rcz_rresp (next row)
    * - response frame report and read error
      - rcz_tx_build
      - rcz_rresp
-     - valid only, in descriptor order, with QPN, generation and job. A frame ended by its own
+     - valid only, in descriptor order, with QPN, generation, job and PSN. A frame cut by an
+       underrun carries a mark that has rcz_rresp send it again. A frame ended by its own
        read error carries the error with its report. A read error on the discarded rest of an
        aborted response frame comes after that frame's report, in a cycle with no frame report,
        and names the same job

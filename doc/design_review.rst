@@ -734,8 +734,8 @@ This review covers two later changes, with only the requirements and the plan: a
 made by an error event no longer stops the QP's read jobs, and the scheduler pops the active list
 for a visit only while the visit list has a place for it. Rows 1 to 3 were reported as faults of
 the first change. They were then run against the RTL: row 1 is no fault, row 2 was a document
-error and was fixed in the documents, and row 3 is a fault that stays as a known issue. Rows 4 to
-6 are cases that hold.
+error and was fixed in the documents, and row 3 is a fault that was fixed later in the RTL. Rows
+4 to 6 are cases that hold.
 
 .. list-table::
    :header-rows: 1
@@ -816,16 +816,19 @@ error and was fixed in the documents, and row 3 is a fault that stays as a known
        completes the peer's valid Read with REM_INV_REQ_ERR. An underrun is ordinary under a
        slow host, so a responder error behind a Read can still cut the Read short.
      - low
-     - Not fixed, and listed in the README's known issues and the interface specification's
-       "Responder errors". Only the peer's duplicate Read Request can bring the frame back,
-       and X must drop it, because serving requests after the error would race the held NAK.
-       A fix needs the builder to report underrun aborts apart from other frames and rcz_rresp
-       to replay the frame, which is a new feature.
-     - none in the suite. A top-level run on a copy of the testbench (a 16-packet Read at
-       PMTU 4,096 behind which a second Read exceeds max_dest_rd_atomic 1, with the host read
-       of response 4 held for 800 cycles) showed the case: response 4 aborted, the NAK after
-       response 15, the duplicate Read Request dropped, and the Read completed with
-       REM_INV_REQ_ERR
+     - Fixed. Only the peer's duplicate Read Request could bring the frame back, and X must
+       drop it, because serving requests after the error would race the held NAK. The builder
+       now marks the report of a response frame cut by an underrun, and rcz_rresp sends its
+       responses again from that frame on before the job is done, for every QP, because the
+       error can also come after the cut. "Aborted frame" under "Ordering" in the interface
+       specification and "Read-response engine" state the rule.
+     - dv/unit/rresp (frames cut at random, also with reports far behind, the first response
+       of a four-packet Read cut, a cut while a command's stop waits), passes at seeds 1 to 3,
+       and dv/unit/tx_build (the mark on the reports), passes. A top-level run on a copy of the
+       testbench (a four-packet Read at PMTU 4,096 behind which a second Read exceeds
+       max_dest_rd_atomic 1, TX_START 1, the host read of the first response held for 3,000
+       cycles) sent the four responses again after the cut one and
+       then the NAK, and the Read completed with SUCCESS
    * - 4
      - Software's Modify of X from RTS into ERR reaches the command engine a few cycles before
        the error event of an invalid request behind a read job of X.

@@ -461,8 +461,8 @@ If the host stalls a payload read after the engine has started a frame and a pay
 missing when it is due, the engine ends the frame at once. It does the same when a payload
 beat returns with a read error. The ending beat has ``mac_tx_tlast`` and ``mac_tx_tuser``
 set, all ``tkeep`` bits set and undefined data. The MAC must send such a frame with a bad
-FCS, so that the peer drops it. After a stall the engine recovers the packet by go-back-N as
-if it had been lost. After a read error the QP goes to ERR (see "Host errors").
+FCS, so that the peer drops it. After a stall the engine sends the packet again (see "Aborted
+frame" under "Ordering"). After a read error the QP goes to ERR (see "Host errors").
 
 The MAC may drop ``mac_rx_tvalid`` between beats of a frame. The engine accepts received
 frames of any length from 1 byte. A frame longer than 4,224 bytes is dropped and counted in
@@ -2875,12 +2875,11 @@ Responder errors
 
 From a request that draws an error NAK or meets a host error on, the QP's later requests are
 dropped without a response, also before the QP has reached ERR. The error NAK leaves after the
-responses of the QP's outstanding read jobs. A read job stays outstanding until its last
-response frame has been sent. A response frame aborted for a missing payload beat counts as
-sent. The peer's duplicate Read Request for it is dropped like every other request after the
-error, so the peer's Read fails. If a Modify into ERR or RST completes first, the error NAK is
-not sent. A receive WQE that a failing Send had consumed, other than for a length
-error, completes with ``WR_FLUSH_ERR``.
+responses of the QP's outstanding read jobs. A read job stays outstanding until each of its
+responses has left in a whole frame, so a response frame aborted for a missing payload beat is
+sent again before the NAK (see "Aborted frame" under "Ordering"). If a Modify into ERR or RST
+completes first, the error NAK is not sent. A receive WQE that a failing Send had consumed,
+other than for a length error, completes with ``WR_FLUSH_ERR``.
 
 
 Ordering
@@ -2940,12 +2939,20 @@ This section states the outcome wherever two requests meet on one address or res
      - Request packets leave with consecutive PSNs between rewinds. A rewind restarts them
        at the rewind PSN. New packets never overtake the re-sent ones.
    * - Aborted frame
-     - A frame aborted for a missing payload beat is recovered by go-back-N. After such an
-       abort the engine raises its start threshold, doubling it up to the whole payload.
-       While the threshold is raised, a re-sent packet starts only with its whole payload
-       buffered, so it cannot be aborted again. After 64 frames without such an abort the
+     - A request frame aborted for a missing payload beat is recovered by go-back-N. A Read
+       response frame aborted for a missing payload beat is sent again by the engine itself,
+       without a new Read Request. The Read responses start again at the aborted frame and
+       follow in their first order: the rest of that Read from the aborted PSN, whose packet
+       goes out as First (Only if it is the Read's last), then every later Read response of any
+       QP, each Read again from its first packet. Every Read response that left after the
+       aborted frame thus leaves once more, and the peer drops the packets it already holds as
+       duplicates. A QP that a Modify stops meanwhile sends nothing more. After an abort of
+       either kind the engine raises its start threshold, doubling it up to the whole payload.
+       While the threshold is raised, a re-sent request packet starts only with its whole
+       payload buffered, so it cannot be aborted again. A Read response sent again can be
+       aborted again and is then sent once more. After 64 frames without such an abort the
        threshold steps back toward ``TX_START``. An abort for a read error leaves the
-       threshold unchanged (see "Host errors").
+       threshold unchanged and sends nothing again (see "Host errors").
    * - RNR wait, ACK timeouts and the WQE pool
      - See "Go-back-N".
    * - WQE fetch and completion
@@ -2990,7 +2997,8 @@ unanswered and runs out of retries.
    * - Read of data for a Read response
      - The response packet is not sent, or its frame is aborted if it has started. The QP
        goes to ERR. This holds also for a beat in the rest of a response frame that was aborted
-       for a missing beat. The QP's read jobs still send their later response packets.
+       for a missing beat, and that frame is still sent again from a new read (see "Aborted
+       frame" under "Ordering"). The QP's read jobs still send their later response packets.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Write of payload (received Send or Write data, or Read response data)
      - The QP goes to ERR. CQEs already queued stand, even ``SUCCESS`` for the failed

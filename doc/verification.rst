@@ -148,7 +148,7 @@ output.
        reset, a new packet passing re-sent ones of another QP, a change into ERR while a frame
        of the QP is on the MAC port
      - frames predicted with scapy by the testbench's model and checked in the capture, latency,
-       frame rates, queue order, abort reports
+       frame rates, queue order, abort reports with the PSN and the underrun mark
      - one seed
    * - rcz_rx (dv/unit/rx)
      - scapy frames of every classification, minimum frames, drain rate, stalled write queue,
@@ -219,9 +219,13 @@ output.
        read errors on such a job while another QP's change is taken, a command's change from
        ERR into ERR, row reset, read errors from the builder on four QPs while the error port
        is held, back-to-back one-packet Reads, the builder's hold on job retirement raised at
-       random. With ``+phase=retire_held`` (dv/unit/rresp_review_retire) it runs only eight
-       jobs with read errors, each of which must retire while the error port is held
-     - expected packets of each job, fence order, done order, QP errors, rate
+       random, frames cut by an underrun at random (also cuts of frames queued before a
+       replay, and with reports far behind), the first response of a four-packet Read cut, a
+       cut while a command's stop waits. With ``+phase=retire_held``
+       (dv/unit/rresp_review_retire) it runs only eight jobs with read errors, each of which
+       must retire while the error port is held
+     - expected packets of each job, the replay from a cut frame on before any job it covers
+       is done, fence order, done order, QP errors, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)
      - the memory, register, link and stream models of dv/top driven against each other, bad
@@ -622,7 +626,7 @@ the whole design.
      - exists
    * - rcz_rresp_chk
      - handshakes, reads within what the read DMA takes, no job past the fence before its
-       writes are answered, job slots
+       writes are answered, job slots, rewinds naming a held job
      - exists
    * - rcz_sq_sched_chk
      - handshakes, sweep, whole-WQE reads, payload reads within one packet, each QP once on

@@ -85,8 +85,8 @@ writes, the posted work and the frames each engine sends and receives.
      - exists, used by every top-level test
    * - wire
      - headers and payload of every request, Read response and acknowledgement sent, aborted
-       frames, rewinds seen on the wire, no error NAK before the last response of a read job
-       that has started
+       frames, rewinds seen on the wire, no error NAK before a read job that has started has
+       sent its last response and sent each of its aborted responses again whole
      - exists, used by every top-level test
    * - receive classification
      - the fate of every received frame, exception frames with their reason codes
@@ -489,6 +489,15 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        ``WR_FLUSH_ERR``, and the QP ends in ERR
      - fails at seeds 1 and 2, known issue: 5 completes with ``WR_FLUSH_ERR``, which the
        specification allows
+   * - read_abort_after_error
+     - a 4-PMTU Read at the largest PMTU with ``TX_START`` 1, and a second Read right behind it
+       while the responder's max_dest_rd_atomic is 1, so that it draws an invalid request NAK.
+       The responder's host holds its read data for 3,000 cycles once the Read's first data
+       beat is in, so a response frame is aborted for a missing beat. Every response PSN leaves
+       whole before the NAK, in an order the requester takes, nothing follows the NAK, the Read
+       completes with SUCCESS and its data and the second Read with REM_INV_REQ_ERR
+     - fails at seeds 1 and 2: the aborted first response is never sent again, and the NAK
+       fails the Read
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

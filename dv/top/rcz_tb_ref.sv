@@ -79,6 +79,8 @@ package rcz_tb_ref_pkg;
     int unsigned responses_seen;
     int unsigned rx_response_next;
     bit response_job_open;
+    bit response_last_sent;
+    bit response_missing[int];
     bit must_succeed;
 
     function bit [7:0] completion_opcode();
@@ -1316,7 +1318,7 @@ package rcz_tb_ref_pkg;
       offset = psn_distance(wqe.first_psn, info.psn);
       requester.wire_read_responses++;
       wqe.responses_seen++;
-      note_read_job(wqe, info);
+      note_read_job(wqe, info, 1'b0);
 
       // A replay from a rewound request starts with First or Only at its own offset
       if (wqe.packets == 1) opcode_ok = info.opcode == OPC_READ_RESPONSE_ONLY;
@@ -1345,13 +1347,25 @@ package rcz_tb_ref_pkg;
     endfunction
 
     // A read job sends First or Only first and is outstanding until its last response frame
-    function void note_read_job(rcz_ref_wqe wqe, frame_info_t info);
-      if (info.opcode inside {OPC_READ_RESPONSE_FIRST, OPC_READ_RESPONSE_ONLY})
+    // has been sent and every frame of it that was aborted has been sent again whole
+    // (interface, "Responder errors")
+    function void note_read_job(rcz_ref_wqe wqe, frame_info_t info, bit aborted);
+      int offset = int'(psn_distance(wqe.first_psn, info.psn));
+      if (info.opcode inside {OPC_READ_RESPONSE_FIRST, OPC_READ_RESPONSE_ONLY}) begin
+        if (!wqe.response_job_open) wqe.response_last_sent = 1'b0;
         wqe.response_job_open = 1'b1;
-      if (info.psn == psn_add(wqe.first_psn, int'(wqe.packets) - 1)) wqe.response_job_open = 1'b0;
+      end
+      if (aborted) wqe.response_missing[offset] = 1'b1;
+      else begin
+        if (wqe.response_missing.exists(offset)) wqe.response_missing.delete(offset);
+        if (info.psn == psn_add(wqe.first_psn, int'(wqe.packets) - 1))
+          wqe.response_last_sent = 1'b1;
+      end
+      if (wqe.response_last_sent && wqe.response_missing.num() == 0)
+        wqe.response_job_open = 1'b0;
     endfunction
 
-    // An aborted Read response still ends its packet of the job
+    // An aborted Read response leaves its packet of the job unsent
     function void track_aborted_response(rcz_ref_engine engine, rcz_tb_frame frame);
       frame_info_t info = frame.info;
       rcz_ref_qp   entry;
@@ -1364,7 +1378,7 @@ package rcz_tb_ref_pkg;
       entry = engine.by_dest[int'(info.dqpn)];
       if (entry.peer == null) return;
       wqe = entry.peer.wqe_of_psn(info.psn);
-      if (wqe != null && wqe.opcode == WQE_OP_READ) note_read_job(wqe, info);
+      if (wqe != null && wqe.opcode == WQE_OP_READ) note_read_job(wqe, info, 1'b1);
     endfunction
 
     function void check_acknowledge(rcz_ref_engine engine, rcz_ref_qp entry, rcz_tb_frame frame,

@@ -104,7 +104,8 @@ package rcz_tb_tests_checks_pkg;
     endfunction
 
     // B sends the Read's responses in PSN order, then the error NAK, and nothing else
-    function void check_wire_order(read_case_t entry, rcz_ref_wqe read, rcz_ref_wqe victim);
+    virtual function void check_wire_order(read_case_t entry, rcz_ref_wqe read,
+                                           rcz_ref_wqe victim);
       frame_q_t frames = frames_since(1'b1, entry.pair.qpn[0], entry.start_cycle);
       frame_q_t requests = frames_since(1'b0, entry.pair.qpn[1], entry.start_cycle);
       string received = "";

@@ -824,11 +824,10 @@ error and was fixed in the documents, and row 3 is a fault that was fixed later 
        specification and "Read-response engine" state the rule.
      - dv/unit/rresp (frames cut at random, also with reports far behind, the first response
        of a four-packet Read cut, a cut while a command's stop waits), passes at seeds 1 to 3,
-       and dv/unit/tx_build (the mark on the reports), passes. A top-level run on a copy of the
-       testbench (a four-packet Read at PMTU 4,096 behind which a second Read exceeds
-       max_dest_rd_atomic 1, TX_START 1, the host read of the first response held for 3,000
-       cycles) sent the four responses again after the cut one and
-       then the NAK, and the Read completed with SUCCESS
+       and dv/unit/tx_build (the mark on the reports), passes. Top-level test
+       read_abort_after_error (a four-packet Read at PMTU 4,096 behind which a second Read
+       exceeds max_dest_rd_atomic 1, TX_START 1, the host read of the first response held for
+       3,000 cycles), passes at seeds 1 and 2
    * - 4
      - Software's Modify of X from RTS into ERR reaches the command engine a few cycles before
        the error event of an invalid request behind a read job of X.

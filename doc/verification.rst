@@ -500,8 +500,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        beat is in, so a response frame is aborted for a missing beat. Every response PSN leaves
        whole before the NAK, in an order the requester takes, nothing follows the NAK, the Read
        completes with SUCCESS and its data and the second Read with REM_INV_REQ_ERR
-     - fails at seeds 1 and 2: the aborted first response is never sent again, and the NAK
-       fails the Read
+     - passes at seeds 1 and 2: the four responses leave again after the aborted first one,
+       then the NAK
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -85,8 +85,8 @@ writes, the posted work and the frames each engine sends and receives.
      - exists, used by every top-level test
    * - wire
      - headers and payload of every request, Read response and acknowledgement sent, aborted
-       frames, rewinds seen on the wire, no error NAK before the last response of a read job
-       that has started
+       frames, rewinds seen on the wire, no error NAK before a read job that has started has
+       sent its last response and sent each of its aborted responses again whole
      - exists, used by every top-level test
    * - receive classification
      - the fate of every received frame, exception frames with their reason codes
@@ -148,7 +148,7 @@ output.
        reset, a new packet passing re-sent ones of another QP, a change into ERR while a frame
        of the QP is on the MAC port
      - frames predicted with scapy by the testbench's model and checked in the capture, latency,
-       frame rates, queue order, abort reports
+       frame rates, queue order, abort reports with the PSN and the underrun mark
      - one seed
    * - rcz_rx (dv/unit/rx)
      - scapy frames of every classification, minimum frames, drain rate, stalled write queue,
@@ -224,9 +224,13 @@ output.
        read errors on such a job while another QP's change is taken, a command's change from
        ERR into ERR, row reset, read errors from the builder on four QPs while the error port
        is held, back-to-back one-packet Reads, the builder's hold on job retirement raised at
-       random. With ``+phase=retire_held`` (dv/unit/rresp_review_retire) it runs only eight
-       jobs with read errors, each of which must retire while the error port is held
-     - expected packets of each job, fence order, done order, QP errors, rate
+       random, frames cut by an underrun at random (also cuts of frames queued before a
+       replay, and with reports far behind), the first response of a four-packet Read cut, a
+       cut while a command's stop waits. With ``+phase=retire_held``
+       (dv/unit/rresp_review_retire) it runs only eight jobs with read errors, each of which
+       must retire while the error port is held
+     - expected packets of each job, the replay from a cut frame on before any job it covers
+       is done, fence order, done order, QP errors, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)
      - the memory, register, link and stream models of dv/top driven against each other, bad
@@ -387,8 +391,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
    * - host_err_discard
      - a Write's second packet is cut by an 800-cycle read stall, and a beat of its discarded
        rest returns a read error. The WQE completes with HOST_ERR and the QP goes to ERR. A
-       Read's second response meets the same at the responder, whose QP goes to ERR, so the
-       Read fails on retries
+       Read's second response meets the same at the responder, whose QP goes to ERR. The
+       responder sends that response again from a new read, and the Read completes
      - passes
    * - modify_err_nak_race
      - 48 Writes with a bad rkey, each met by a Modify of the responder's QP into ERR started
@@ -494,6 +498,15 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        ``WR_FLUSH_ERR``, and the QP ends in ERR
      - fails at seeds 1 and 2, known issue: 5 completes with ``WR_FLUSH_ERR``, which the
        specification allows
+   * - read_abort_after_error
+     - a 4-PMTU Read at the largest PMTU with ``TX_START`` 1, and a second Read right behind it
+       while the responder's max_dest_rd_atomic is 1, so that it draws an invalid request NAK.
+       The responder's host holds its read data for 3,000 cycles once the Read's first data
+       beat is in, so a response frame is aborted for a missing beat. Every response PSN leaves
+       whole before the NAK, in an order the requester takes, nothing follows the NAK, the Read
+       completes with SUCCESS and its data and the second Read with REM_INV_REQ_ERR
+     - passes at seeds 1 and 2: the four responses leave again after the aborted first one,
+       then the NAK
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected
@@ -627,7 +640,7 @@ the whole design.
      - exists
    * - rcz_rresp_chk
      - handshakes, reads within what the read DMA takes, no job past the fence before its
-       writes are answered, job slots
+       writes are answered, job slots, rewinds naming a held job
      - exists
    * - rcz_sq_sched_chk
      - handshakes, sweep, whole-WQE reads, payload reads within one packet, each QP once on

@@ -498,6 +498,17 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        completes with SUCCESS and its data and the second Read with REM_INV_REQ_ERR
      - fails at seeds 1 and 2: the aborted first response is never sent again, and the NAK
        fails the Read
+   * - broadcast_read_errors
+     - at PMTU 256 and a host read latency of 10 cycles, four QPs S1 to S4 of engine A send 16
+       one-packet Writes each and the link loses B's ACKs. B's Reads then reach A back to back:
+       64 KiB on R0, two one-packet Reads on each of R1 to R3 whose data A's host answers with
+       SLVERR, and fifteen on each of R4 to R7. 200 cycles later one ACK for each S arrives, and
+       200 cycles after that an idle QP X of A is modified into ERR. The Modify completes within
+       60,000 cycles, R1 to R3 end in ERR with ``QP_FATAL``, all 64 Writes complete with
+       ``SUCCESS`` and every valid Read with its data. It needs ``WQE_INFLIGHT`` of 16 or more
+     - fails at seeds 1 and 2, also at NUM_QP 64, PMTU_MAX 256 and WQE_INFLIGHT 64: the Modify
+       has not completed when the watchdog fires 60,000 cycles after it, A's last frame leaves
+       about 1,100 cycles after the Modify, and no CQE of S1 to S4 is written
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -54,6 +54,7 @@ package rcz_tb_env_pkg;
     pure virtual function int link_hold_rule(int direction, int opcode, int dqpn, int psn, int nth,
                                              int syndrome_class);
     pure virtual function void link_release(int direction, int handle, bit discard);
+    pure virtual function void link_queue_limit(int direction, int unsigned frames);
 
     // Stream backpressure: ready gaps on mac_tx and exc, valid gaps on mac_rx
     pure virtual function void tx_ready_gap(int side, int unsigned permille);

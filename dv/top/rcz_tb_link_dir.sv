@@ -133,6 +133,11 @@ module rcz_tb_link_dir #(
     tx_ready_gap_permille = permille;
   endfunction
 
+  // Frames queued and held before tx_tready drops
+  function automatic void set_queue_limit(int unsigned frames);
+    max_queued_frames = frames;
+  endfunction
+
   function automatic void set_abort_forward(bit enable);
     abort_forward = enable;
   endfunction

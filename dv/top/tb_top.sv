@@ -604,6 +604,11 @@ module tb_top #(
       else u_link.b_to_a.release_rule(handle, discard);
     endfunction
 
+    virtual function void link_queue_limit(int direction, int unsigned frames);
+      if (direction == 0) u_link.a_to_b.set_queue_limit(frames);
+      else u_link.b_to_a.set_queue_limit(frames);
+    endfunction
+
     virtual function void tx_ready_gap(int side, int unsigned permille);
       if (side == 0) u_link.a_to_b.set_tx_ready_gap(permille);
       else u_link.b_to_a.set_tx_ready_gap(permille);

@@ -71,7 +71,8 @@ TOP_TESTS := \
   review_pool_two_stuck \
   review_reread_error \
   review_two_read_errors \
-  read_abort_after_error
+  read_abort_after_error \
+  broadcast_read_errors
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

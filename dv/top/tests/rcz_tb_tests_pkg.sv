@@ -273,6 +273,10 @@ package rcz_tb_tests_pkg;
         test_read_abort_after_error test = new();
         return test;
       end
+      "broadcast_read_errors": begin
+        test_broadcast_read_errors test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

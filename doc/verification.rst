@@ -78,7 +78,8 @@ writes, the posted work and the frames each engine sends and receives.
    * - requester
      - send completions (order, status, byte count, no Send or Write succeeding before a
        response covering its last PSN has reached the engine), flush completions in SSN order,
-       SUCCESS for a Read whose last response arrived before an error NAK
+       SUCCESS for a Read whose last response arrived before an error NAK and for every WQE
+       that the error NAK acknowledges
      - exists, used by every top-level test
    * - responder
      - receive completions, remote access and invalid request outcomes, RNR behaviour
@@ -86,7 +87,9 @@ writes, the posted work and the frames each engine sends and receives.
    * - wire
      - headers and payload of every request, Read response and acknowledgement sent, aborted
        frames, rewinds seen on the wire, no error NAK before a read job that has started has
-       sent its last response and sent each of its aborted responses again whole
+       sent its last response and sent each of its aborted responses again whole, no Read
+       response, NAK or ACK at or past the NAK's PSN from a QP after its error NAK, and no frame
+       of a QP, aborted or whole, ending after its Modify into ERR or RST has completed
      - exists, used by every top-level test
    * - receive classification
      - the fate of every received frame, exception frames with their reason codes

@@ -175,6 +175,8 @@ package rcz_tb_ref_pkg;
     int unsigned wire_rewinds;
     int unsigned wire_read_requests;
     int unsigned wire_read_responses;
+    bit error_nak_sent;
+    bit [23:0] error_nak_psn;
 
     // Rewinds the model predicts: each cause allows one return to a PSN from lo to hi
     bit [23:0] rewind_lo[$];
@@ -937,7 +939,7 @@ package rcz_tb_ref_pkg;
         mark_wqe_unknown(wqe);
         if (wqe.must_succeed)
           fail($sformatf(
-               "%s: %s for %s, whose last Read response arrived before the error NAK",
+               "%s: %s for %s, which the error NAK or a response before it covered",
                where,
                status_name(
                    cqe.status
@@ -1376,6 +1378,16 @@ package rcz_tb_ref_pkg;
           ))
         return;
       entry = engine.by_dest[int'(info.dqpn)];
+      if (entry.quiet && frame.last_cycle > entry.quiet_since)
+        fail($sformatf(
+             "%s aborted Read response PSN 0x%06x of %s ends at cycle %0d, after its Modify into %s completed at cycle %0d",
+             engine.name,
+             info.psn,
+             entry.text(),
+             frame.last_cycle,
+             entry.state.name(),
+             entry.quiet_since
+             ));
       if (entry.peer == null) return;
       wqe = entry.peer.wqe_of_psn(info.psn);
       if (wqe != null && wqe.opcode == WQE_OP_READ) note_read_job(wqe, info, 1'b1);
@@ -1409,6 +1421,8 @@ package rcz_tb_ref_pkg;
       bit [7:0] expected;
       engine.error_naks.push_back($sformatf(
                                   "%0d %0d %0d", info.dqpn, info.psn, info.aeth_syndrome[4:0]));
+      entry.error_nak_sent = 1'b1;
+      entry.error_nak_psn  = info.psn;
 
       // The NAK waits for the last response of every read job before its PSN that has started
       if (entry.peer != null) begin
@@ -1439,6 +1453,24 @@ package rcz_tb_ref_pkg;
              status_name(
                  wqe.predicted_status
              )
+             ));
+    endfunction
+
+    // After its error NAK a QP answers no request. Only an ACK made before the NAK was due, with
+    // a PSN before the NAK's, may still leave (interface, "Responder errors" and
+    // "Acknowledgements").
+    function void check_after_error_nak(rcz_ref_qp entry, rcz_tb_frame frame, string where);
+      frame_info_t info = frame.info;
+      if (info.opcode >= OPC_READ_RESPONSE_FIRST && info.opcode <= OPC_READ_RESPONSE_ONLY)
+        fail($sformatf(
+             "%s: Read response after the QP's error NAK with PSN 0x%06x", where, entry.error_nak_psn
+             ));
+      else if (info.opcode == OPC_ACKNOWLEDGE && (info.aeth_syndrome[6:5] != AETH_TYPE_ACK ||
+                                                  !psn_before(
+                                                      info.psn, entry.error_nak_psn
+                                                  )))
+        fail($sformatf(
+             "%s: acknowledge after the QP's error NAK with PSN 0x%06x", where, entry.error_nak_psn
              ));
     endfunction
 
@@ -1475,11 +1507,17 @@ package rcz_tb_ref_pkg;
       end
     endfunction
 
-    // A Read whose last response arrived in order before an error NAK was processed before the
-    // QP entered ERR, so it must complete with SUCCESS (interface, "QP states"). The rule is kept
-    // to QPs whose requests were never rewound, where arrival order is the processing order.
+    // An error NAK with PSN p acknowledges every PSN before p, or before the expected response
+    // PSN x of the oldest incomplete Read if x comes first, and a Read whose last response
+    // arrived in order before the NAK was processed before the QP entered ERR. Those WQEs must
+    // complete with SUCCESS (interface, "Acknowledgement and completion" and "QP states"). The
+    // rule is kept to QPs whose requests were never rewound, where arrival order is the
+    // processing order and the NAK's PSN lies below the next PSN.
     function void note_error_nak(rcz_ref_qp entry, frame_info_t info);
       rcz_ref_wqe wqe;
+      rcz_ref_wqe read;
+      bit [23:0] limit = info.psn;
+      bit [23:0] expected;
       if (entry == null || !check_wire || info.opcode != OPC_ACKNOWLEDGE || !info.has_aeth) return;
       if (info.aeth_syndrome[6:5] inside {AETH_TYPE_ACK, AETH_TYPE_RNR}) return;
       if (info.aeth_syndrome[6:5] == AETH_TYPE_NAK && info.aeth_syndrome[4:0] == NAK_PSN_SEQUENCE)
@@ -1487,11 +1525,18 @@ package rcz_tb_ref_pkg;
       if (!(entry.state inside {QPS_RTS, QPS_SQD}) || entry.flush_allowed ||
           entry.allowed_errors.size() > 0 || entry.wire_rewinds > 0)
         return;
+      read = open_read(entry);
+      if (read != null) begin
+        expected = psn_add(read.first_psn, int'(read.rx_response_next));
+        if (psn_before(expected, limit)) limit = expected;
+      end
       foreach (entry.wqes[i]) begin
         wqe = entry.wqes[i];
-        if (wqe.opcode == WQE_OP_READ && !wqe.completed && wqe.packets > 0 &&
-            wqe.rx_response_next >= wqe.packets && psn_before(
+        if (wqe.completed || wqe.packets == 0) continue;
+        if (wqe.opcode == WQE_OP_READ ? wqe.rx_response_next >= wqe.packets && psn_before(
                 wqe.first_psn, info.psn
+            ) : psn_before(
+                psn_add(wqe.first_psn, int'(wqe.packets) - 1), limit
             ))
           wqe.must_succeed = 1'b1;
       end
@@ -1752,6 +1797,7 @@ package rcz_tb_ref_pkg;
       end
       entry = engine.by_dest[int'(info.dqpn)];
       where = {where, " from ", entry.text()};
+      if (entry.error_nak_sent) check_after_error_nak(entry, frame, where);
       if (info.opcode == OPC_ACKNOWLEDGE) check_acknowledge(engine, entry, frame, where);
       if (entry.quiet && frame.last_cycle > entry.quiet_since) begin
         fail($sformatf(

@@ -489,6 +489,17 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        ``WR_FLUSH_ERR``, and the QP ends in ERR
      - fails at seeds 1 and 2, known issue: 5 completes with ``WR_FLUSH_ERR``, which the
        specification allows
+   * - tag_wrap_cqe_stall
+     - QPs Z1 and Z2 at PMTU 256 each have 16 one-packet Writes unanswered, and QP Y, with its
+       ACK timeout off, four Writes of four packets. The link drops every frame of B to A. The
+       host holds AWREADY low, one injected coalesced ACK for each Z completes its Writes, then
+       65,529 one-beat frames with a bad IPv4 checksum, one every three cycles, and 16 ACKs of
+       Y, one per packet, reach A, so the receive drain passes more than 65,536 frames while the
+       32 CQEs wait. AWREADY rises once all have arrived. No checker fires, every Write
+       completes with ``SUCCESS`` within 20,000 cycles of the rise, and ``RX_CSUM_DROPS`` is
+       65,529. Below WQE_INFLIGHT 16, more Z QPs with fewer Writes each keep 32 CQEs waiting
+     - fails at seeds 1 and 2 and at every parameter end: the tracker's completion-order
+       checker fires about 196,800 cycles into the stall
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

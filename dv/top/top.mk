@@ -70,7 +70,8 @@ TOP_TESTS := \
   flush_timer_expiry \
   review_pool_two_stuck \
   review_reread_error \
-  review_two_read_errors
+  review_two_read_errors \
+  tag_wrap_cqe_stall
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -16,6 +16,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_flush_pkg::*;
   import rcz_tb_tests_sched_pkg::*;
   import rcz_tb_tests_checks_pkg::*;
+  import rcz_tb_tests_wrap_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -266,6 +267,10 @@ package rcz_tb_tests_pkg;
       end
       "read_then_access_error": begin
         test_read_then_access_error test = new();
+        return test;
+      end
+      "tag_wrap_cqe_stall": begin
+        test_tag_wrap_cqe_stall test = new();
         return test;
       end
       default: return null;

@@ -1042,9 +1042,9 @@ that hold.
        the 256-QP figure about 116 slots.
      - high
      - open
-     - review_pool_two_stuck (A with 300 and B with 64 posted Writes, peers in ERR, then C
+     - review_pool_two_stuck (A with 250 and B with 32 posted Writes, peers in ERR, then C
        with 8 Writes), fails at seeds 1 and 2, known issue. A holds 240 slots and B 16,
-       and C completes none of its Writes in 30,000 cycles
+       and C completes none of its Writes in 5,000 cycles
    * - 2
      - QP A sends four 16-packet Writes (WQEs 0 to 3), which fill the 64-PSN window, and Writes
        4 to 7 wait fetched behind them. The ACKs are late, and the ACK timeout releases 0 to 7.

@@ -470,11 +470,13 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        ``WR_FLUSH_ERR``, ``TIMEOUTS`` stays 0 and no ``QP_ERR`` event is raised for X
      - passes
    * - review_pool_two_stuck
-     - QPs A and B at PMTU 1,024 with their ACK timeouts off and their peers in ERR. A posts 300
-       inline Writes of 64 bytes and B, 5,000 cycles later, 64. After another 5,000 cycles QP C
-       posts 8 such Writes, and they must complete within 30,000 cycles. A and B then go to ERR
-       and every one of their WQEs completes with ``WR_FLUSH_ERR``
-     - fails at seeds 1 and 2, known issue
+     - QPs A and B at PMTU 256 with their ACK timeouts off, their peers in ERR and a 10-cycle
+       host read latency. A has a 256-entry SQ and posts 250 inline Writes of 64 bytes with one
+       doorbell, and B, 3,000 cycles later, has a 64-entry SQ and posts 32. After another 5,000
+       cycles QP C, with timeout code 3, posts 8 such Writes, and they must complete within
+       5,000 cycles. A and B then go to ERR and every one of their WQEs completes with
+       ``WR_FLUSH_ERR``
+     - fails at seeds 1 and 2 and at every parameter end, known issue
    * - review_reread_error
      - Writes 0 to 7 of 16 packets at PMTU 256, timeout code 1 and a 100-cycle host read
        latency. The link holds every frame to A, so 0 to 3 fill the window and the ACK timeout

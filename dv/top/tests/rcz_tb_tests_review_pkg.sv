@@ -147,18 +147,24 @@ package rcz_tb_tests_review_pkg;
     endfunction
   endclass
 
-  // Two QPs whose peers stop answering, with ACK timeouts off, fetch until the pool is full.
-  // A third QP then posts eight Writes and must complete. Its Writes need one fetch of eight
-  // WQEs at a 100-cycle read latency, eight one-packet frames, their ACKs and eight CQE writes,
-  // about 1,000 cycles, and a walk that gives back the stuck QPs' unstarted slots takes at most
-  // one cycle per pool slot, 256. With both timeouts off nothing else ever frees a slot, so the
-  // bound of 30,000 cycles, as for one stuck QP, only separates never from late.
+  // Two QPs at PMTU 256 whose peers stop answering, with ACK timeouts off, fetch until the
+  // pool is full: A with a 256-entry SQ and 250 Writes, B 3,000 cycles later with a 64-entry
+  // SQ and 32 Writes. 5,000 cycles later a third QP, C, with timeout code 3, posts eight Writes
+  // and must complete. Its Writes need one fetch of eight WQEs at a 10-cycle read latency,
+  // eight one-packet frames, their ACKs and eight CQE writes, a few hundred cycles, and a walk
+  // that gives back the stuck QPs' unstarted slots takes at most one cycle per pool slot, 256.
+  // With both timeouts off nothing else ever frees a slot, so the bound of 5,000 cycles
+  // separates a few thousand cycles from never.
   class test_review_pool_two_stuck extends rcz_tb_review_test;
-    localparam int unsigned FirstWrites = 300;
-    localparam int unsigned SecondWrites = 64;
+    localparam int unsigned FirstWrites = 250;
+    localparam int unsigned SecondWrites = 32;
     localparam int unsigned HealthyWrites = 8;
-    localparam int unsigned HealthyLimit = 30000;
-    localparam int unsigned FetchWait = 5000;
+    localparam int unsigned FirstSqLog = 8;
+    localparam int unsigned SecondSqLog = 6;
+    localparam int unsigned ReadLatency = 10;
+    localparam int unsigned HealthyLimit = 5000;
+    localparam int unsigned SecondWait = 3000;
+    localparam int unsigned HealthyWait = 5000;
 
     function new();
       super.new("review_pool_two_stuck");
@@ -190,19 +196,21 @@ package rcz_tb_tests_review_pkg;
     endfunction
 
     virtual task run();
-      qp_attr_t attr_first = attributes(3'd3, random_psn());
-      qp_attr_t attr_second = attributes(3'd3, random_psn());
+      qp_attr_t attr_first = attributes(3'd1, random_psn());
+      qp_attr_t attr_second = attributes(3'd1, random_psn());
+      qp_attr_t attr_healthy = attributes(3'd1, random_psn());
       pair_t first;
       pair_t second;
       pair_t healthy;
       int indices[$];
       int unsigned took;
-      for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
-      attr_first.timeout  = 5'd0;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, ReadLatency, 20);
+      attr_first.timeout = 5'd0;
       attr_second.timeout = 5'd0;
-      setup_pair(attr_first, attributes(3'd3, random_psn()), 9, 5, first);
-      setup_pair(attr_second, attributes(3'd3, random_psn()), 7, 5, second);
-      setup_pair(attributes(3'd3, random_psn()), attributes(3'd3, random_psn()), 5, 5, healthy);
+      attr_healthy.timeout = 5'd3;
+      setup_pair(attr_first, attributes(3'd1, random_psn()), FirstSqLog, 5, first);
+      setup_pair(attr_second, attributes(3'd1, random_psn()), SecondSqLog, 5, second);
+      setup_pair(attr_healthy, attributes(3'd1, random_psn()), 5, 5, healthy);
       note_pair(first);
       note_pair(second);
       note_pair(healthy);
@@ -216,13 +224,13 @@ package rcz_tb_tests_review_pkg;
       // A fetches with no QP waiting for slots
       for (int unsigned n = 0; n < FirstWrites; n++) post_op(0, first, WQE_OP_WRITE, 64, 1'b1);
       ring(0, first);
-      env.wait_cycles(FetchWait);
+      env.wait_cycles(SecondWait);
       note_stuck(first, "A", FirstWrites);
 
       // B takes what is left
       for (int unsigned n = 0; n < SecondWrites; n++) post_op(0, second, WQE_OP_WRITE, 64, 1'b1);
       ring(0, second);
-      env.wait_cycles(FetchWait);
+      env.wait_cycles(HealthyWait);
       note_stuck(first, "A", FirstWrites);
       note_stuck(second, "B", SecondWrites);
 

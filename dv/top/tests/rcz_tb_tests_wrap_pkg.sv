@@ -96,10 +96,7 @@ package rcz_tb_tests_wrap_pkg;
 
     task wait_requests(pair_t pair, string who, int unsigned count);
       int unsigned start = env.cycle();
-      while (requests_sent(
-          0, pair
-      ) < count && env.cycle() - start < SentLimit)
-        env.wait_cycles(16);
+      while (requests_sent(0, pair) < count && env.cycle() - start < SentLimit) env.wait_cycles(16);
       tb_check(requests_sent(0, pair) == count, $sformatf(
                "%s: test setup: %s sent %0d request packets within %0d cycles, expected %0d",
                name,
@@ -152,8 +149,7 @@ package rcz_tb_tests_wrap_pkg;
         for (int unsigned n = 0; n < z_writes; n++) post_op(0, z[i], WQE_OP_WRITE, 64, 1'b1);
         ring(0, z[i]);
       end
-      for (int unsigned n = 0; n < YWrites; n++)
-        post_op(0, y, WQE_OP_WRITE, YPackets * y.pmtu);
+      for (int unsigned n = 0; n < YWrites; n++) post_op(0, y, WQE_OP_WRITE, YPackets * y.pmtu);
       ring(0, y);
       foreach (z[i]) wait_requests(z[i], $sformatf("Z%0d", i + 1), z_writes);
       wait_requests(y, "Y", YWrites * YPackets);
@@ -175,12 +171,10 @@ package rcz_tb_tests_wrap_pkg;
       start = env.cycle();
       while (env.rx_frames(0) < z.size() && env.cycle() - start < TakenLimit) env.wait_cycles(4);
       env.wait_cycles(200);
-      tb_note($sformatf(
-              "%s: ACKs of the Z QPs taken by cycle %0d, %0d CQEs read",
-              name,
-              env.cycle(),
-              cqes_read()
-              ));
+      tb_note(
+          $sformatf(
+          "%s: ACKs of the Z QPs taken by cycle %0d, %0d CQEs read", name, env.cycle(), cqes_read()
+          ));
 
       // Frames the drain passes without a host write, then the ACKs of Y
       bad = bad_checksum_frame();
@@ -198,8 +192,8 @@ package rcz_tb_tests_wrap_pkg;
                   ));
       end
       for (int unsigned k = 0; k < YWrites * YPackets; k++)
-        inject_paced(ack_frame(y, psn_add(model_wqe(0, y, 0).first_psn, int'(k)),
-                                24'((k + 1) / YPackets)));
+        inject_paced(ack_frame(
+                     y, psn_add(model_wqe(0, y, 0).first_psn, int'(k)), 24'((k + 1) / YPackets)));
 
       // AWREADY rises once every frame has arrived
       total = injected;
@@ -238,13 +232,7 @@ package rcz_tb_tests_wrap_pkg;
       foreach (z[i]) expect_status(0, z[i], $sformatf("Z%0d", i + 1), 0, z_writes, WC_SUCCESS);
       expect_status(0, y, "Y", 0, YWrites, WC_SUCCESS);
       tb_check(acks_taken(y) == YWrites * YPackets, $sformatf(
-               "%s: A took %0d ACKs of Y, expected %0d",
-               name,
-               acks_taken(
-                   y
-               ),
-               YWrites * YPackets
-               ));
+               "%s: A took %0d ACKs of Y, expected %0d", name, acks_taken(y), YWrites * YPackets));
       tb_check(env.link_count(1, LINK_PASS, -1, -1, -1) == 0, $sformatf(
                "%s: test setup: the link passed %0d frames of B to A",
                name,

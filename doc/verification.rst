@@ -254,9 +254,9 @@ make test runs them all.
      - exists
    * - host memory model
      - AXI4 slave with random read and write latency, ready backpressure, per-ID interleaving,
-       injected error responses and AWREADY held low on command. It holds every AR and AW burst
-       to the 64-byte alignment, size, burst type, cache and protection values of the host
-       memory port table
+       injected error responses, and AWREADY or BVALID held low on command. It holds every AR
+       and AW burst to the 64-byte alignment, size, burst type, cache and protection values of
+       the host memory port table
      - exists
    * - register driver
      - AXI4-Lite master for commands, doorbells, counter reads and event pops

@@ -102,6 +102,7 @@ module rcz_tb_axi_mem #(
   int unsigned max_writes_outstanding = 32;
   int unsigned read_rate_permille = 1000;
   bit aw_hold;
+  bit b_hold;
   bit verbose;
 
   // Statistics
@@ -272,6 +273,11 @@ module rcz_tb_axi_mem #(
   // Hold AWREADY low in either mode until cleared
   function automatic void set_aw_hold(bit enable);
     aw_hold = enable;
+  endfunction
+
+  // Show no new write response in either mode until cleared
+  function automatic void set_b_hold(bit enable);
+    b_hold = enable;
   endfunction
 
   function automatic void set_verbose(bit enable);
@@ -840,7 +846,7 @@ module rcz_tb_axi_mem #(
       // Drive write responses; a write lands when its response is first shown
       if (!(s_axi_bvalid && !s_axi_bready)) begin
         if (write_response_queue.size() > 0 && write_response_queue[0].ready_cycle <= cycle + 1 &&
-            (fixed_mode || !rng.permille(
+            !b_hold && (fixed_mode || !rng.permille(
                 b_valid_gap_permille
             ))) begin
           if (!write_response_landed) land_write(write_response_queue[0]);

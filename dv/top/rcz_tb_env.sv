@@ -67,6 +67,7 @@ package rcz_tb_env_pkg;
                                           int unsigned latency_min, int unsigned latency_max);
     pure virtual function void mem_write_gap(int side, int unsigned permille);
     pure virtual function void mem_aw_hold(int side, bit enable);
+    pure virtual function void mem_b_hold(int side, bit enable);
     pure virtual function int mem_arm_error(int side, bit is_write, longint unsigned address,
                                             longint unsigned length, bit [1:0] resp);
     pure virtual function void mem_read_interleave(int side, bit enable);

@@ -652,6 +652,12 @@ module tb_top #(
       else g_side[1].u_mem.set_aw_hold(enable);
     endfunction
 
+    // BVALID low while enable is set; a response already shown stays until taken
+    virtual function void mem_b_hold(int side, bit enable);
+      if (side == 0) g_side[0].u_mem.set_b_hold(enable);
+      else g_side[1].u_mem.set_b_hold(enable);
+    endfunction
+
     virtual function int mem_arm_error(int side, bit is_write, longint unsigned address,
                                        longint unsigned length, bit [1:0] resp);
       if (side == 0) return g_side[0].u_mem.arm_error(is_write, address, length, resp);

@@ -502,6 +502,19 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        65,529. Below WQE_INFLIGHT 16, more Z QPs with fewer Writes each keep 32 CQEs waiting
      - fails at seeds 1 and 2 and at every parameter end: the tracker's completion-order
        checker fires about 196,800 cycles into the stall
+   * - tag_wrap_recv_cqe
+     - QPs Z1 and Z2 of B at PMTU 256, with their ACK timeouts off, each send 12 one-packet
+       Sends to A, the first with 100 bytes and the rest empty, while A's host holds AWREADY
+       low, so the 24 receive CQEs wait. Then 65,512 one-beat frames with a bad IPv4 checksum,
+       one every three cycles, a Send of B's QP S, whose receive WQE read the host holds back
+       for 30,000 cycles, and 23 more such frames reach A. S's Send and the frames behind it
+       thus stay undrained in the tags of the 24 Sends. AWREADY rises once all have arrived. No
+       checker fires, every Send completes with ``SUCCESS``, and every receive CQE of Z1 and Z2
+       is read with ``SUCCESS``, its length and its data before S's receive WQE returns. More
+       Sends would fill the completion path, which stops the receive drain
+     - fails at seeds 1 and 2 and at NUM_QP 64: the responder's completion checker fires in
+       every cycle from the arrival of S's Send (cycle 199,371 at seed 1) until S's receive WQE
+       returns, and 9 receive CQEs are read only after that
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -273,6 +273,10 @@ package rcz_tb_tests_pkg;
         test_tag_wrap_cqe_stall test = new();
         return test;
       end
+      "tag_wrap_recv_cqe": begin
+        test_tag_wrap_recv_cqe test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

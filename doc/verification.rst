@@ -515,6 +515,15 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - fails at seeds 1 and 2 and at NUM_QP 64: the responder's completion checker fires in
        every cycle from the arrival of S's Send (cycle 199,371 at seed 1) until S's receive WQE
        returns, and 9 receive CQEs are read only after that
+   * - tag_wrap_read_fence
+     - B's QP X at PMTU 256 writes 512 bytes to A and reads them back, and eight other B QPs
+       each read 256 bytes of A, while A's host holds BVALID low. Then 65,527 frames with a bad
+       checksum, S's Send and 8 more such frames reach A, as in tag_wrap_recv_cqe, in the tags
+       of the nine Read requests. BVALID rises once all have arrived. No Read response leaves
+       before the rise, every Read completes with ``SUCCESS`` before S's receive WQE returns, and
+       X's Read returns the data of its Write
+     - fails at seeds 1 and 2 and at NUM_QP 64: X's Read completes in time, and the other 8
+       only after S's receive WQE returns
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

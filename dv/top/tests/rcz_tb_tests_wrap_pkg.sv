@@ -611,5 +611,112 @@ package rcz_tb_tests_wrap_pkg;
     endfunction
   endclass
 
+  // B's QP X writes 512 bytes to A and reads them back, and eight more B QPs each read 256
+  // bytes of A, while A's host holds BVALID low, so every read job waits for the Write's
+  // response. Then 65,527 frames with a bad checksum, so that the stuck Send and eight bad
+  // frames reuse the tags of the nine Read requests. BVALID rises once all have arrived, and
+  // every Read must be answered, X's with the data of its Write, while the stuck Send waits.
+  class test_tag_wrap_read_fence extends rcz_tb_wrap_test;
+    localparam int unsigned WriteLength = 512;
+    localparam int unsigned Followers = 8;
+    localparam int unsigned FollowerLength = 256;
+
+    pair_t x;
+    pair_t followers[$];
+
+    function new();
+      super.new("tag_wrap_read_fence");
+    endfunction
+
+    function int unsigned reads_done();
+      int unsigned count = env.model.qp(1, x.qpn[1]).send_cqes;
+      foreach (followers[i]) count += env.model.qp(1, followers[i].qpn[1]).send_cqes;
+      return count;
+    endfunction
+
+    virtual task run();
+      pair_t pair;
+      rcz_sw_wqe write;
+      rcz_sw_wqe read;
+      int unsigned first;
+      int unsigned packets;
+      int unsigned start;
+      int unsigned answered;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, ReadLatency, 20);
+      setup_quiet_pair(5, 5, x);
+      for (int unsigned i = 0; i < Followers; i++) begin
+        setup_quiet_pair(5, 5, pair);
+        followers.push_back(pair);
+      end
+      setup_quiet_pair(5, 5, stuck);
+      packets = message_packets(longint'(WriteLength), x.pmtu);
+
+      // The Write's payload waits for its response, and the Read behind it
+      hold_stall(1'b1);
+      first = env.rx_frames(0);
+      write = make_wqe(1, WQE_OP_WRITE, WriteLength);
+      read = make_wqe(1, WQE_OP_READ, WriteLength);
+      read.remote_address = write.remote_address;
+      read.rkey = write.rkey;
+      post(1, x, write);
+      post(1, x, read);
+      ring(1, x);
+      wait_taken(first + packets + 1, "X's Write and Read");
+      foreach (followers[i]) begin
+        post_op(1, followers[i], WQE_OP_READ, FollowerLength);
+        ring(1, followers[i]);
+      end
+      wait_taken(first + packets + 1 + Followers, "the other Reads");
+      tb_note($sformatf(
+              "%s: A took X's Write and %0d Read requests by cycle %0d",
+              name,
+              Followers + 1,
+              env.cycle()
+              ));
+
+      // Their tags come round while the read jobs wait
+      wrap_tags(first + packets, Followers);
+      release_stall(1'b1);
+      start = env.cycle();
+      while (reads_done() < Followers + 2 && env.cycle() - start < WqeHoldCycles + CompleteLimit)
+        env.wait_cycles(16);
+      wait_complete(name, WqeHoldCycles + CompleteLimit);
+
+      // No response before the Write's response, every Read answered while the stuck Send waits
+      answered = response_cycle(x.qpn[1], 1'b0);
+      tb_check(answered > release_cycle, $sformatf(
+               "%s: A sent X's first Read response at cycle %0d, BVALID rose at cycle %0d",
+               name,
+               answered,
+               release_cycle
+               ));
+      expect_status(1, x, "X", 0, 2, WC_SUCCESS);
+      expect_sends_before_return(1, x, "X", 0, 2);
+      foreach (followers[i]) begin
+        expect_status(1, followers[i], $sformatf("F%0d", i + 1), 0, 1, WC_SUCCESS);
+        expect_sends_before_return(1, followers[i], $sformatf("F%0d", i + 1), 0, 1);
+      end
+      check_stuck();
+      expect_frame_counters();
+      expect_clean_link();
+    endtask
+
+    virtual function void report_hang();
+      tb_fail($sformatf(
+              "%s: at cycle %0d A has taken %0d frames, BVALID %s, %0d of %0d WQEs of B complete",
+              name,
+              env.cycle(),
+              env.rx_frames(
+                  0
+              ),
+              release_cycle == 0 ? "held" : $sformatf(
+                  "free since cycle %0d", release_cycle
+              ),
+              reads_done(),
+              Followers + 2
+              ));
+    endfunction
+  endclass
+
 endpackage
 /* verilator lint_on DECLFILENAME */

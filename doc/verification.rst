@@ -524,6 +524,14 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        X's Read returns the data of its Write
      - fails at seeds 1 and 2 and at NUM_QP 64: X's Read completes in time, and the other 8
        only after S's receive WQE returns
+   * - tag_wrap_modify_fence
+     - A's QP M at PMTU 256, with its ACK timeout off, has four Writes whose responses the link
+       drops and eight receive WQEs. A's host holds BVALID low, B's QP P writes 512 bytes to A,
+       and M is modified into ERR. Then 65,535 frames with a bad checksum and S's Send, in the
+       flush tag, reach A, and two receive WQEs are posted on M. BVALID rises once all have
+       arrived. The Modify ends with OK and ``CMD_DONE`` before S's receive WQE returns, and
+       M's four Writes and ten receive WQEs complete with ``WR_FLUSH_ERR``
+     - passes at seeds 1 and 2 and at NUM_QP 64
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -73,7 +73,8 @@ TOP_TESTS := \
   review_two_read_errors \
   tag_wrap_cqe_stall \
   tag_wrap_recv_cqe \
-  tag_wrap_read_fence
+  tag_wrap_read_fence \
+  tag_wrap_modify_fence
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

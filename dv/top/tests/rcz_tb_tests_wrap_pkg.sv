@@ -718,5 +718,148 @@ package rcz_tb_tests_wrap_pkg;
     endfunction
   endclass
 
+  // A's QP M, with its ACK timeout off, has four Writes unacknowledged, since the link drops
+  // every frame of B to M, and eight receive WQEs posted. A's host holds BVALID low, a Write of
+  // B's QP P lands its payload on A, and M goes to ERR, so the Modify waits for the Write's
+  // response. Then 65,535 frames with a bad checksum, so that the stuck Send reuses the flush
+  // tag, and two more receive WQEs posted on M in ERR. BVALID rises once all have arrived. The
+  // Modify must end with CMD_DONE while the stuck Send waits, and every WQE of M flushes.
+  class test_tag_wrap_modify_fence extends rcz_tb_wrap_test;
+    localparam int unsigned MWrites = 4;
+    localparam int unsigned MReceives = 8;
+    localparam int unsigned LateReceives = 2;
+    localparam int unsigned FenceLength = 512;
+    localparam int unsigned ReceiveLength = 256;
+    localparam int unsigned ChangeWait = 1000;
+    localparam int unsigned PollInterval = 32;
+    localparam int unsigned DropRules = 64;
+
+    pair_t m;
+    pair_t p;
+    int unsigned modify_cycle;
+    int unsigned done_cycle;
+
+    function new();
+      super.new("tag_wrap_modify_fence");
+    endfunction
+
+    // Start the Modify of M into ERR with one CMD_CTRL write
+    task start_modify();
+      rcz_tb_sw sw = env.sw[0];
+      env.model.allow_flush(0, m.qpn[0]);
+      sw.write_cached(REG_CMD_QPN, 32'(m.qpn[0]));
+      sw.write_cached(REG_CMD_MASK, {19'd0, MASK_STATE});
+      sw.write_cached(REG_CMD_STATE, {29'd0, QPS_ERR});
+      modify_cycle = env.cycle();
+      sw.write(REG_CMD_CTRL, {28'd0, CMD_MODIFY});
+      tb_note($sformatf("%s: Modify of A QP %0d into ERR at cycle %0d", name, m.qpn[0], modify_cycle
+              ));
+    endtask
+
+    // Read CMD_STATUS once, and record the change once it is done. A paced poll leaves the
+    // register port to the doorbells the test rings meanwhile.
+    task poll_modify();
+      bit [31:0] value;
+      cmd_status_e status;
+      if (done_cycle != 0) return;
+      env.sw[0].read(REG_CMD_STATUS, value);
+      if (!value[CMD_STATUS_DONE]) return;
+      done_cycle = env.cycle();
+      status = cmd_status_e'(value[3:0]);
+      tb_check(status == CMD_OK && !value[CMD_STATUS_BUSY], $sformatf(
+               "%s: Modify of A QP %0d into ERR ended with CMD_STATUS 0x%08x", name, m.qpn[0], value
+               ));
+      env.model.qp_state(0, m.qpn[0], QPS_ERR, done_cycle);
+      env.sw[0].qps[m.qpn[0]].state = QPS_ERR;
+      tb_note($sformatf("%s: Modify done at cycle %0d", name, done_cycle));
+    endtask
+
+    virtual task run();
+      int unsigned first;
+      int unsigned packets;
+      int unsigned start;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, ReadLatency, 20);
+      setup_quiet_pair(5, 5, m, 1'b1);
+      setup_quiet_pair(5, 5, p);
+      setup_quiet_pair(5, 5, stuck);
+      packets = message_packets(longint'(FenceLength), p.pmtu);
+
+      // M's Writes go unanswered
+      for (int unsigned n = 0; n < DropRules; n++)
+        void'(env.link_rule(1, LINK_DROP, -1, m.qpn[0], -1, 1, -1));
+      post_receives(0, m, MReceives, ReceiveLength);
+      for (int unsigned n = 0; n < MWrites; n++) post_op(0, m, WQE_OP_WRITE, 64, 1'b1);
+      ring(0, m);
+      wait_requests(m, "M", MWrites);
+      env.wait_cycles(500);
+
+      // P's payload waits for its response when M changes
+      hold_stall(1'b1);
+      first = env.rx_frames(0);
+      post_op(1, p, WQE_OP_WRITE, FenceLength);
+      ring(1, p);
+      wait_taken(first + packets, "P's Write");
+      start = env.cycle();
+      while (env.model.qp(
+          1, p.qpn[1]
+      ).send_cqes == 0 && env.cycle() - start < SentLimit)
+        env.wait_cycles(16);
+      tb_check(env.model.qp(1, p.qpn[1]).send_cqes == 1, $sformatf(
+               "%s: test setup: P's Write not acknowledged within %0d cycles", name, SentLimit));
+      start_modify();
+      env.wait_cycles(ChangeWait);
+      poll_modify();
+      tb_check(done_cycle == 0, $sformatf(
+               "%s: test setup: the Modify ended at cycle %0d, before P's write response",
+               name,
+               done_cycle
+               ));
+
+      // The flush tag comes round while the Modify waits
+      wrap_tags(first + packets - 1, 0);
+      post_receives(0, m, LateReceives, ReceiveLength);
+      release_stall(1'b1);
+      start = env.cycle();
+      while (done_cycle == 0 && env.cycle() - start < WqeHoldCycles + CompleteLimit) begin
+        env.wait_cycles(PollInterval);
+        poll_modify();
+      end
+      expect_before_return(done_cycle, "CMD_DONE of the Modify");
+      wait_complete(name, WqeHoldCycles + CompleteLimit);
+
+      // Every WQE of M flushed, P's Write and the stuck Send done
+      expect_status(0, m, "M", 0, MWrites, WC_WR_FLUSH_ERR);
+      expect_receives(0, m, "M", WC_WR_FLUSH_ERR, 0);
+      expect_status(1, p, "P", 0, 1, WC_SUCCESS);
+      check_stuck();
+      tb_check(env.link_count(1, LINK_PASS, -1, m.qpn[0], -1) == 0, $sformatf(
+               "%s: test setup: the link passed %0d frames of B to M",
+               name,
+               env.link_count(
+                   1, LINK_PASS, -1, m.qpn[0], -1
+               )
+               ));
+      expect_frame_counters();
+      expect_clean_link();
+    endtask
+
+    virtual function void report_hang();
+      tb_fail($sformatf(
+              "%s: at cycle %0d A has taken %0d frames, BVALID %s, the Modify %s",
+              name,
+              env.cycle(),
+              env.rx_frames(
+                  0
+              ),
+              release_cycle == 0 ? "held" : $sformatf(
+                  "free since cycle %0d", release_cycle
+              ),
+              done_cycle == 0 ? "still waits" : $sformatf(
+                  "done at cycle %0d", done_cycle
+              )
+              ));
+    endfunction
+  endclass
+
 endpackage
 /* verilator lint_on DECLFILENAME */

@@ -532,6 +532,17 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        arrived. The Modify ends with OK and ``CMD_DONE`` before S's receive WQE returns, and
        M's four Writes and ten receive WQEs complete with ``WR_FLUSH_ERR``
      - passes at seeds 1 and 2 and at NUM_QP 64
+   * - tag_wrap_ack_hold
+     - After a Write that gives it credits, B's QP X at PMTU 256 writes 256 bytes to A, reads
+       them back, sends 64 bytes and writes three packets, while A's host holds BVALID low and
+       the link drops the middle packet. The Send's ACK and the sequence NAK of the third packet
+       wait behind the Read. Then 65,532 frames with a bad checksum, S's Send and 3 more such
+       frames reach A, in the tags of the Read, the Send and the two Write packets. BVALID rises
+       once all have arrived. The Read response leaves after the rise and the NAK after it,
+       before S's receive WQE returns, and after B's re-send every WQE completes with
+       ``SUCCESS``
+     - fails at seeds 1 and 2 and at NUM_QP 64: the NAK leaves only after S's receive WQE
+       returns
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

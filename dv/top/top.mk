@@ -74,7 +74,8 @@ TOP_TESTS := \
   tag_wrap_cqe_stall \
   tag_wrap_recv_cqe \
   tag_wrap_read_fence \
-  tag_wrap_modify_fence
+  tag_wrap_modify_fence \
+  tag_wrap_ack_hold
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

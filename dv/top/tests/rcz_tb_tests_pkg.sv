@@ -285,6 +285,10 @@ package rcz_tb_tests_pkg;
         test_tag_wrap_modify_fence test = new();
         return test;
       end
+      "tag_wrap_ack_hold": begin
+        test_tag_wrap_ack_hold test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -861,5 +861,120 @@ package rcz_tb_tests_wrap_pkg;
     endfunction
   endclass
 
+  // After a Write that gives it credits, B's QP X writes 256 bytes to A, reads them back, sends
+  // 64 bytes and writes three packets whose middle one the link loses, while A's host holds
+  // BVALID low. The Read waits for the Write's response, and the ACK of the Send and the
+  // sequence NAK of the third Write packet wait behind the Read, as ACKs and NAKs never leave
+  // before a Read response with a lower PSN. Then 65,532 frames with a bad checksum, so that
+  // the stuck Send and three bad frames reuse the tags of the Read, the Send and the two Write
+  // packets. BVALID rises once all have arrived, and the NAK must leave after the Read response
+  // while the stuck Send waits. B then sends the lost packet again and everything completes.
+  class test_tag_wrap_ack_hold extends rcz_tb_wrap_test;
+    localparam int unsigned WriteLength = 256;
+    localparam int unsigned SendLength = 64;
+    localparam int unsigned LongPackets = 3;
+    localparam int unsigned XWqes = 5;
+    localparam int unsigned CreditReceives = 8;
+
+    pair_t x;
+    int drop_rule;
+    bit [23:0] lost_psn;
+
+    function new();
+      super.new("tag_wrap_ack_hold");
+    endfunction
+
+    virtual task run();
+      rcz_sw_wqe write;
+      rcz_sw_wqe read;
+      int unsigned first;
+      int unsigned start;
+      int unsigned responded;
+      int unsigned nak_sent;
+      bit [23:0] next_psn;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, ReadLatency, 20);
+      setup_quiet_pair(5, 5, x);
+      setup_quiet_pair(5, 5, stuck);
+
+      // The ACK of a first Write gives X the credits for its Send
+      post_receives(0, x, CreditReceives, SendLength);
+      post_op(1, x, WQE_OP_WRITE, SendLength, 1'b1);
+      ring(1, x);
+      wait_complete({name, " credit Write"}, SentLimit);
+
+      // The Read waits for the Write's response, the ACK and NAK behind the Read
+      hold_stall(1'b1);
+      first = env.rx_frames(0);
+      next_psn = env.model.qp(1, x.qpn[1]).next_psn;
+      lost_psn = psn_add(next_psn, 4);
+      drop_rule =
+          env.link_rule(1, LINK_DROP, int'(OPC_WRITE_MIDDLE), x.qpn[0], int'(lost_psn), 1, -1);
+      write = make_wqe(1, WQE_OP_WRITE, WriteLength);
+      read = make_wqe(1, WQE_OP_READ, WriteLength);
+      read.remote_address = write.remote_address;
+      read.rkey = write.rkey;
+      post(1, x, write);
+      post(1, x, read);
+      post_op(1, x, WQE_OP_SEND, SendLength);
+      post_op(1, x, WQE_OP_WRITE, LongPackets * x.pmtu);
+      ring(1, x);
+      wait_taken(first + XWqes + LongPackets - 3, "X's requests");
+      tb_check(env.link_rule_fired(1, drop_rule) != 0, $sformatf(
+               "%s: test setup: the link did not drop PSN 0x%06x", name, lost_psn));
+
+      // Their tags come round while the ACK and NAK wait
+      wrap_tags(first + 1, XWqes + LongPackets - 5);
+      release_stall(1'b1);
+      start = env.cycle();
+      while (response_cycle(
+          x.qpn[1], 1'b1
+      ) == 0 && env.cycle() - start < WqeHoldCycles + CompleteLimit)
+        env.wait_cycles(16);
+      wait_complete(name, WqeHoldCycles + CompleteLimit);
+
+      // The NAK after the Read response, both after the write response and before the WQE
+      responded = response_cycle(x.qpn[1], 1'b0);
+      nak_sent  = response_cycle(x.qpn[1], 1'b1);
+      tb_check(responded > release_cycle, $sformatf(
+               "%s: A sent X's Read response at cycle %0d, BVALID rose at cycle %0d",
+               name,
+               responded,
+               release_cycle
+               ));
+      tb_check(nak_sent > responded, $sformatf(
+               "%s: A sent X's sequence NAK at cycle %0d, its Read response at cycle %0d",
+               name,
+               nak_sent,
+               responded
+               ));
+      expect_before_return(nak_sent, "X's sequence NAK sent");
+      expect_status(1, x, "X", 0, XWqes, WC_SUCCESS);
+      expect_receives(0, x, "X", WC_SUCCESS, 0);
+      check_stuck();
+      expect_frame_counters();
+      expect_counter(0, CNT_SEQ_NAKS_SENT, 1, 1);
+      expect_counter(1, CNT_SEQ_NAKS_RCVD, 1, 1);
+      expect_counter(0, CNT_DUP_REQUESTS, 0, 0);
+      for (int side = 0; side < 2; side++) expect_counter(side, CNT_TIMEOUTS, 0, 0);
+    endtask
+
+    virtual function void report_hang();
+      tb_fail($sformatf(
+              "%s: at cycle %0d A has taken %0d frames, BVALID %s, X's NAK %s",
+              name,
+              env.cycle(),
+              env.rx_frames(
+                  0
+              ),
+              release_cycle == 0 ? "held" : $sformatf(
+                  "free since cycle %0d", release_cycle
+              ),
+              response_cycle(
+                  x.qpn[1], 1'b1
+              ) == 0 ? "not sent" : "sent"
+              ));
+    endfunction
+  endclass
+
 endpackage
 /* verilator lint_on DECLFILENAME */

@@ -266,9 +266,9 @@ make test runs them all.
      - exists
    * - host memory model
      - AXI4 slave with random read and write latency, ready backpressure, per-ID interleaving,
-       injected error responses and AWREADY held low on command. It holds every AR and AW burst
-       to the 64-byte alignment, size, burst type, cache and protection values of the host
-       memory port table
+       injected error responses, and AWREADY or BVALID held low on command. It holds every AR
+       and AW burst to the 64-byte alignment, size, burst type, cache and protection values of
+       the host memory port table
      - exists
    * - register driver
      - AXI4-Lite master for commands, doorbells, counter reads and event pops
@@ -482,11 +482,13 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        ``WR_FLUSH_ERR``, ``TIMEOUTS`` stays 0 and no ``QP_ERR`` event is raised for X
      - passes
    * - review_pool_two_stuck
-     - QPs A and B at PMTU 1,024 with their ACK timeouts off and their peers in ERR. A posts 300
-       inline Writes of 64 bytes and B, 5,000 cycles later, 64. After another 5,000 cycles QP C
-       posts 8 such Writes, and they must complete within 30,000 cycles. A and B then go to ERR
-       and every one of their WQEs completes with ``WR_FLUSH_ERR``
-     - fails at seeds 1 and 2, known issue
+     - QPs A and B at PMTU 256 with their ACK timeouts off, their peers in ERR and a 10-cycle
+       host read latency. A has a 256-entry SQ and posts 250 inline Writes of 64 bytes with one
+       doorbell, and B, 3,000 cycles later, has a 64-entry SQ and posts 32. After another 5,000
+       cycles QP C, with timeout code 3, posts 8 such Writes, and they must complete within
+       5,000 cycles. A and B then go to ERR and every one of their WQEs completes with
+       ``WR_FLUSH_ERR``
+     - fails at seeds 1 and 2 and at every parameter end, known issue
    * - review_reread_error
      - Writes 0 to 7 of 16 packets at PMTU 256, timeout code 1 and a 100-cycle host read
        latency. The link holds every frame to A, so 0 to 3 fill the window and the ACK timeout
@@ -521,6 +523,58 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - fails at seeds 1 and 2, also at NUM_QP 64, PMTU_MAX 256 and WQE_INFLIGHT 64: the Modify
        has not completed when the watchdog fires 60,000 cycles after it, A's last frame leaves
        about 1,100 cycles after the Modify, and no CQE of S1 to S4 is written
+   * - tag_wrap_cqe_stall
+     - QPs Z1 and Z2 at PMTU 256 each have 16 one-packet Writes unanswered, and QP Y, with its
+       ACK timeout off, four Writes of four packets. The link drops every frame of B to A. The
+       host holds AWREADY low, one injected coalesced ACK for each Z completes its Writes, then
+       65,529 one-beat frames with a bad IPv4 checksum, one every three cycles, and 16 ACKs of
+       Y, one per packet, reach A, so the receive drain passes more than 65,536 frames while the
+       32 CQEs wait. AWREADY rises once all have arrived. No checker fires, every Write
+       completes with ``SUCCESS`` within 20,000 cycles of the rise, and ``RX_CSUM_DROPS`` is
+       65,529. Below WQE_INFLIGHT 16, more Z QPs with fewer Writes each keep 32 CQEs waiting
+     - fails at seeds 1 and 2 and at every parameter end: the tracker's completion-order
+       checker fires about 196,800 cycles into the stall
+   * - tag_wrap_recv_cqe
+     - QPs Z1 and Z2 of B at PMTU 256, with their ACK timeouts off, each send 12 one-packet
+       Sends to A, the first with 100 bytes and the rest empty, while A's host holds AWREADY
+       low, so the 24 receive CQEs wait. Then 65,512 one-beat frames with a bad IPv4 checksum,
+       one every three cycles, a Send of B's QP S, whose receive WQE read the host holds back
+       for 30,000 cycles, and 23 more such frames reach A. S's Send and the frames behind it
+       thus stay undrained in the tags of the 24 Sends. AWREADY rises once all have arrived. No
+       checker fires, every Send completes with ``SUCCESS``, and every receive CQE of Z1 and Z2
+       is read with ``SUCCESS``, its length and its data before S's receive WQE returns. More
+       Sends would fill the completion path, which stops the receive drain
+     - fails at seeds 1 and 2 and at NUM_QP 64: the responder's completion checker fires in
+       every cycle from the arrival of S's Send (cycle 199,371 at seed 1) until S's receive WQE
+       returns, and 9 receive CQEs are read only after that
+   * - tag_wrap_read_fence
+     - B's QP X at PMTU 256 writes 512 bytes to A and reads them back, and eight other B QPs
+       each read 256 bytes of A, while A's host holds BVALID low. Then 65,527 frames with a bad
+       checksum, S's Send and 8 more such frames reach A, as in tag_wrap_recv_cqe, in the tags
+       of the nine Read requests. BVALID rises once all have arrived. No Read response leaves
+       before the rise, every Read completes with ``SUCCESS`` before S's receive WQE returns, and
+       X's Read returns the data of its Write
+     - fails at seeds 1 and 2 and at NUM_QP 64: X's Read completes in time, and the other 8
+       only after S's receive WQE returns
+   * - tag_wrap_modify_fence
+     - A's QP M at PMTU 256, with its ACK timeout off, has four Writes whose responses the link
+       drops and eight receive WQEs. A's host holds BVALID low, B's QP P writes 512 bytes to A,
+       and M is modified into ERR. Then 65,535 frames with a bad checksum and S's Send, in the
+       flush tag, reach A, and two receive WQEs are posted on M. BVALID rises once all have
+       arrived. The Modify ends with OK and ``CMD_DONE`` before S's receive WQE returns, and
+       M's four Writes and ten receive WQEs complete with ``WR_FLUSH_ERR``
+     - passes at seeds 1 and 2 and at NUM_QP 64
+   * - tag_wrap_ack_hold
+     - After a Write that gives it credits, B's QP X at PMTU 256 writes 256 bytes to A, reads
+       them back, sends 64 bytes and writes three packets, while A's host holds BVALID low and
+       the link drops the middle packet. The Send's ACK and the sequence NAK of the third packet
+       wait behind the Read. Then 65,532 frames with a bad checksum, S's Send and 3 more such
+       frames reach A, in the tags of the Read, the Send and the two Write packets. BVALID rises
+       once all have arrived. The Read response leaves after the rise and the NAK after it,
+       before S's receive WQE returns, and after B's re-send every WQE completes with
+       ``SUCCESS``
+     - fails at seeds 1 and 2 and at NUM_QP 64: the NAK leaves only after S's receive WQE
+       returns
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -72,7 +72,12 @@ TOP_TESTS := \
   review_reread_error \
   review_two_read_errors \
   read_abort_after_error \
-  broadcast_read_errors
+  broadcast_read_errors \
+  tag_wrap_cqe_stall \
+  tag_wrap_recv_cqe \
+  tag_wrap_read_fence \
+  tag_wrap_modify_fence \
+  tag_wrap_ack_hold
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -17,6 +17,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_sched_pkg::*;
   import rcz_tb_tests_checks_pkg::*;
   import rcz_tb_tests_hold_pkg::*;
+  import rcz_tb_tests_wrap_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -275,6 +276,26 @@ package rcz_tb_tests_pkg;
       end
       "broadcast_read_errors": begin
         test_broadcast_read_errors test = new();
+        return test;
+      end
+      "tag_wrap_cqe_stall": begin
+        test_tag_wrap_cqe_stall test = new();
+        return test;
+      end
+      "tag_wrap_recv_cqe": begin
+        test_tag_wrap_recv_cqe test = new();
+        return test;
+      end
+      "tag_wrap_read_fence": begin
+        test_tag_wrap_read_fence test = new();
+        return test;
+      end
+      "tag_wrap_modify_fence": begin
+        test_tag_wrap_modify_fence test = new();
+        return test;
+      end
+      "tag_wrap_ack_hold": begin
+        test_tag_wrap_ack_hold test = new();
         return test;
       end
       default: return null;

@@ -520,9 +520,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        200 cycles after that an idle QP X of A is modified into ERR. The Modify completes within
        60,000 cycles, R1 to R3 end in ERR with ``QP_FATAL``, all 64 Writes complete with
        ``SUCCESS`` and every valid Read with its data. It needs ``WQE_INFLIGHT`` of 16 or more
-     - fails at seeds 1 and 2, also at NUM_QP 64, PMTU_MAX 256 and WQE_INFLIGHT 64: the Modify
-       has not completed when the watchdog fires 60,000 cycles after it, A's last frame leaves
-       about 1,100 cycles after the Modify, and no CQE of S1 to S4 is written
+     - passes at seeds 1 and 2, and at seed 1 at NUM_QP 64, PMTU_MAX 256 and WQE_INFLIGHT 64
+       (run by hand with ``TOP_PARAM_TESTS=broadcast_read_errors``)
    * - tag_wrap_cqe_stall
      - QPs Z1 and Z2 at PMTU 256 each have 16 one-packet Writes unanswered, and QP Y, with its
        ACK timeout off, four Writes of four packets. The link drops every frame of B to A. The

@@ -494,6 +494,38 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        ``WR_FLUSH_ERR``, and the QP ends in ERR
      - fails at seeds 1 and 2, known issue: 5 completes with ``WR_FLUSH_ERR``, which the
        specification allows
+   * - errq_command_tx_hold
+     - B holds ``mac_tx_tready`` low under a 4 KiB Write frame of QP P, with ACK timeouts off. A
+       NOP and a Query of P complete at once. A Write with a bad rkey from A then moves B's QP E
+       to ERR, and a NOP on B must complete within 5,000 cycles while the hold lasts
+     - fails at seeds 1 and 2, known issue: the NOP completes only after the hold ends
+   * - errq_drained_error_query
+     - B's QP X is in SQD with one Write whose ACK the link holds, and an error of QP Y holds B's
+       command engine behind a held ``mac_tx``. X's ACK is released, so X drains, and a Write
+       with a bad rkey then finds a responder error on X. A Query of X written meanwhile returns
+       ERR once ``mac_tx`` is released, and X raises ``SQ_DRAINED`` and ``QP_ACCESS_ERR``
+     - passes
+   * - errq_modify_rst_race
+     - as modify_err_nak_race, with B's QP moved into RST, in 48 rounds swept one cycle apart
+       around the bad Write's arrival. The error NAK leaves before ``DONE`` or never, both
+       outcomes occur, and no frame of the QP starts after ``DONE``. Every pair is then
+       connected again, its new Writes in both directions succeed, and B's QPs stay in RTS
+     - passes
+   * - errq_every_qp
+     - every QPN of both engines is connected, and A posts one inline Write with a bad rkey on
+       each while the link holds its Write frames, 64 at most, before A's ``mac_tx`` waits.
+       After the release every QP of B and of A
+       ends in ERR with one event, both engines' events are read as they come, and a NOP or a
+       Query on B every 100 to 400 cycles during the storm takes at most 2,000 cycles
+     - passes, also at NUM_QP 64 and 4,096 (seed 1, run by hand)
+   * - errq_generation_wrap
+     - B's data for the second response frame of an 8 KiB Read at PMTU 4,096 is held after
+       2 KiB for 100,000 cycles, with SLVERR in the discarded rest, and A's ACK timeout is off.
+       A's QP is flushed and reset, B's QP goes through 256 Modifies into RST, and the pair is
+       connected again. When the held data returns, B's QP is still in RTS, raises no
+       ``QP_FATAL``, and new Writes in both directions succeed
+     - fails at seeds 1 and 2, known issue: B's QP goes to ERR with ``QP_FATAL``. With 255
+       Modifies it passes
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -70,7 +70,12 @@ TOP_TESTS := \
   flush_timer_expiry \
   review_pool_two_stuck \
   review_reread_error \
-  review_two_read_errors
+  review_two_read_errors \
+  errq_command_tx_hold \
+  errq_drained_error_query \
+  errq_every_qp \
+  errq_modify_rst_race \
+  errq_generation_wrap
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

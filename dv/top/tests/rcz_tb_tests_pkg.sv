@@ -16,6 +16,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_flush_pkg::*;
   import rcz_tb_tests_sched_pkg::*;
   import rcz_tb_tests_checks_pkg::*;
+  import rcz_tb_tests_rev_errq_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -266,6 +267,26 @@ package rcz_tb_tests_pkg;
       end
       "read_then_access_error": begin
         test_read_then_access_error test = new();
+        return test;
+      end
+      "errq_command_tx_hold": begin
+        test_errq_command_tx_hold test = new();
+        return test;
+      end
+      "errq_drained_error_query": begin
+        test_errq_drained_error_query test = new();
+        return test;
+      end
+      "errq_modify_rst_race": begin
+        test_errq_modify_rst_race test = new();
+        return test;
+      end
+      "errq_every_qp": begin
+        test_errq_every_qp test = new();
+        return test;
+      end
+      "errq_generation_wrap": begin
+        test_errq_generation_wrap test = new();
         return test;
       end
       default: return null;

@@ -1322,3 +1322,127 @@ on job retirement. Rows 1 to 5 are faults, and rows 6 to 8 are cases that hold.
        keeps J's slot until the report arrives, and the report carries A's old generation, so
        its HOST_READ error is dropped as stale and nothing reaches a new QP on the QPN.
      - none, shown by reading
+
+Review of the pending error table
+---------------------------------
+
+This review covers the command engine's pending error table with only the requirements and the
+plan: error events and the tracker's SQ drained reports taken at any time into one row per QP,
+and pending QPs moved to ERR between commands. Rows 1 and 2 are faults, rows 3 and 4 are faults
+of the documents, and rows 5 to 8 are cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The MAC holds ``mac_tx_tready`` low under a 4 KiB Write frame of B's QP P, as it may for
+       a pause. A Write with a bad rkey from A draws a remote access error on B's QP E. The
+       engine takes E's row between jobs and broadcasts E's change into ERR, which the builder
+       takes only once every frame it started before has left on mac_tx ("Command engine"), so
+       the engine stays in that job for as long as the hold lasts. A NOP written now is not done
+       after 5,000 cycles and completes 80 cycles after the hold ends, while the same NOP and a
+       Query of P took 14 to 32 cycles before E's error. "Modify" in the interface
+       specification lets only a Modify into ERR or RST wait for frames on mac_tx ("Every other
+       command completes without waiting for traffic"). Alternating commands with pending QPs
+       does not bound a command's wait, because one pending job can last as long as mac_tx is
+       held, and every command waits, Query, MR write and Create included.
+     - medium
+     - Open. Either the specification says that any command can wait while a change into ERR
+       made from the table waits for frames on mac_tx, or the builder takes a change into ERR
+       made by an error event without waiting for its earlier frames, since no command's
+       completion is ordered behind it, and the engine's job then no longer waits on mac_tx.
+       Listed in the README's known issues.
+     - errq_command_tx_hold, fails at seeds 1 and 2
+   * - 2
+     - B's QP X serves an 8 KiB Read at PMTU 4,096. The host holds the data of the second
+       response frame after 2 KiB for 100,000 cycles, so the frame aborts, and the held rest,
+       which the builder discards, returns SLVERR. Meanwhile X goes through 256 Modifies into
+       RST and is connected again to RTS, in about 10,000 cycles. rcz_rresp keeps the job's
+       slot until the discard ends and then queues HOST_READ with the generation of X before
+       its first reset ("Read-response engine"). After 256 row resets the 8-bit generation
+       ("Generations and stale events") has come round to that value, so the table takes the
+       error as current and X goes to ERR with ``QP_FATAL`` in its new life, and its new
+       Writes are dropped. "Ordering" (Destroy and QPN reuse) says that nothing of the old QP
+       reaches the new one, and row 8 of the previous review held this case as stale. With
+       255 Modifies the error is dropped and X stays in RTS.
+     - low
+     - Open. A wider generation only raises the count. A sound mend keeps a Modify into RST
+       from completing while an error of the QP can still come from the host, for example
+       until the builder's discard of the QP's aborted response frame has ended. Other events
+       that wait on the host across row resets (a WQE fetch, stale request payload) were not
+       tried. Listed in the README's known issues.
+     - errq_generation_wrap, fails at seeds 1 and 2, and passes when run by hand with 255
+       Modifies
+   * - 3
+     - "Event registers" in the interface specification says that when several errors of one
+       QP are found before it is in ERR, the event is that of the first. The table keeps the
+       first error to reach it, and errors reach it one per cycle in round robin over the
+       ports, each unit's own queue first (the tracker's error queue, rcz_rresp's two-entry
+       queue). With many QPs erring at once, X's retry exhaustion can wait in the tracker's
+       queue behind errors of other QPs while the responder finds an invalid request of X one
+       cycle later and hands it over on an idle port. X then raises ``QP_REQ_ERR``, where a
+       testbench written from the specification expects ``QP_ERR``. For two errors found in
+       the same cycle the specification names no first at all.
+     - low
+     - Open, documents. The specification must say which error names the event, or that the
+       choice is free among errors found within a stated time of each other. The choice
+       decides what the tests may accept, so it is left to the specification's owner.
+     - none, shown by reading
+   * - 4
+     - The bound of 4 × (NUM_ERR_PORTS + 1) cycles on an error port's wait cannot be
+       recomputed from the documents. No document defines NUM_ERR_PORTS ("Events between
+       units" lists five producers of qp_err_t), and the engine's own accesses come first at a
+       rate that "Command engine" does not give, so the factor 4 rests on nothing stated.
+     - low
+     - Open, documents. "Command engine" should give the number of ports and how many of every
+       four cycles the engine's own accesses can take.
+     - none, shown by reading. The bound is checked by rcz_qpc_chk
+   * - 5
+     - B's QP X is in SQD with one Write whose ACK the link holds, and QP Y's change into ERR
+       holds B's engine behind a held mac_tx. X's ACK is released, so X's drained report enters
+       the table, and then a Write with a bad rkey finds a responder error on X. A Query of X
+       is written while both wait, and it starts once mac_tx is released.
+     - none
+     - No fault. The Query takes X's row first and finds X in ERR. X raises ``SQ_DRAINED``
+       and then ``QP_ACCESS_ERR``, as the drained report came before the error.
+     - errq_drained_error_query, passes
+   * - 6
+     - Every QP errs at once. All 1,022 QPNs of both engines are connected, and A posts one
+       inline Write with a bad rkey on each, held on the link until every doorbell is rung.
+       B's responder finds an error on every QP, and A's requester one on every QP as the NAKs
+       return, while software on B runs a NOP or a Query every 100 to 400 cycles and reads the
+       events of both engines as they come.
+     - none
+     - No fault. The table takes one row per QP, so nothing overflows or waits outside it. Every
+       QP of both engines ends in ERR with its one event, 17,792 cycles after the release.
+       The slowest of 64 commands during the storm took 60 cycles, so neither starves the other.
+       At NUM_QP 4,096 the 4,094 QPs finish in 75,136 cycles and the slowest of 278 commands
+       takes 58 cycles.
+     - errq_every_qp, passes, also at NUM_QP 64 and 4,096 when run by hand
+   * - 7
+     - A Write with a bad rkey draws a remote access error at B, and software moves B's QP into
+       RST at a delay swept one cycle at a time around the Write's arrival, so the error meets
+       the Modify before its start, between its start and its state write, and after it. Each
+       QP is then connected again and sends new Writes.
+     - none
+     - No fault. An error in the row when the Modify starts moves the QP to ERR first, and one
+       that joins the row later is discarded by the new generation. The error NAK leaves before
+       ``DONE`` or never, no frame of the QP starts after ``DONE``, and the new Writes succeed.
+     - errq_modify_rst_race, passes
+   * - 8
+     - An error of X meets a Modify of X into SQD or ERR, a Query or a Destroy in each order,
+       and the change into ERR made from the table needs its flush tag and event.
+     - none
+     - No fault, by the rules of the table. An error already in the row applies before the
+       command. One that joins during a Modify into SQD applies after its completion, one
+       found after the state write of a Modify into ERR raises nothing, and Destroy accepts
+       only a QP in RST, whose errors are dropped. The take records its flush tag after its own
+       RX state write, so the tag covers every frame classified in the old state however long
+       the error waited, and the row keeps the first error's cause for the event.
+     - none, shown by reading. modify_err_nak_race passes

@@ -1342,23 +1342,29 @@ of the documents, and rows 5 to 8 are cases that hold.
      - Covered by
    * - 1
      - The MAC holds ``mac_tx_tready`` low under a 4 KiB Write frame of B's QP P, as it may for
-       a pause. A Write with a bad rkey from A draws a remote access error on B's QP E. The
-       engine takes E's row between jobs and broadcasts E's change into ERR, which the builder
-       takes only once every frame it started before has left on mac_tx ("Command engine"), so
-       the engine stays in that job for as long as the hold lasts. A NOP written now is not done
-       after 5,000 cycles and completes 80 cycles after the hold ends, while the same NOP and a
-       Query of P took 14 to 32 cycles before E's error. "Modify" in the interface
-       specification lets only a Modify into ERR or RST wait for frames on mac_tx ("Every other
-       command completes without waiting for traffic"). Alternating commands with pending QPs
-       does not bound a command's wait, because one pending job can last as long as mac_tx is
-       held, and every command waits, Query, MR write and Create included.
+       a pause. The builder takes a change into ERR only once every frame it started before
+       has left on mac_tx, and the engine stays in a job until every owner has taken its
+       broadcast ("Command engine"), so any change into ERR keeps the engine for as long as
+       the hold lasts. In the first case a Write with a bad rkey from A draws a remote access
+       error on B's QP E, whose change into ERR the engine starts from the table. A NOP written
+       then is not done after 5,000 cycles and completes 80 cycles after the hold ends, while
+       the same NOP and a Query of P took 14 to 32 cycles before the error. "Modify" in the
+       interface specification lets only a Modify into ERR or RST wait for traffic ("Every
+       other command completes without waiting for traffic"). In the second case software
+       moves P into ERR, which may wait for P's frame, and E's error comes while it waits. The
+       specification says that the engine still moves other QPs to ERR and raises their events
+       while a Modify waits, but the engine parks a command only after its broadcast, so E's
+       ``QP_ACCESS_ERR`` is not raised during the 5,000 cycles of the hold and comes 107 cycles
+       after its end, behind P's ``DONE``. Alternating commands with pending QPs bounds neither
+       wait.
      - medium
-     - Open. Either the specification says that any command can wait while a change into ERR
-       made from the table waits for frames on mac_tx, or the builder takes a change into ERR
-       made by an error event without waiting for its earlier frames, since no command's
-       completion is ordered behind it, and the engine's job then no longer waits on mac_tx.
-       Listed in the README's known issues.
-     - errq_command_tx_hold, fails at seeds 1 and 2
+     - Open. The engine's job must not wait on mac_tx. The builder could take a change into
+       ERR or RST at once and report when the last of its earlier frames has left, and a
+       command's completion would wait for that report beside the drain tag and the write
+       fence while parked. Otherwise the specification has to say that every command and every
+       error waits while a change into ERR or RST waits for frames on mac_tx. Listed in the
+       README's known issues.
+     - errq_command_tx_hold and errq_modify_tx_hold, fail at seeds 1 and 2
    * - 2
      - B's QP X serves an 8 KiB Read at PMTU 4,096. The host holds the data of the second
        response frame after 2 KiB for 100,000 cycles, so the frame aborts, and the held rest,
@@ -1436,13 +1442,15 @@ of the documents, and rows 5 to 8 are cases that hold.
        ``DONE`` or never, no frame of the QP starts after ``DONE``, and the new Writes succeed.
      - errq_modify_rst_race, passes
    * - 8
-     - An error of X meets a Modify of X into SQD or ERR, a Query or a Destroy in each order,
-       and the change into ERR made from the table needs its flush tag and event.
+     - An error of X meets a Modify of X into SQD or ERR, a Query, a Destroy or a Create that
+       reuses the QPN in each order, and the change into ERR made from the table needs its
+       flush tag and event.
      - none
      - No fault, by the rules of the table. An error already in the row applies before the
        command. One that joins during a Modify into SQD applies after its completion, one
        found after the state write of a Modify into ERR raises nothing, and Destroy accepts
-       only a QP in RST, whose errors are dropped. The take records its flush tag after its own
+       only a QP in RST, whose errors are dropped. A Create gives the QPN a new generation, so
+       an error of its last life is stale, short of the wrap in row 2. The take records its flush tag after its own
        RX state write, so the tag covers every frame classified in the old state however long
        the error waited, and the row keeps the first error's cause for the event.
      - none, shown by reading. modify_err_nak_race passes

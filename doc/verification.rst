@@ -499,6 +499,12 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        NOP and a Query of P complete at once. A Write with a bad rkey from A then moves B's QP E
        to ERR, and a NOP on B must complete within 5,000 cycles while the hold lasts
      - fails at seeds 1 and 2, known issue: the NOP completes only after the hold ends
+   * - errq_modify_tx_hold
+     - as errq_command_tx_hold, but software moves P into ERR under the hold and the Modify
+       waits for P's frame. The bad Write to E comes while it waits, and E's ``QP_ACCESS_ERR``
+       must be in the event FIFO within 5,000 cycles, before the hold ends
+     - fails at seeds 1 and 2, known issue: the event comes after the hold and after P's
+       ``DONE``
    * - errq_drained_error_query
      - B's QP X is in SQD with one Write whose ACK the link holds, and an error of QP Y holds B's
        command engine behind a held ``mac_tx``. X's ACK is released, so X drains, and a Write

@@ -72,6 +72,7 @@ TOP_TESTS := \
   review_reread_error \
   review_two_read_errors \
   errq_command_tx_hold \
+  errq_modify_tx_hold \
   errq_drained_error_query \
   errq_every_qp \
   errq_modify_rst_race \

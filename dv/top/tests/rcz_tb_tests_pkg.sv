@@ -273,6 +273,10 @@ package rcz_tb_tests_pkg;
         test_errq_command_tx_hold test = new();
         return test;
       end
+      "errq_modify_tx_hold": begin
+        test_errq_modify_tx_hold test = new();
+        return test;
+      end
       "errq_drained_error_query": begin
         test_errq_drained_error_query test = new();
         return test;

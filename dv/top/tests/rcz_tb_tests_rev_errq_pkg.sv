@@ -147,6 +147,143 @@ package rcz_tb_tests_rev_errq_pkg;
     endtask
   endclass
 
+  // B's mac_tx_tready is held low under a Write frame of QP P, and software moves P into ERR,
+  // so the Modify waits for the frame. A Write with a bad rkey from A then finds a responder
+  // error on B's QP E. "Modify" in the interface specification says that while a Modify waits
+  // the engine still moves other QPs to ERR and raises their events, so E's QP_ACCESS_ERR must
+  // enter the event FIFO while the hold lasts.
+  class test_errq_modify_tx_hold extends test_errq_command_tx_hold;
+    localparam int unsigned EventLimit = 5000;
+    bit modified;
+    int modify_qpn;
+
+    function new();
+      super.new("errq_modify_tx_hold");
+    endfunction
+
+    // Poll CMD_STATUS of P's Modify and read B's events in one process, since two polling
+    // processes would starve each other on the register port
+    task poll(int unsigned limit, int qpn, output int unsigned seen);
+      bit [31:0] value;
+      int unsigned start = env.cycle();
+      seen = 0;
+      while (seen == 0 && env.cycle() - start < limit) begin
+        if (!modified) begin
+          env.sw[1].read(REG_CMD_STATUS, value);
+          if (value[CMD_STATUS_DONE]) finish_modify(value);
+        end
+        env.sw[1].read(REG_EVENT, value);
+        if (value[31]) begin
+          env.model.observe_event(1, event_e'(value[19:16]), int'(value[11:0]));
+          if (event_e'(value[19:16]) == EV_QP_ACCESS_ERR && int'(value[11:0]) == qpn)
+            seen = env.cycle();
+        end else env.wait_cycles(16);
+      end
+    endtask
+
+    // The model learns the change once DONE is read, as the register driver's Modify does
+    task finish_modify(bit [31:0] value);
+      modified = 1'b1;
+      tb_check(cmd_status_e'(value[3:0]) == CMD_OK, $sformatf(
+               "%s: Modify of P into ERR returned %s", name, cmd_status_e'(value[3:0])));
+      env.model.qp_state(1, modify_qpn, QPS_ERR, env.cycle());
+      env.sw[1].qps[modify_qpn].state = QPS_ERR;
+      tb_note($sformatf("%s: Modify of P into ERR done at cycle %0d", name, env.cycle()));
+    endtask
+
+    virtual task run();
+      pair_t sender;
+      pair_t victim;
+      rcz_sw_wqe wqe;
+      frame_q_t arrived;
+      bit [2:0] code = pmtu_code(env.pmtu_max);
+      bit [31:0] value;
+      int unsigned start;
+      int unsigned seen;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
+      setup_pair(quiet_attributes(code), quiet_attributes(code), 5, 5, sender);
+      setup_pair(quiet_attributes(code), quiet_attributes(code), 5, 5, victim);
+      note_pair(sender);
+      note_pair(victim);
+
+      // B starts a Write frame of P into a held mac_tx, and P goes to ERR behind it
+      env.tx_ready_gap(1, 1000);
+      post_op(1, sender, WQE_OP_WRITE, 4 * sender.pmtu);
+      ring(1, sender);
+      env.wait_cycles(StartWait);
+      modify_qpn = sender.qpn[1];
+      env.sw[1].write_cached(REG_CMD_QPN, 32'(sender.qpn[1]));
+      env.sw[1].write_cached(REG_CMD_MASK, {19'd0, MASK_STATE});
+      env.sw[1].write_cached(REG_CMD_STATE, {29'd0, QPS_ERR});
+      env.model.allow_flush(1, sender.qpn[1]);
+      env.sw[1].write(REG_CMD_CTRL, {28'd0, CMD_MODIFY});
+      env.wait_cycles(500);
+      env.sw[1].read(REG_CMD_STATUS, value);
+      if (value[CMD_STATUS_DONE]) finish_modify(value);
+      tb_check(!modified, $sformatf(
+               "%s: test setup: the Modify of P into ERR did not wait for its frame", name));
+
+      // A's Write with a bad rkey reaches B's QP E
+      wqe = make_wqe(0, WQE_OP_WRITE, 256);
+      wqe.rkey = wqe.rkey ^ 32'h0000_0001;
+      post(0, victim, wqe);
+      ring(0, victim);
+      start = env.cycle();
+      do begin
+        env.wait_cycles(16);
+        arrived = frames_to(1, 1'b0, victim.qpn[1]);
+      end while (arrived.size() == 0 && env.cycle() - start < ErrorLimit);
+      if (arrived.size() == 0) begin
+        tb_fail($sformatf("%s: test setup: the bad Write never reached B", name));
+        env.tx_ready_gap(1, 0);
+        return;
+      end
+      tb_note($sformatf(
+              "%s: bad rkey Write reached B qpn %0d at cycle %0d, the Modify of P %s",
+              name,
+              victim.qpn[1],
+              arrived[0].last_cycle,
+              modified ? "done" : "waits"
+              ));
+
+      // E's event while the Modify waits
+      poll(EventLimit, victim.qpn[1], seen);
+      if (seen != 0)
+        tb_note($sformatf(
+                "%s: QP_ACCESS_ERR of E read %0d cycles after the Write arrived, Modify of P %s",
+                name,
+                seen - arrived[0].last_cycle,
+                modified ? "done" : "waiting"
+                ));
+      tb_check(seen != 0, $sformatf(
+               "%s: no QP_ACCESS_ERR of B qpn %0d within %0d cycles while the Modify of P waits for mac_tx",
+               name,
+               victim.qpn[1],
+               EventLimit
+               ));
+      tb_check(!modified, $sformatf("%s: test setup: the Modify of P ended during the hold", name));
+
+      // Released, the Modify and the event follow
+      env.tx_ready_gap(1, 0);
+      tb_note($sformatf("%s: mac_tx released at cycle %0d", name, env.cycle()));
+      if (seen == 0) begin
+        poll(20000, victim.qpn[1], seen);
+        tb_note($sformatf(
+                "%s: QP_ACCESS_ERR of E read at cycle %0d, after the release", name, seen));
+      end
+      start = env.cycle();
+      while (!modified && env.cycle() - start < 20000) begin
+        env.sw[1].read(REG_CMD_STATUS, value);
+        if (value[CMD_STATUS_DONE]) finish_modify(value);
+        else env.wait_cycles(16);
+      end
+      tb_check(modified, $sformatf("%s: the Modify of P never completed", name));
+      wait_complete(name, 100000);
+      check_state(1, victim.qpn[1], "bad rkey responder");
+      check_state(1, sender.qpn[1], "modified sender");
+    endtask
+  endclass
+
   // B's QP X is in SQD with one Write in flight, and B's command engine is held in the change
   // of QP Y into ERR behind a frame on a held mac_tx. X's late ACK then drains its SQ and a
   // Write with a bad rkey from A finds a responder error on X, so X's drained report and then

@@ -77,7 +77,13 @@ TOP_TESTS := \
   tag_wrap_recv_cqe \
   tag_wrap_read_fence \
   tag_wrap_modify_fence \
-  tag_wrap_ack_hold
+  tag_wrap_ack_hold \
+  errq_command_tx_hold \
+  errq_modify_tx_hold \
+  errq_drained_error_query \
+  errq_every_qp \
+  errq_modify_rst_race \
+  errq_generation_wrap
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -72,11 +72,13 @@ module rcz_sq_lsn_proof
   /* verilator lint_off UNUSEDSIGNAL */
   slot_t                       lookup_slot;
   slot_t                       link_lookup;
+  slot_t                       send_lookup;
   logic                        emit_fetch_valid;
   logic                        active_push;
   logic                        visit_push;
   logic                        rewind_push;
   logic                        slot_wait_push;
+  logic                        give_back_push;
   logic                        take_valid;
   batch_count_t                take_count;
   logic                        link_valid;
@@ -230,6 +232,8 @@ module rcz_sq_lsn_proof
       .qpc_sched_cfg                (cfg_in),
       .modify_pool_link_lookup      (link_lookup),
       .pool_modify_link             (link),
+      .modify_pool_send_lookup      (send_lookup),
+      .pool_modify_send_link        (link),
       .modify_emit_fetch_valid      (emit_fetch_valid),
       .modify_pool_lookup_slot      (lookup_slot),
       .pool_modify_lookup_state     (lookup_state),
@@ -249,6 +253,7 @@ module rcz_sq_lsn_proof
       .modify_visit_push            (visit_push),
       .modify_rewind_push           (rewind_push),
       .modify_slot_wait_push        (slot_wait_push),
+      .modify_give_back_push        (give_back_push),
       .modify_emit_load_valid       (load_valid),
       .modify_emit_load             (load),
       .modify_pool_take_valid       (take_valid),
@@ -400,7 +405,8 @@ module rcz_sq_lsn_proof
   always_comb begin
     if (op_valid) begin
       assume (op_kind inside {OPK_CFG, OPK_DOORBELL, OPK_PROGRESS, OPK_REWIND, OPK_FLUSHED,
-                              OPK_WAKE, OPK_WALK_DONE, OPK_VISIT, OPK_LOAD, OPK_WRITEBACK});
+                              OPK_WAKE, OPK_WALK_DONE, OPK_VISIT, OPK_LOAD, OPK_WRITEBACK,
+                              OPK_GIVE_BACK});
       assume ((QPN_W + 1)'(op_qpn) < (QPN_W + 1)'(NUM_QP));
       if (op_kind == OPK_CFG) begin
         assume (cfg_valid && !cfg_in_flight && !cfg_busy);

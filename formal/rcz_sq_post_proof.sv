@@ -30,6 +30,7 @@ module rcz_sq_post_proof
     input logic                         visit_pop,
     input logic                         rewind_pop,
     input logic                         slot_pop,
+    input logic                         give_back_pop,
     input logic        [           1:0] visit_flight,
     input logic                         event_ready,
     input logic                         err_ready
@@ -63,10 +64,12 @@ module rcz_sq_post_proof
   /* verilator lint_off UNUSEDSIGNAL */
   slot_t                                lookup_slot;
   slot_t                                link_lookup;
+  slot_t                                send_lookup;
   logic                                 active_push;
   logic                                 visit_push;
   logic                                 rewind_push;
   logic                                 slot_wait_push;
+  logic                                 give_back_push;
   logic                                 emit_fetch_valid;
   logic                                 load_valid;
   visit_load_t                          load;
@@ -100,6 +103,9 @@ module rcz_sq_post_proof
   logic                                 rewind_space;
   logic                                 slot_valid;
   qpn_t                                 slot_qpn;
+  logic                                 slot_many;
+  logic                                 give_back_valid;
+  qpn_t                                 give_back_qpn;
   logic                                 err_space;
   logic                                 event_valid;
   async_event_t                         event_data;
@@ -198,6 +204,8 @@ module rcz_sq_post_proof
       .qpc_sched_cfg                (cfg_in),
       .modify_pool_link_lookup      (link_lookup),
       .pool_modify_link             (link),
+      .modify_pool_send_lookup      (send_lookup),
+      .pool_modify_send_link        (link),
       .modify_emit_fetch_valid      (emit_fetch_valid),
       .modify_pool_lookup_slot      (lookup_slot),
       .pool_modify_lookup_state     (lookup_state),
@@ -217,6 +225,7 @@ module rcz_sq_post_proof
       .modify_visit_push            (visit_push),
       .modify_rewind_push           (rewind_push),
       .modify_slot_wait_push        (slot_wait_push),
+      .modify_give_back_push        (give_back_push),
       .modify_emit_load_valid       (load_valid),
       .modify_emit_load             (load),
       .modify_pool_take_valid       (take_valid),
@@ -244,48 +253,53 @@ module rcz_sq_post_proof
   rcz_sq_lists #(
       .NUM_QP(NUM_QP)
   ) u_lists (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .modify_lists_qpn        (op_s2_q.qpn),
-      .modify_lists_refuse     (event_push),
-      .modify_lists_active     (active_push),
-      .modify_lists_visit      (visit_push),
-      .modify_lists_rewind     (rewind_push),
-      .modify_lists_slot_wait  (slot_wait_push),
-      .modify_lists_err        (err_push),
-      .modify_lists_err_data   (err_data),
-      .modify_lists_epoch      (epoch_valid),
-      .modify_lists_epoch_data (epoch),
-      .modify_lists_stale      (stale),
-      .sched_lists_active_pop  (active_pop),
-      .sched_lists_visit_pop   (visit_pop),
-      .sched_lists_rewind_pop  (rewind_pop),
-      .sched_lists_slot_pop    (slot_pop),
-      .sched_lists_visit_flight(visit_flight),
-      .lists_sched_active_valid(active_valid),
-      .lists_sched_active_qpn  (active_qpn),
-      .lists_sched_active_count(active_count),
-      .lists_sched_visit_valid (visit_valid),
-      .lists_sched_visit_qpn   (visit_qpn),
-      .lists_sched_visit_space (lists_visit_space),
-      .lists_sched_visit_room  (lists_visit_room),
-      .lists_sched_rewind_valid(rewind_valid),
-      .lists_sched_rewind_qpn  (rewind_qpn),
-      .lists_sched_rewind_space(rewind_space),
-      .lists_sched_slot_valid  (slot_valid),
-      .lists_sched_slot_qpn    (slot_qpn),
-      .lists_sched_event_space (event_space),
-      .lists_sched_err_space   (err_space),
-      .sched_csr_event_valid   (event_valid),
-      .csr_sched_event_ready   (event_ready),
-      .sched_csr_event         (event_data),
-      .sched_qpc_err_valid     (qpc_err_valid),
-      .qpc_sched_err_ready     (err_ready),
-      .sched_qpc_err           (qpc_err),
-      .sched_build_epoch_valid (build_epoch_valid),
-      .sched_build_epoch       (build_epoch),
-      .sched_csr_db_refused    (db_refused),
-      .sched_csr_stale_event   (stale_event)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .modify_lists_qpn           (op_s2_q.qpn),
+      .modify_lists_refuse        (event_push),
+      .modify_lists_active        (active_push),
+      .modify_lists_visit         (visit_push),
+      .modify_lists_rewind        (rewind_push),
+      .modify_lists_slot_wait     (slot_wait_push),
+      .modify_lists_give_back     (give_back_push),
+      .modify_lists_err           (err_push),
+      .modify_lists_err_data      (err_data),
+      .modify_lists_epoch         (epoch_valid),
+      .modify_lists_epoch_data    (epoch),
+      .modify_lists_stale         (stale),
+      .sched_lists_active_pop     (active_pop),
+      .sched_lists_visit_pop      (visit_pop),
+      .sched_lists_rewind_pop     (rewind_pop),
+      .sched_lists_slot_pop       (slot_pop),
+      .sched_lists_give_back_pop  (give_back_pop),
+      .sched_lists_visit_flight   (visit_flight),
+      .lists_sched_active_valid   (active_valid),
+      .lists_sched_active_qpn     (active_qpn),
+      .lists_sched_active_count   (active_count),
+      .lists_sched_visit_valid    (visit_valid),
+      .lists_sched_visit_qpn      (visit_qpn),
+      .lists_sched_visit_space    (lists_visit_space),
+      .lists_sched_visit_room     (lists_visit_room),
+      .lists_sched_rewind_valid   (rewind_valid),
+      .lists_sched_rewind_qpn     (rewind_qpn),
+      .lists_sched_rewind_space   (rewind_space),
+      .lists_sched_slot_valid     (slot_valid),
+      .lists_sched_slot_qpn       (slot_qpn),
+      .lists_sched_slot_many      (slot_many),
+      .lists_sched_give_back_valid(give_back_valid),
+      .lists_sched_give_back_qpn  (give_back_qpn),
+      .lists_sched_event_space    (event_space),
+      .lists_sched_err_space      (err_space),
+      .sched_csr_event_valid      (event_valid),
+      .csr_sched_event_ready      (event_ready),
+      .sched_csr_event            (event_data),
+      .sched_qpc_err_valid        (qpc_err_valid),
+      .qpc_sched_err_ready        (err_ready),
+      .sched_qpc_err              (qpc_err),
+      .sched_build_epoch_valid    (build_epoch_valid),
+      .sched_build_epoch          (build_epoch),
+      .sched_csr_db_refused       (db_refused),
+      .sched_csr_stale_event      (stale_event)
   );
 
   // Reset first, then keep ops within the QP range

@@ -15,6 +15,7 @@ module rcz_sq_emit
     input  logic                modify_emit_fetch_valid,
     input  qpn_t                modify_emit_fetch_qpn,
     input  wqe_idx_t            modify_emit_fetch_idx,
+    input  logic                sched_emit_slot_others,
     input  logic                sched_emit_progress_valid,
     // The completed count, idle flag, RNR wait and bind epoch of progress are not read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -120,6 +121,7 @@ module rcz_sq_emit
   wc_status_e bad_status;
   logic ring_full;
   logic ring_hold;
+  logic ring_release_q;
   logic ring_wait;
   logic window_full;
   logic reads_full;
@@ -250,7 +252,18 @@ module rcz_sq_emit
   // Hold a full ring while no other visit waits in the loader and the quantum lasts, so the
   // next progress event lets the QP send at once instead of after a write-back and a new visit.
   // A spent quantum ends the visit at the ring, whose write-back lets the slice free slots.
-  assign ring_hold = !ld_valid_q;
+  // Another QP waiting for slots ends it too while the QP holds more than a batch of WQEs not
+  // started, so the write-back can list the QP to give them back.
+  assign ring_hold = !ld_valid_q && !ring_release_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_release_q <= 1'b0;
+    end else begin
+      ring_release_q <= sched_emit_slot_others &&
+          wqe_idx_t'(ctx_q.fetch_idx - ctx_q.started_end) > wqe_idx_t'(FETCH_BATCH);
+    end
+  end
   assign window_full = window_used(ctx_q.next_psn, ctx_q.una) >= psn_t'(WINDOW_PKTS);
   assign reads_full = reads_t'(ctx_q.reads_started - ctx_q.reads_completed) >=
       reads_t'(ctx_q.max_rd_atomic);

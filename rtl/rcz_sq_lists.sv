@@ -13,6 +13,7 @@ module rcz_sq_lists
     input  logic                                 modify_lists_visit,
     input  logic                                 modify_lists_rewind,
     input  logic                                 modify_lists_slot_wait,
+    input  logic                                 modify_lists_give_back,
     input  logic                                 modify_lists_err,
     input  qp_err_t                              modify_lists_err_data,
     input  logic                                 modify_lists_epoch,
@@ -22,6 +23,7 @@ module rcz_sq_lists
     input  logic                                 sched_lists_visit_pop,
     input  logic                                 sched_lists_rewind_pop,
     input  logic                                 sched_lists_slot_pop,
+    input  logic                                 sched_lists_give_back_pop,
     input  logic          [                 1:0] sched_lists_visit_flight,
     output logic                                 lists_sched_active_valid,
     output qpn_t                                 lists_sched_active_qpn,
@@ -35,6 +37,9 @@ module rcz_sq_lists
     output logic                                 lists_sched_rewind_space,
     output logic                                 lists_sched_slot_valid,
     output qpn_t                                 lists_sched_slot_qpn,
+    output logic                                 lists_sched_slot_many,
+    output logic                                 lists_sched_give_back_valid,
+    output qpn_t                                 lists_sched_give_back_qpn,
     output logic                                 lists_sched_event_space,
     output logic                                 lists_sched_err_space,
     output logic                                 sched_csr_event_valid,
@@ -65,16 +70,19 @@ module rcz_sq_lists
   /* verilator lint_off UNUSEDSIGNAL */
   logic active_push_ready;
   logic slot_push_ready;
+  logic give_back_push_ready;
+  logic [$clog2(NUM_QP+1)-1:0] give_back_count;
   logic rewind_push_ready;
   logic event_push_ready;
   logic err_push_ready;
-  logic [$clog2(NUM_QP+1)-1:0] slot_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [$clog2(NUM_QP+1)-1:0] slot_count;
   logic [VisitCountWidth-1:0] visit_count;
 
   // List pushes, one cycle behind the modify stage
   logic active_push_q;
   logic slot_push_q;
+  logic give_back_push_q;
   qpn_t push_qpn_q;
   logic active_fifo_push;
   logic active_fifo_valid;
@@ -84,15 +92,17 @@ module rcz_sq_lists
   logic slot_fifo_valid;
   qpn_t slot_fifo_qpn;
 
-  // Register the pushes onto the active and slot-wait lists, because the modify stage decides
-  // them late in the cycle
+  // Register the pushes onto the active, slot-wait and give-back lists, because the modify
+  // stage decides them late in the cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_push_q <= 1'b0;
-      slot_push_q   <= 1'b0;
+      slot_push_q <= 1'b0;
+      give_back_push_q <= 1'b0;
     end else begin
       active_push_q <= modify_lists_active;
-      slot_push_q   <= modify_lists_slot_wait;
+      slot_push_q <= modify_lists_slot_wait;
+      give_back_push_q <= modify_lists_give_back;
     end
   end
 
@@ -112,6 +122,14 @@ module rcz_sq_lists
   assign lists_sched_slot_valid = slot_fifo_valid || slot_push_q;
   assign lists_sched_slot_qpn = slot_fifo_valid ? slot_fifo_qpn : push_qpn_q;
   assign slot_fifo_push = slot_push_q && (slot_fifo_valid || !sched_lists_slot_pop);
+
+  // Two QPs or more wait for slots, counting a registered push, which is never the QP the list
+  // already holds
+  assign lists_sched_slot_many = (slot_count > ($clog2(
+      NUM_QP + 1
+  ))'(1)) || (slot_count == ($clog2(
+      NUM_QP + 1
+  ))'(1) && slot_push_q);
 
   // Active list, a FIFO in RAM that bypasses its RAM when empty
   rcz_fifo #(
@@ -174,6 +192,22 @@ module rcz_sq_lists
       .pop_ready (sched_lists_slot_pop),
       .pop_data  (slot_fifo_qpn),
       .count     (slot_count)
+  );
+
+  // QPs parked for their peers that may hold WQEs fetched ahead
+  rcz_fifo #(
+      .WIDTH(ListWidth),
+      .DEPTH(NUM_QP)
+  ) u_give_back (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(give_back_push_q),
+      .push_ready(give_back_push_ready),
+      .push_data (push_qpn_q),
+      .pop_valid (lists_sched_give_back_valid),
+      .pop_ready (sched_lists_give_back_pop),
+      .pop_data  (lists_sched_give_back_qpn),
+      .count     (give_back_count)
   );
 
   // Refused doorbells become events

@@ -19,6 +19,8 @@ module rcz_sq_modify
     input  slot_state_e                   pool_modify_lookup_state,
     output slot_t                         modify_pool_link_lookup,
     input  slot_t                         pool_modify_link,
+    output slot_t                         modify_pool_send_lookup,
+    input  slot_t                         pool_modify_send_link,
     input  logic         [  RING_PTR_W:0] pool_modify_ring_count,
     input  slot_t        [RING_SLOTS-1:0] pool_modify_ring_slots,
     input  logic                          fetch_modify_entry_free,
@@ -38,6 +40,7 @@ module rcz_sq_modify
     output logic                          modify_visit_push,
     output logic                          modify_rewind_push,
     output logic                          modify_slot_wait_push,
+    output logic                          modify_give_back_push,
     output logic                          modify_emit_fetch_valid,
     output logic                          modify_emit_load_valid,
     output visit_load_t                   modify_emit_load,
@@ -84,6 +87,7 @@ module rcz_sq_modify
   walk_job_t walk_first;
   walk_job_t walk_second;
   logic wake_push;
+  logic give_back_push;
 
   // Fetch decision of a visit
   wqe_idx_t fetchable;
@@ -120,6 +124,10 @@ module rcz_sq_modify
 
   // The slot passed last, whose link leads to the send slot
   assign modify_pool_link_lookup = wb.prev_slot;
+
+  // The send slot, whose link leads to the first WQE a give-back returns. It has a port of its
+  // own, so the row's late send slot stays off the write-back's link.
+  assign modify_pool_send_lookup = mod_row.send_slot;
 
   // The send slot whose state decides a fetch wait
   assign modify_pool_lookup_slot = (mod_op.kind == OPK_WRITEBACK) ? wb.send_slot :
@@ -170,6 +178,7 @@ module rcz_sq_modify
     walk_first = '0;
     walk_second = '0;
     wake_push = 1'b0;
+    give_back_push = 1'b0;
     fetch_go = 1'b0;
     send_fetched = 1'b0;
     send_ready = 1'b0;
@@ -446,6 +455,11 @@ module rcz_sq_modify
               row.slot_wait = 1'b1;
               modify_slot_wait_push = 1'b1;
             end
+            // A QP parked for its peer that fetched ahead must be found again to give back
+            if (fetch_go && peer_park(mod_row.park) && !mod_row.sched && !row.give_back_wait) begin
+              row.give_back_wait = 1'b1;
+              give_back_push = 1'b1;
+            end
             if (row.park == PARK_SLOT) begin
               row.park = (row.send_slot_valid &&
                           (fetch_go ? send_before_batch : send_before_fetch)) ?
@@ -533,11 +547,19 @@ module rcz_sq_modify
                 wqe_idx_t'(row.started_end - row.oldest_incomplete) >= wqe_idx_t'(WQE_INFLIGHT)) begin
               row.sched = 1'b0;
               row.park  = PARK_RING;
+              if (!row.give_back_wait) begin
+                row.give_back_wait = 1'b1;
+                give_back_push = 1'b1;
+              end
             end else if (send_ready && window_used(
                     row.next_psn, row.una
                 ) >= psn_t'(WINDOW_PKTS)) begin
               row.sched = 1'b0;
               row.park  = PARK_WINDOW;
+              if (!row.give_back_wait) begin
+                row.give_back_wait = 1'b1;
+                give_back_push = 1'b1;
+              end
             end else if (send_ready) begin
               // Load at once, or queue in the place kept for the op when it issued
               if (emit_modify_load_free && !sched_modify_load_in_flight &&
@@ -567,6 +589,19 @@ module rcz_sq_modify
                 modify_slot_wait_push = 1'b1;
               end
             end
+          end
+        end
+
+        // Another QP waits for slots: a QP still parked for its peer gives back what it fetched
+        // ahead, and fetches it again once it can send
+        OPK_GIVE_BACK: begin
+          mod_write = 1'b1;
+          row.give_back_wait = 1'b0;
+          if (!row.sched && peer_park(row.park) && may_send(row) && !sched_modify_in_emitter) begin
+            rw = give_back_unstarted(row, mod_op.qpn, pool_modify_send_link);
+            row = rw.row;
+            walk_second = rw.job;
+            modify_fetch_release_valid = rw.job.valid;
           end
         end
 
@@ -665,6 +700,12 @@ module rcz_sq_modify
             row.sched = 1'b0;
             row.park = (wb.gen == row.gen && wb.epoch == row.epoch) ? park_of(wb.reason) :
                 PARK_NONE;
+            // List a QP parked for its peer, which gives back its unstarted WQEs once another QP
+            // waits for slots
+            if (peer_park(row.park) && !row.give_back_wait) begin
+              row.give_back_wait = 1'b1;
+              give_back_push = 1'b1;
+            end
             // Wait for slots to fetch further ahead while the next batch is on its way
             if (row.park == PARK_FETCH && fetchable != '0 && rw.chain_short) begin
               row.park = PARK_SLOT;
@@ -708,6 +749,7 @@ module rcz_sq_modify
     end
 
     modify_active_push = modify_active_push || wake_push;
+    modify_give_back_push = give_back_push;
     modify_walk_push_valid = walk_first.valid || walk_second.valid;
     modify_walk_push = '{first: walk_first, second: walk_second};
     modify_flush_push.qpn = mod_op.qpn;

@@ -96,6 +96,7 @@ package rcz_sq_pkg;
     logic sched;
     logic rewind_queued;
     logic slot_wait;
+    logic give_back_wait;
     park_e park;
     logic walk_busy;
     logic release_pending;
@@ -169,7 +170,8 @@ package rcz_sq_pkg;
     OPK_WALK_DONE = 4'd6,
     OPK_VISIT     = 4'd7,
     OPK_LOAD      = 4'd8,
-    OPK_WRITEBACK = 4'd9
+    OPK_WRITEBACK = 4'd9,
+    OPK_GIVE_BACK = 4'd10
   } op_kind_e;
 
   typedef enum logic {
@@ -456,6 +458,51 @@ package rcz_sq_pkg;
     result.row.fetch_idx = base;
     result.row.head_known = 1'b1;
     result.row.send_slot_valid = 1'b0;
+    return result;
+  endfunction
+
+  // A park that only tracker progress lifts, so a silent peer can make it last forever
+  function automatic logic peer_park(input park_e park);
+    return (park == PARK_RING) || (park == PARK_WINDOW) || (park == PARK_READ);
+  endfunction
+
+  // Give back the fetched WQEs that have not started, if they are more than one batch, from
+  // the send position or from the WQE after the newest started one, and roll the fetch index
+  // back to the first of them. The walk reports nothing, because the head of the chain stays.
+  function automatic row_walk_t give_back_unstarted(input sq_row_t r, input qpn_t qpn,
+                                                    input slot_t send_link);
+    row_walk_t result;
+    logic      ahead;
+    result.row = r;
+    result.job = '0;
+    result.chain_short = 1'b1;
+    ahead = wqe_idx_t'(r.fetch_idx - r.started_end) > wqe_idx_t'(FETCH_BATCH) &&
+        idx_before(r.started_end, r.fetch_idx);
+    if (ahead && r.send_slot_valid && r.send_wqe == r.started_end) begin
+      result.job = '{
+          valid: 1'b1,
+          report: 1'b0,
+          qpn: qpn,
+          start: r.send_slot,
+          count: slot_count_t'(wqe_idx_t'(r.fetch_idx - r.send_wqe))
+      };
+      result.row.tail_slot = r.prev_slot;
+      result.row.fetch_idx = r.send_wqe;
+      result.row.send_slot_valid = 1'b0;
+      if (r.send_wqe == r.head_wqe) begin
+        result.row.head_known = 1'b1;
+      end
+    end else if (ahead && r.send_slot_valid && wqe_idx_t'(r.send_wqe + 1'b1) == r.started_end) begin
+      result.job = '{
+          valid: 1'b1,
+          report: 1'b0,
+          qpn: qpn,
+          start: send_link,
+          count: slot_count_t'(wqe_idx_t'(r.fetch_idx - r.started_end))
+      };
+      result.row.tail_slot = r.send_slot;
+      result.row.fetch_idx = r.started_end;
+    end
     return result;
   endfunction
 

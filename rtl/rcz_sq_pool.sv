@@ -16,6 +16,8 @@ module rcz_sq_pool
     input  slot_t                         modify_pool_link_next,
     input  slot_t                         modify_pool_link_lookup,
     output slot_t                         pool_modify_link,
+    input  slot_t                         modify_pool_send_lookup,
+    output slot_t                         pool_modify_send_link,
     input  slot_t                         modify_pool_lookup_slot,
     output slot_state_e                   pool_modify_lookup_state,
     input  logic                          fetch_pool_beat_valid,
@@ -241,6 +243,7 @@ module rcz_sq_pool
   // Lookups
   assign pool_modify_lookup_state = state_q[modify_pool_lookup_slot];
   assign pool_modify_link = link_q[modify_pool_link_lookup];
+  assign pool_modify_send_link = link_q[modify_pool_send_lookup];
   assign pool_emit_read_state = state_q[emit_pool_read_slot];
   assign pool_emit_state = state_q[emit_pool_slot];
   assign pool_emit_link = link_q[emit_pool_slot];

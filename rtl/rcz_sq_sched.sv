@@ -88,7 +88,8 @@ module rcz_sq_sched
     SRC_WAKE      = 4'd8,
     SRC_SLOT_WAKE = 4'd9,
     SRC_DOORBELL  = 4'd10,
-    SRC_VISIT     = 4'd11
+    SRC_VISIT     = 4'd11,
+    SRC_GIVE_BACK = 4'd12
   } source_e;
 
   // Op pipeline beside the slice
@@ -127,6 +128,10 @@ module rcz_sq_sched
   logic slot_wait_push;
   logic slot_wait_pop_valid;
   qpn_t slot_wait_pop_qpn;
+  logic slot_wait_many;
+  logic give_back_push;
+  logic give_back_pop_valid;
+  qpn_t give_back_pop_qpn;
   logic event_push;
   logic err_push;
   qp_err_t err_data;
@@ -162,6 +167,8 @@ module rcz_sq_sched
   logic load_ready;
   logic load_rewind;
   logic slot_wake_ready;
+  logic give_back_ready;
+  logic slot_others_emit;
   logic visit_ready;
   logic in_emitter;
   logic visit_turn_q;
@@ -180,6 +187,8 @@ module rcz_sq_sched
   slot_t lookup_slot;
   slot_t link_lookup;
   slot_t link_lookup_next;
+  slot_t send_lookup;
+  slot_t send_link;
   logic emit_fetch_valid;
   wqe_idx_t emit_started_end;
   slot_state_e lookup_state;
@@ -299,6 +308,15 @@ module rcz_sq_sched
   assign slot_wake_ready = slot_wait_pop_valid && (ring_count == (RING_PTR_W + 1)'(RING_SLOTS)) &&
       entry_free && fetch_space && (slot_wake_gap_q == '0);
 
+  // Give back the fetched-ahead WQEs of a QP parked for its peer while another QP waits for
+  // slots
+  assign give_back_ready = give_back_pop_valid && walk_space &&
+      (slot_wait_many || (slot_wait_pop_valid && slot_wait_pop_qpn != give_back_pop_qpn));
+
+  // Another QP than the segmenter's waits for slots
+  assign slot_others_emit = slot_wait_many ||
+      (slot_wait_pop_valid && slot_wait_pop_qpn != emit_qpn);
+
   // Pick one op per cycle; a visit waiting behind an event takes the next turn, so a stream of
   // progress events cannot hold back the visit it just made possible. A visit op issues only
   // while the visit list has a place for it beside the visit ops already on their way, because
@@ -332,6 +350,8 @@ module rcz_sq_sched
       source = SRC_WAKE;
     end else if (slot_wake_ready) begin
       source = SRC_SLOT_WAKE;
+    end else if (give_back_ready) begin
+      source = SRC_GIVE_BACK;
     end else if (csr_sched_db_valid && event_space) begin
       source = SRC_DOORBELL;
     end else if (visit_ready) begin
@@ -396,6 +416,10 @@ module rcz_sq_sched
         op.kind = OPK_WAKE;
         op.qpn  = slot_wait_pop_qpn;
         op.data = OP_DATA_W'(WAKE_SLOT);
+      end
+      SRC_GIVE_BACK: begin
+        op.kind = OPK_GIVE_BACK;
+        op.qpn  = give_back_pop_qpn;
       end
       SRC_DOORBELL: begin
         op.kind = OPK_DOORBELL;
@@ -491,6 +515,8 @@ module rcz_sq_sched
       .qpc_sched_cfg                (qpc_sched_cfg),
       .modify_pool_link_lookup      (link_lookup),
       .pool_modify_link             (link_lookup_next),
+      .modify_pool_send_lookup      (send_lookup),
+      .pool_modify_send_link        (send_link),
       .modify_emit_fetch_valid      (emit_fetch_valid),
       .modify_pool_lookup_slot      (lookup_slot),
       .pool_modify_lookup_state     (lookup_state),
@@ -513,6 +539,7 @@ module rcz_sq_sched
       .modify_visit_push            (visit_push),
       .modify_rewind_push           (rewind_push),
       .modify_slot_wait_push        (slot_wait_push),
+      .modify_give_back_push        (give_back_push),
       .modify_emit_load_valid       (load_valid),
       .modify_emit_load             (load),
       .modify_pool_take_valid       (take_valid),
@@ -543,48 +570,53 @@ module rcz_sq_sched
   rcz_sq_lists #(
       .NUM_QP(NUM_QP)
   ) u_lists (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .modify_lists_qpn        (stage_s2_q.op.qpn),
-      .modify_lists_refuse     (event_push || (stage_s2_q.valid && !stage_s2_q.slice)),
-      .modify_lists_active     (active_push),
-      .modify_lists_visit      (visit_push),
-      .modify_lists_rewind     (rewind_push),
-      .modify_lists_slot_wait  (slot_wait_push),
-      .modify_lists_err        (err_push),
-      .modify_lists_err_data   (err_data),
-      .modify_lists_epoch      (epoch_valid),
-      .modify_lists_epoch_data (epoch),
-      .modify_lists_stale      (stale),
-      .sched_lists_active_pop  (issue && source == SRC_VISIT),
-      .sched_lists_visit_pop   (issue && source == SRC_LOAD && !load_rewind),
-      .sched_lists_rewind_pop  (issue && source == SRC_LOAD && load_rewind),
-      .sched_lists_slot_pop    (issue && source == SRC_SLOT_WAKE),
-      .sched_lists_visit_flight(visit_flight),
-      .lists_sched_active_valid(active_pop_valid),
-      .lists_sched_active_qpn  (active_pop_qpn),
-      .lists_sched_active_count(active_count),
-      .lists_sched_visit_valid (visit_pop_valid),
-      .lists_sched_visit_qpn   (visit_pop_qpn),
-      .lists_sched_visit_space (visit_push_ready),
-      .lists_sched_visit_room  (visit_room),
-      .lists_sched_rewind_valid(rewind_pop_valid),
-      .lists_sched_rewind_qpn  (rewind_pop_qpn),
-      .lists_sched_rewind_space(rewind_space),
-      .lists_sched_slot_valid  (slot_wait_pop_valid),
-      .lists_sched_slot_qpn    (slot_wait_pop_qpn),
-      .lists_sched_event_space (event_space),
-      .lists_sched_err_space   (err_space),
-      .sched_csr_event_valid   (sched_csr_event_valid),
-      .csr_sched_event_ready   (csr_sched_event_ready),
-      .sched_csr_event         (sched_csr_event),
-      .sched_qpc_err_valid     (sched_qpc_err_valid),
-      .qpc_sched_err_ready     (qpc_sched_err_ready),
-      .sched_qpc_err           (sched_qpc_err),
-      .sched_build_epoch_valid (sched_build_epoch_valid),
-      .sched_build_epoch       (sched_build_epoch),
-      .sched_csr_db_refused    (sched_csr_db_refused),
-      .sched_csr_stale_event   (sched_csr_stale_event)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .modify_lists_qpn           (stage_s2_q.op.qpn),
+      .modify_lists_refuse        (event_push || (stage_s2_q.valid && !stage_s2_q.slice)),
+      .modify_lists_active        (active_push),
+      .modify_lists_visit         (visit_push),
+      .modify_lists_rewind        (rewind_push),
+      .modify_lists_slot_wait     (slot_wait_push),
+      .modify_lists_give_back     (give_back_push),
+      .modify_lists_err           (err_push),
+      .modify_lists_err_data      (err_data),
+      .modify_lists_epoch         (epoch_valid),
+      .modify_lists_epoch_data    (epoch),
+      .modify_lists_stale         (stale),
+      .sched_lists_active_pop     (issue && source == SRC_VISIT),
+      .sched_lists_visit_pop      (issue && source == SRC_LOAD && !load_rewind),
+      .sched_lists_rewind_pop     (issue && source == SRC_LOAD && load_rewind),
+      .sched_lists_slot_pop       (issue && source == SRC_SLOT_WAKE),
+      .sched_lists_give_back_pop  (issue && source == SRC_GIVE_BACK),
+      .sched_lists_visit_flight   (visit_flight),
+      .lists_sched_active_valid   (active_pop_valid),
+      .lists_sched_active_qpn     (active_pop_qpn),
+      .lists_sched_active_count   (active_count),
+      .lists_sched_visit_valid    (visit_pop_valid),
+      .lists_sched_visit_qpn      (visit_pop_qpn),
+      .lists_sched_visit_space    (visit_push_ready),
+      .lists_sched_visit_room     (visit_room),
+      .lists_sched_rewind_valid   (rewind_pop_valid),
+      .lists_sched_rewind_qpn     (rewind_pop_qpn),
+      .lists_sched_rewind_space   (rewind_space),
+      .lists_sched_slot_valid     (slot_wait_pop_valid),
+      .lists_sched_slot_qpn       (slot_wait_pop_qpn),
+      .lists_sched_slot_many      (slot_wait_many),
+      .lists_sched_give_back_valid(give_back_pop_valid),
+      .lists_sched_give_back_qpn  (give_back_pop_qpn),
+      .lists_sched_event_space    (event_space),
+      .lists_sched_err_space      (err_space),
+      .sched_csr_event_valid      (sched_csr_event_valid),
+      .csr_sched_event_ready      (csr_sched_event_ready),
+      .sched_csr_event            (sched_csr_event),
+      .sched_qpc_err_valid        (sched_qpc_err_valid),
+      .qpc_sched_err_ready        (qpc_sched_err_ready),
+      .sched_qpc_err              (sched_qpc_err),
+      .sched_build_epoch_valid    (sched_build_epoch_valid),
+      .sched_build_epoch          (sched_build_epoch),
+      .sched_csr_db_refused       (sched_csr_db_refused),
+      .sched_csr_stale_event      (sched_csr_stale_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -604,6 +636,8 @@ module rcz_sq_sched
       .modify_pool_link_next     (link_next),
       .modify_pool_link_lookup   (link_lookup),
       .pool_modify_link          (link_lookup_next),
+      .modify_pool_send_lookup   (send_lookup),
+      .pool_modify_send_link     (send_link),
       .modify_pool_lookup_slot   (lookup_slot),
       .pool_modify_lookup_state  (lookup_state),
       .fetch_pool_beat_valid     (beat_valid),
@@ -688,6 +722,7 @@ module rcz_sq_sched
       .clk                         (clk),
       .rst_n                       (rst_n),
       .cfg_emit_quantum            (global_cfg.drr_quantum),
+      .sched_emit_slot_others      (slot_others_emit),
       .modify_emit_fetch_valid     (emit_fetch_valid),
       .modify_emit_fetch_qpn       (stage_s2_q.op.qpn),
       .modify_emit_fetch_idx       (load.row.fetch_idx),

@@ -59,6 +59,9 @@ module rcz_sq_sched_chk
     input logic                          slot_wait_push,
     input logic                          slot_wait_pop,
     input qpn_t                          slot_wait_pop_qpn,
+    input logic                          give_back_push,
+    input logic                          give_back_pop,
+    input qpn_t                          give_back_pop_qpn,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                          free_push_valid,
     input slot_t                         free_push_slot,
@@ -96,6 +99,7 @@ module rcz_sq_sched_chk
   // Shadow state: list membership, free slots and slot owners
   logic [NUM_QP-1:0] in_active_q;
   logic [NUM_QP-1:0] in_slot_wait_q;
+  logic [NUM_QP-1:0] in_give_back_q;
   logic [POOL_SLOTS-1:0] in_free_q;
   qpn_t owner_q[POOL_SLOTS];
 
@@ -103,6 +107,7 @@ module rcz_sq_sched_chk
     if (!rst_n) begin
       in_active_q <= '0;
       in_slot_wait_q <= '0;
+      in_give_back_q <= '0;
       in_free_q <= '0;
     end else begin
       if (active_pop) begin
@@ -116,6 +121,12 @@ module rcz_sq_sched_chk
       end
       if (slot_wait_push) begin
         in_slot_wait_q[active_push_qpn[$clog2(NUM_QP)-1:0]] <= 1'b1;
+      end
+      if (give_back_pop) begin
+        in_give_back_q[give_back_pop_qpn[$clog2(NUM_QP)-1:0]] <= 1'b0;
+      end
+      if (give_back_push) begin
+        in_give_back_q[active_push_qpn[$clog2(NUM_QP)-1:0]] <= 1'b1;
       end
       if (free_pop) begin
         in_free_q[free_pop_slot] <= 1'b0;
@@ -247,7 +258,7 @@ module rcz_sq_sched_chk
   stage_kind_a :
   assert property (@(posedge clk) disable iff (!rst_n) mod_valid |-> mod_tag == stage_kind);
 
-  // Each QP waits at most once on the active list and the slot-wait list
+  // Each QP waits at most once on the active, slot-wait and give-back lists
   active_once_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     active_push && !(active_pop && active_pop_qpn == active_push_qpn) |->
@@ -258,6 +269,12 @@ module rcz_sq_sched_chk
   slot_wait_once_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_wait_push |-> !in_slot_wait_q[active_push_qpn[$clog2(
+      NUM_QP
+  )-1:0]]);
+
+  give_back_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    give_back_push |-> !in_give_back_q[active_push_qpn[$clog2(
       NUM_QP
   )-1:0]]);
 

@@ -232,6 +232,9 @@ module tb
   bit ack_hold;
   int acks_allowed;
   int ack_hold_qpn;
+  // QPs whose peers have stopped answering
+  bit ack_stop[NUM_QP];
+  bit ack_stop_any;
   bit rewind_hold;
 
   // A QP moved to ERR or RST sends nothing current from quiet_from on
@@ -1298,6 +1301,8 @@ module tb
       ack_hold = 1'b0;
       acks_allowed = 0;
       ack_hold_qpn = -1;
+      ack_stop_any = 1'b0;
+      for (int qpn = 0; qpn < NUM_QP; qpn++) ack_stop[qpn] = 1'b0;
       rewind_hold = 1'b0;
     endtask
 
@@ -3210,6 +3215,135 @@ module tb
       finish_phase(name);
     endtask
 
+    // Post one WQE of a stuck QP's kind: a 64-byte inline Write, a Write that stops the window
+    // inside its fifth packet, or a Read
+    task automatic post_stuck(input int qpn, input string kind, input bit host_error);
+      if (kind == "window")
+        post_wqe(qpn, int'(WQE_OP_WRITE), 5 * pmtu_bytes(qpn), 1'b0, host_error);
+      else if (kind == "reads") post_wqe(qpn, int'(WQE_OP_READ), 64, 1'b0, host_error);
+      else post_wqe(qpn, int'(WQE_OP_WRITE), 64, 1'b1, host_error);
+    endtask
+
+    // QPs A and B, whose peers have stopped answering and whose ACK timeouts are off, stop at a
+    // limit of their own kind: the full ring, the full window inside a WQE, or the Read limit.
+    // A posts 300 WQEs while no QP waits for slots, and B 300 once A has fetched, which fill the
+    // pool. QP C then posts 64 Writes and must complete, and A and B, which cannot send, must
+    // then hold no more slots than their started WQEs and one fetch batch each. B then goes to
+    // ERR and must flush in order, and A's peer answers again, so A must send every WQE it gave
+    // back. In the ring case the first read of A's WQE 100, which is fetched ahead and given
+    // back, fails, so WQE 100 must end with HOST_ERR, the WQEs after it flush, and of those
+    // before it only the ones still in flight when it would start may flush.
+    task automatic phase_give_back(input string name, input string kind);
+      localparam int FirstWqes = 300;
+      localparam int SecondWqes = 300;
+      localparam int HealthyWqes = 64;
+      localparam int ErrorWqe = 100;
+      int qpns[$];
+      int qpn_a;
+      int qpn_b;
+      int qpn_c;
+      int held;
+      int started;
+      int flushed;
+      bit host_error;
+      longint start;
+      phase_name = name;
+      default_knobs();
+      host_error_once = 1'b1;
+      wqe_latency_max = 20;
+      reset_all();
+      pick_qpns(3, qpns);
+      qpn_a = qpns[0];
+      qpn_b = qpns[1];
+      qpn_c = qpns[2];
+      open_qp(qpn_a, 1, 2, 9);
+      open_qp(qpn_b, 1, 2, 9);
+      open_qp(qpn_c, 3, 4, 8);
+      ack_stop_any = 1'b1;
+      ack_stop[qpn_a] = 1'b1;
+      ack_stop[qpn_b] = 1'b1;
+      host_error = kind == "ring";
+
+      // A fetches with no QP waiting for slots
+      for (int k = 0; k < FirstWqes; k++) post_stuck(qpn_a, kind, host_error && k == ErrorWqe);
+      ring_doorbell(qpn_a, posted[qpn_a]);
+      start = cycle;
+      while (pool_free() > 16 && cycle - start < 10000) @(posedge clk);
+      repeat (2000) @(posedge clk);
+      $display("[%0d] %s: QP %0d started %0d of %0d WQEs and holds %0d slots", cycle, name, qpn_a,
+               next_start[qpn_a], posted[qpn_a], PoolSlots - pool_free());
+
+      // B takes the rest of the pool
+      for (int k = 0; k < SecondWqes; k++) post_stuck(qpn_b, kind, 1'b0);
+      ring_doorbell(qpn_b, posted[qpn_b]);
+      repeat (3000) @(posedge clk);
+      $display("[%0d] %s: QPs %0d and %0d started %0d and %0d WQEs, %0d slots held", cycle, name,
+               qpn_a, qpn_b, next_start[qpn_a], next_start[qpn_b], PoolSlots - pool_free());
+
+      // C must get slots and complete while A and B wait
+      for (int k = 0; k < HealthyWqes; k++) post_wqe(qpn_c, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      ring_doorbell(qpn_c, posted[qpn_c]);
+      start = cycle;
+      while (completed[qpn_c] != posted[qpn_c] && cycle - start < 10000) @(posedge clk);
+      $display("[%0d] %s: QP %0d completed %0d of %0d Writes in %0d cycles", cycle, name, qpn_c,
+               completed[qpn_c], posted[qpn_c], cycle - start);
+      if (completed[qpn_c] != posted[qpn_c]) begin
+        fail($sformatf(
+             "QP %0d got no slots beside QPs %0d and %0d stopped at their %s limits",
+             qpn_c,
+             qpn_a,
+             qpn_b,
+             kind
+             ));
+      end
+      repeat (1000) @(posedge clk);
+      held = PoolSlots - pool_free();
+      started = next_start[qpn_a] + next_start[qpn_b];
+      $display("[%0d] %s: QPs %0d and %0d hold %0d slots for %0d started WQEs", cycle, name, qpn_a,
+               qpn_b, held, started);
+      if (held > started + 2 * rcz_sq_pkg::FETCH_BATCH) begin
+        fail($sformatf(
+             "QPs %0d and %0d hold %0d slots beyond their %0d started WQEs and a batch each",
+             qpn_a,
+             qpn_b,
+             held - started - 2 * rcz_sq_pkg::FETCH_BATCH,
+             started
+             ));
+      end
+
+      // B flushes, and A's peer answers again
+      send_cfg(qpn_b, CFG_STATE, QPS_ERR);
+      ack_stop[qpn_a] = 1'b0;
+      ack_stop[qpn_b] = 1'b0;
+      drain(400000);
+      $display("[%0d] %s: QP %0d completed %0d of %0d WQEs, state %0d", cycle, name, qpn_a,
+               completed[qpn_a], posted[qpn_a], qp_state[qpn_a]);
+      flushed = 0;
+      for (int k = 0; k < FirstWqes; k++) begin
+        int expected;
+        int status;
+        status   = comp_status.exists(key(qpn_a, k)) ? comp_status[key(qpn_a, k)] : -1;
+        expected = int'(WC_SUCCESS);
+        if (host_error && k == ErrorWqe) expected = int'(WC_HOST_ERR);
+        if (host_error && k > ErrorWqe) expected = int'(WC_WR_FLUSH_ERR);
+        if (host_error && k < ErrorWqe && (flushed != 0 || k >= ErrorWqe - WQE_INFLIGHT) &&
+            status == int'(WC_WR_FLUSH_ERR)) begin
+          expected = status;
+          flushed++;
+        end
+        if (status != expected) begin
+          fail($sformatf(
+               "QP %0d WQE %0d ended with status %0d, expected %0d", qpn_a, k, status, expected));
+        end
+      end
+      for (int k = 0; k < SecondWqes; k++) begin
+        if (!comp_status.exists(key(qpn_b, k))) begin
+          fail($sformatf("QP %0d WQE %0d never completed or flushed", qpn_b, k));
+        end
+      end
+      finish_phase(name);
+    endtask
+
   endclass
 
   tb_steps steps;
@@ -3447,12 +3581,13 @@ module tb
       while (link_queue.size() != 0 && link_queue[0].due <= cycle) begin
         steps.peer_packet(link_queue.pop_front());
       end
-      if (ack_hold_qpn >= 0) begin
-        // Hold back one QP's acknowledgements only
+      if (ack_hold_qpn >= 0 || ack_stop_any) begin
+        // Hold back one QP's acknowledgements, and keep those of stopped peers
         for (int index = 0; index < ack_queue.size(); index++) begin
           ack_t ack;
           ack = ack_queue[index];
           if (ack.due > cycle) break;
+          if (ack_stop[ack.qpn]) continue;
           if (ack.qpn == ack_hold_qpn) begin
             if (acks_allowed == 0) continue;
             acks_allowed--;
@@ -3687,6 +3822,11 @@ module tb
     if (only == "all" || only == "visit_turns") steps.phase_visit_turns("visit_turns");
     // Run only by name, from the dv/unit/sq_review_* folders
     if (only == "hold_pool") steps.phase_hold_pool("hold_pool");
+    if (only == "give_back") begin
+      steps.phase_give_back("give_back_ring", "ring");
+      steps.phase_give_back("give_back_window", "window");
+      steps.phase_give_back("give_back_reads", "reads");
+    end
     if (only == "hold_abort") steps.phase_hold_abort("hold_abort");
     if (only == "late_ack_read_error") steps.phase_late_ack_read_error("late_ack_read_error");
     if (only == "hold_credits") steps.phase_hold_credits("hold_credits");

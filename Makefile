@@ -201,8 +201,6 @@ include dv/top/top.mk
 # test must pass.
 TOP_KNOWN_FAIL := \
   random_faults.NUM_QP-64.1 \
-  review_pool_two_stuck.1 \
-  review_pool_two_stuck.2 \
   review_two_read_errors.1 \
   review_two_read_errors.2 \
   unit/rresp_review_retire/default.1 \

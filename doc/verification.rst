@@ -48,8 +48,9 @@ The table says what has been run and what has not.
      - The table exists with 30 active rows, and make ci runs make mutants.
    * - top-level testbench
      - The reference model, the models of the host, link and MAC, and the tests listed below
-       exist. make test runs every test of dv/top/top.mk at its seeds, and four of them at
-       each parameter end. The runs that fail today are listed by test and seed in the
+       exist. make test runs every test of dv/top/top.mk at its seeds, and five of them at
+       the parameter ends, review_pool_two_stuck at every end but PMTU_MAX 256, which refuses
+       the PMTU of 1,024 that its QPs use. The runs that fail today are listed by test and seed in the
        Makefile and in the README's known issues.
    * - coverage
      - make coverage exists and builds the top-level parameter ends. Its full run passes, with
@@ -188,10 +189,12 @@ output.
        WQE, a timeout rewind overtaken by an RNR entry, row reset, reset in mid-traffic, the lag
        of a WQE started event behind the WQE's first packet, 60 QPs sending one packet per visit
        behind a full visit FIFO, read errors on WQEs read again after a timeout with SQD during
-       that read, latency and rate phases
+       that read, two QPs stopped for silent peers at the ring, window or Read limit beside a
+       QP that needs slots, latency and rate phases
      - independent segmentation of each WQE, a tracker and peer model in the testbench, no read
-       of the SQ entry of a completed WQE, no QP with fetched work passed over in a round, rate
-       and latency targets
+       of the SQ entry of a completed WQE, no QP with fetched work passed over in a round, no
+       stopped QP holding more than its started WQEs and a batch once another QP has waited,
+       rate and latency targets
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_qpc, rcz_csr (dv/unit/qpc)
      - every register, doorbells, every command and transition, SQD drain, flush wait on the
@@ -474,7 +477,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        inline Writes of 64 bytes and B, 5,000 cycles later, 64. After another 5,000 cycles QP C
        posts 8 such Writes, and they must complete within 30,000 cycles. A and B then go to ERR
        and every one of their WQEs completes with ``WR_FLUSH_ERR``
-     - fails at seeds 1 and 2, known issue
+     - passes, also at every parameter end but PMTU_MAX 256
    * - review_reread_error
      - Writes 0 to 7 of 16 packets at PMTU 256, timeout code 1 and a 100-cycle host read
        latency. The link holds every frame to A, so 0 to 3 fill the window and the ACK timeout

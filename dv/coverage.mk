@@ -146,7 +146,7 @@ endef
 $(foreach set,default $(TOP_PARAM_ENDS),$(eval $(call cov_top_build_rule,$(set))))
 $(foreach test,$(TOP_TESTS) $(TOP_PERF_TESTS),$(foreach seed,$(top_seeds.$(test)), \
   $(eval $(call cov_top_run_rule,$(test),default,$(seed)))))
-$(foreach test,$(TOP_PARAM_TESTS),$(foreach set,$(TOP_PARAM_ENDS),$(foreach seed,$(TOP_SEEDS), \
+$(foreach test,$(TOP_PARAM_TESTS),$(foreach set,$(call top_param_ends,$(test)),$(foreach seed,$(TOP_SEEDS), \
   $(eval $(call cov_top_run_rule,$(test),$(set),$(seed))))))
 
 coverage-build: $(COV_BINARIES)

@@ -109,7 +109,12 @@ $(foreach test,$(TOP_TESTS) $(TOP_PERF_TESTS),$(foreach seed,$(top_seeds.$(test)
 
 # The parameter ends, each with every other parameter at its default, passed to both engines
 TOP_PARAM_ENDS := NUM_QP=64 NUM_QP=4096 PMTU_MAX=256 PMTU_MAX=4096 WQE_INFLIGHT=4 WQE_INFLIGHT=64
-TOP_PARAM_TESTS := random_faults inflight_fill qp_commands drr_round_fairness
+TOP_PARAM_TESTS := random_faults inflight_fill qp_commands drr_round_fairness review_pool_two_stuck
+
+# A test may leave ends out. The QPs of review_pool_two_stuck use a PMTU of 1,024, which
+# PMTU_MAX 256 refuses.
+top_param_ends.review_pool_two_stuck := $(filter-out PMTU_MAX=256,$(TOP_PARAM_ENDS))
+top_param_ends = $(or $(top_param_ends.$1),$(TOP_PARAM_ENDS))
 
 # Run one top-level test with one parameter override at one seed
 define top_param_rule
@@ -127,7 +132,7 @@ $(BUILD_DIR)/test/top/$1.$(subst =,-,$2).$3/result: FORCE
 TOP_RESULTS += $(BUILD_DIR)/test/top/$1.$(subst =,-,$2).$3/result
 endef
 
-$(foreach test,$(TOP_PARAM_TESTS),$(foreach set,$(TOP_PARAM_ENDS),$(foreach seed,$(TOP_SEEDS),$(eval $(call top_param_rule,$(test),$(set),$(seed))))))
+$(foreach test,$(TOP_PARAM_TESTS),$(foreach set,$(call top_param_ends,$(test)),$(foreach seed,$(TOP_SEEDS),$(eval $(call top_param_rule,$(test),$(set),$(seed))))))
 
 # Every top-level run; make test depends on this list
 .PHONY: test-top

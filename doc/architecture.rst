@@ -413,7 +413,8 @@ only WQEs it could start under its current limits, and its chain of slots (compl
 freed yet, started and unstarted WQEs) never grows past POOL_SLOTS less one batch (240 slots).
 One QP thus never takes the last batch of the pool, even while the segmenter holds it at a full
 ring and its peer has stopped answering. While any QP waits on the slot-wait list, every QP
-fetches at most one batch ahead of its started WQEs. The visit enters the visit FIFO only if the QP's next WQE is in the pool or on
+fetches at most one batch ahead of its started WQEs, and a QP parked for its peer gives back
+what it fetched beyond that (see `WQE pool`_). The visit enters the visit FIFO only if the QP's next WQE is in the pool or on
 its way. Otherwise the QP leaves the list and waits for a free slot. A QP whose next WQE is
 still being fetched when the segmenter reaches it parks, and the landing of the fetch batch
 wakes it.
@@ -459,6 +460,9 @@ These cases release slots as well:
      - Slots released
    * - blocking on LSN or SQD
      - the fetched but unstarted WQEs, and the fetch index rolls back
+   * - parked at the ring, window or Read limit with more than one batch of fetched WQEs not
+       started, while another QP waits on the slot-wait list
+     - the fetched but unstarted WQEs, and the fetch index rolls back (see below)
    * - RNR wait, or a rewind after an ACK timeout
      - the whole chain from the rewind point onward, started or not, and the fetch index rolls
        back to that WQE
@@ -472,8 +476,30 @@ In each case FILLED slots become FREE and FETCHING slots become CANCELLED. When 
 again, the released WQEs are fetched again from the host SQ, and a WQE started event with the
 rebind flag gives their tracker entries the new slots. The entries keep their SSN, first PSN and
 opcode. A Read response that arrives while its entry has no slot is dropped, because the re-sent
-Read request brings it again. A dead peer therefore holds no pool slots while it waits, and
-software must leave a posted WQE unchanged until its CQE arrives.
+Read request brings it again. A QP whose peer has died therefore holds no pool slots once its
+ACK timer has expired, and software must leave a posted WQE unchanged until its CQE arrives.
+
+A QP parked at its ring, window or Read limit waits for tracker progress, which never comes
+while its peer has stopped answering and its ACK timeout is off. Such a QP may hold up to 240
+slots, fetched while no other QP waited. It therefore goes on the give-back list, a FIFO in RAM
+that holds each QP at most once, whenever it parks at one of these limits and whenever a slot
+wake fetches for it while it is parked there. While a QP other than the list's head waits on
+the slot-wait list, the scheduler pops the head with a priority just below slot wakes. If that
+QP is still parked at one of the limits with more than one batch of WQEs fetched
+and not started, it gives all of them back. The walk starts at the send slot when the QP
+stopped at a new WQE, and at the send slot's link when the window stopped it inside its newest
+started WQE. A QP stopped elsewhere, in a re-send after a rewind, keeps its slots. The fetch
+index rolls back to the first WQE given back, the QP's fetches in flight are marked as given
+back as for every release, and the WQEs are fetched again once progress lifts the limit and
+wakes the QP. A QP whose peer has stopped answering thus holds its started WQEs and at most one
+batch more while another QP waits.
+
+The batch that a parked QP keeps is the one that every QP may fetch ahead of its started WQEs
+while others wait (see `Active list and deficit round robin`_), so a QP that parks at its ring
+in normal traffic gives nothing back and its WQEs are not read again. Only another QP's wait
+counts, because a QP that waits on the slot-wait list to fetch further ahead for itself must
+keep the 240 slots that the one-QP figure needs. The segmenter's hold of a full ring ends for
+the same reason (see `Segmenter`_).
 
 A host read error on a WQE fetch marks the slot of that WQE alone, because the read DMA hands
 each WQE beat its own response. The segmenter ends the QP with HOST_ERR when it reaches a marked
@@ -560,7 +586,9 @@ takes the oldest incomplete WQE, the oldest unacknowledged PSN and its packet of
 and the completed Reads of its own QP from it, for the visit and for a row waiting in the
 loader. Every limit and the skip of completed WQEs thus see the same values as the row. A visit
 that reaches a full ring waits for that progress, rather than ending, as long as no other visit
-waits in the loader and its quantum lasts. The periodic write-back is needed,
+waits in the loader and its quantum lasts. It ends as well once another QP waits on the
+slot-wait list while the QP holds more than one batch of WQEs not started, so its write-back
+can put it on the give-back list. The periodic write-back is needed,
 because the slice frees the slots of completed WQEs only up to the written-back send position. A single busy QP thus sends the cycle after its ring
 opens, and a loaded visit of another QP ends the wait. A rewind, entry
 into RNR wait, and a change into ERR or RST bump the QP's send epoch and abort a visit in

@@ -1013,7 +1013,7 @@ Review of the fetch hold and the segmenter review's fixes
 This review covers the hold of a QP's WQE fetches while a read it gave back or a batch read in
 error is pending, and the fixes of the review of the segmenter hold, the unstarted-WQE limit and
 the kept WQE read error, with only the requirements and the plan. Rows 1 to 5 are faults, shown
-by reading. Rows 2 and 3 are fixed and rows 1, 4 and 5 are still open. Rows 6 to 8 are cases
+by reading. Rows 1 to 3 are fixed and rows 4 and 5 are still open. Rows 6 to 8 are cases
 that hold.
 
 .. list-table::
@@ -1041,10 +1041,21 @@ that hold.
        400-cycle read latency carries about one Write per 35 cycles, where "Budgets" gives
        the 256-QP figure about 116 slots.
      - high
-     - open
+     - Fixed. A QP parked at its ring, window or Read limit goes on a give-back list, and
+       while another QP waits on the slot-wait list it gives back its fetched WQEs not
+       started if they are more than one batch, to be fetched again once it can send. A
+       segmenter hold at a full ring ends for such a QP. One batch stays, because every QP
+       may fetch that far ahead while others wait, so a QP that stops at its ring in normal
+       traffic reads nothing twice.
+       The architecture's "WQE pool" section and the interface specification's "WQE pool"
+       state the rule
      - review_pool_two_stuck (A with 300 and B with 64 posted Writes, peers in ERR, then C
-       with 8 Writes), fails at seeds 1 and 2, known issue. A holds 240 slots and B 16,
-       and C completes none of its Writes in 30,000 cycles
+       with 8 Writes) passes at seeds 1 and 2 and at every parameter end but PMTU_MAX 256,
+       which refuses its PMTU of 1,024, and failed on the design before the fix. dv/unit/sq_review_give_back (two QPs stopped for silent peers
+       at the ring, at the window inside a WQE, or at the Read limit, which fill the pool,
+       then a third QP with 64 Writes, a read error on a WQE given back, a flush of one
+       stopped QP and the other's peer answering again) passes at every seed and parameter
+       set and fails on the design before the fix
    * - 2
      - QP A sends four 16-packet Writes (WQEs 0 to 3), which fill the 64-PSN window, and Writes
        4 to 7 wait fetched behind them. The ACKs are late, and the ACK timeout releases 0 to 7.

@@ -78,7 +78,7 @@ An illegal parameter value stops elaboration. Every other size is fixed.
      - See "Requester".
    * - WQE pool
      - 256 WQEs
-     - Shared by all QPs.
+     - Shared by all QPs. See "WQE pool".
    * - Memory regions
      - 1,024
      - Indexed by the upper rkey bits.
@@ -2606,6 +2606,18 @@ whatever its length. A visit ends early only when the QP has no fetched work lef
 blocks it, or a rewind or command aimed at that QP stops it. A QP that still has work then
 goes to the tail of the round.
 
+WQE pool
+~~~~~~~~
+
+The requester reads WQEs from the host SQ ahead of their start into a pool of 256 WQEs that
+all QPs share, and one QP holds at most 240 of them. While another QP waits for a pool slot, a
+QP that the ring, window or Reads limit stops, and that holds more than 16 WQEs read and not
+started, gives all of those back, unless it stopped while sending a WQE again after a rewind.
+They are read again from the host SQ once the limit lifts. A QP whose peer no longer answers,
+with its ACK timeout off, therefore holds its started WQEs and at most 16 more while another
+QP waits. While no other QP waits, a QP may keep up to 240, which the one-QP figure of
+"Performance" needs.
+
 Acknowledgement and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3172,12 +3184,13 @@ RTL must meet its lines. Steps 8 and 9 may overlap.
 
 The loop takes 54 cycles, 10 under the limit. Steps 15 and 16 hold only because the segmenter
 keeps a QP whose ring is full and waits for its progress, as long as no other visit waits in
-its loader and its quantum lasts. A QP that leaves the segmenter at its ring limit instead takes
+its loader, its quantum lasts and no other QP waits for pool slots while it holds more than 16
+WQEs read and not started. A QP that leaves the segmenter at its ring limit instead takes
 a write-back, a pass through the active list and a new visit, up to 10 cycles. On one busy QP
 this happens once per quantum (64 Writes of 64 bytes at the default 4,096), and the spare
 cycles absorb it. The segmenter also needs the
-WQEs fetched far enough ahead to cover the host read latency, about 124 of them, which is why a
-QP may hold up to 240 pool slots while no other QP waits for one.
+WQEs fetched far enough ahead to cover the host read latency, about 124 of them, which the 240
+pool slots that one QP may hold cover (see "WQE pool").
 
 The builder's lines assume a free port. At the figure's rate each port carries a Write frame
 and, with ACKs coalesced, about 0.53 ACK frames per 4 cycles, so it is busy about 88% of the

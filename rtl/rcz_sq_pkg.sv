@@ -472,36 +472,28 @@ package rcz_sq_pkg;
   function automatic row_walk_t give_back_unstarted(input sq_row_t r, input qpn_t qpn,
                                                     input slot_t send_link);
     row_walk_t result;
-    logic      ahead;
+    wqe_idx_t  unstarted;
+    logic      at_new;
     result.row = r;
     result.job = '0;
     result.chain_short = 1'b1;
-    ahead = wqe_idx_t'(r.fetch_idx - r.started_end) > wqe_idx_t'(FETCH_BATCH) &&
-        idx_before(r.started_end, r.fetch_idx);
-    if (ahead && r.send_slot_valid && r.send_wqe == r.started_end) begin
+    unstarted = wqe_idx_t'(r.fetch_idx - r.started_end);
+    at_new = r.send_wqe == r.started_end;
+    if (!unstarted[WQE_IDX_W-1] && unstarted > wqe_idx_t'(FETCH_BATCH) && r.send_slot_valid &&
+        (at_new || wqe_idx_t'(r.send_wqe + 1'b1) == r.started_end)) begin
       result.job = '{
           valid: 1'b1,
           report: 1'b0,
           qpn: qpn,
-          start: r.send_slot,
-          count: slot_count_t'(wqe_idx_t'(r.fetch_idx - r.send_wqe))
+          start: at_new ? r.send_slot : send_link,
+          count: slot_count_t'(unstarted)
       };
-      result.row.tail_slot = r.prev_slot;
-      result.row.fetch_idx = r.send_wqe;
-      result.row.send_slot_valid = 1'b0;
-      if (r.send_wqe == r.head_wqe) begin
+      result.row.tail_slot = at_new ? r.prev_slot : r.send_slot;
+      result.row.fetch_idx = r.started_end;
+      result.row.send_slot_valid = !at_new;
+      if (at_new && r.send_wqe == r.head_wqe) begin
         result.row.head_known = 1'b1;
       end
-    end else if (ahead && r.send_slot_valid && wqe_idx_t'(r.send_wqe + 1'b1) == r.started_end) begin
-      result.job = '{
-          valid: 1'b1,
-          report: 1'b0,
-          qpn: qpn,
-          start: send_link,
-          count: slot_count_t'(wqe_idx_t'(r.fetch_idx - r.started_end))
-      };
-      result.row.tail_slot = r.send_slot;
-      result.row.fetch_idx = r.started_end;
     end
     return result;
   endfunction

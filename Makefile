@@ -205,6 +205,10 @@ TOP_KNOWN_FAIL := \
   review_pool_two_stuck.2 \
   review_two_read_errors.1 \
   review_two_read_errors.2 \
+  review_abort_command_wait.1 \
+  review_abort_command_wait.2 \
+  review_abort_error_nak.1 \
+  review_abort_error_nak.2 \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
   unit/rresp_review_retire/default.3

@@ -18,6 +18,7 @@ tests/rcz_tb_tests_flush_pkg.sv
 tests/rcz_tb_tests_sched_pkg.sv
 tests/rcz_tb_tests_checks_pkg.sv
 tests/rcz_tb_tests_hold_pkg.sv
+tests/rcz_tb_tests_rev_abort_pkg.sv
 tests/rcz_tb_tests_pkg.sv
 rcz_tb_frame_monitor.sv
 rcz_tb_rx_mux.sv

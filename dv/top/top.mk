@@ -71,7 +71,21 @@ TOP_TESTS := \
   review_pool_two_stuck \
   review_reread_error \
   review_two_read_errors \
-  read_abort_after_error
+  read_abort_after_error \
+  review_abort_last_frame \
+  review_abort_psn_wrap \
+  review_abort_cut_twice \
+  review_abort_several_qps \
+  review_abort_modify \
+  review_abort_modify_mid \
+  review_abort_dup_job \
+  review_abort_error_nak \
+  review_abort_command_wait \
+  review_abort_stress \
+  review_abort_read_error \
+  review_abort_queue_full \
+  review_abort_slots_full \
+  review_abort_slow_host
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \
@@ -84,6 +98,7 @@ $(foreach test,$(TOP_TESTS),$(eval top_seeds.$(test) := $(TOP_SEEDS)))
 top_seeds.random_traffic := 1 2 3 4 5 6
 top_seeds.random_faults := 1 2 3 4
 top_seeds.drr_rewind_fairness := 1 2 3 4
+top_seeds.review_abort_stress := 1 2 3 4
 $(foreach test,$(TOP_PERF_TESTS),$(eval top_seeds.$(test) := 1))
 top_seeds.perf_nak_loaded := 1 2
 

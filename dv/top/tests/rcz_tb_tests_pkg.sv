@@ -17,6 +17,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_sched_pkg::*;
   import rcz_tb_tests_checks_pkg::*;
   import rcz_tb_tests_hold_pkg::*;
+  import rcz_tb_tests_rev_abort_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -271,6 +272,62 @@ package rcz_tb_tests_pkg;
       end
       "read_abort_after_error": begin
         test_read_abort_after_error test = new();
+        return test;
+      end
+      "review_abort_last_frame": begin
+        test_review_abort_last_frame test = new();
+        return test;
+      end
+      "review_abort_psn_wrap": begin
+        test_review_abort_psn_wrap test = new();
+        return test;
+      end
+      "review_abort_cut_twice": begin
+        test_review_abort_cut_twice test = new();
+        return test;
+      end
+      "review_abort_several_qps": begin
+        test_review_abort_several_qps test = new();
+        return test;
+      end
+      "review_abort_modify": begin
+        test_review_abort_modify test = new();
+        return test;
+      end
+      "review_abort_stress": begin
+        test_review_abort_stress test = new();
+        return test;
+      end
+      "review_abort_read_error": begin
+        test_review_abort_read_error test = new();
+        return test;
+      end
+      "review_abort_queue_full": begin
+        test_review_abort_queue_full test = new();
+        return test;
+      end
+      "review_abort_slots_full": begin
+        test_review_abort_slots_full test = new();
+        return test;
+      end
+      "review_abort_slow_host": begin
+        test_review_abort_slow_host test = new();
+        return test;
+      end
+      "review_abort_modify_mid": begin
+        test_review_abort_modify_mid test = new();
+        return test;
+      end
+      "review_abort_dup_job": begin
+        test_review_abort_dup_job test = new();
+        return test;
+      end
+      "review_abort_error_nak": begin
+        test_review_abort_error_nak test = new();
+        return test;
+      end
+      "review_abort_command_wait": begin
+        test_review_abort_command_wait test = new();
         return test;
       end
       default: return null;

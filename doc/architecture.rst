@@ -759,8 +759,8 @@ and appends the ICRC over the masked fields. The header table's read address com
 from the descriptor, and the table answers one cycle later. Inline payload starts at byte 0 of
 the descriptor's inline data, and the payload offset is ignored for it. The ICRC and the
 checksum adder tree are split over two stages. The ICRC is inserted on the output side of the
-builder's output queue, so mac_tx_tdata is not registered at the port. When the last frame of a
-read job has been sent, the builder reports it to rcz_rresp.
+builder's output queue, so mac_tx_tdata is not registered at the port. The builder reports
+every response frame to rcz_rresp as it leaves (see `Read-response engine`_).
 
 A new-request or response descriptor with host payload always passes through its queue before
 it starts, so its first beat is valid 7 cycles after the descriptor is accepted, 6 after it
@@ -909,7 +909,8 @@ code is taken from the free RQ WQEs when the ACK is built. An accepted Read requ
 ACK-pending, because its responses carry their own AETH. While a QP has read jobs outstanding,
 its ACKs and NAKs are held in its slice row, and the ACK op builds them only once the last of
 those jobs is done, so they cannot leave ahead of read responses with lower PSNs. A read job
-stays outstanding until the builder has sent its last response frame.
+stays outstanding until rcz_rresp reports it done, which waits for the frames sent again after
+an underrun (see `Read-response engine`_).
 
 After a responder error, or a read error on an RQ WQE, the responder drops the QP's later
 requests until the broadcast of its ERR state arrives. An error NAK is still sent, after the

@@ -2878,9 +2878,11 @@ Responder errors
 
 From a request that draws an error NAK or meets a host error on, the QP's later requests are
 dropped without a response, also before the QP has reached ERR. The error NAK leaves after the
-responses of the QP's outstanding read jobs. A read job stays outstanding until each of its
-responses has left in a whole frame, so a response frame aborted for a missing payload beat is
-sent again before the NAK (see "Aborted frame" under "Ordering"). If a Modify into ERR or RST
+responses of the QP's outstanding read jobs. A read job stays outstanding until it has sent its
+last response and each of its response frames aborted for a missing payload beat has been sent
+again whole, so such a frame is sent again before the NAK (see "Aborted frame" under
+"Ordering"). A response frame aborted for a host read error counts as sent, so the NAK can
+follow a Read with that response missing (see "Host errors"). If a Modify into ERR or RST
 completes first, the error NAK is not sent. A receive WQE that a failing Send had consumed,
 other than for a length error, completes with ``WR_FLUSH_ERR``.
 
@@ -2956,7 +2958,7 @@ This section states the outcome wherever two requests meet on one address or res
        payload buffered, so it cannot be aborted again. A Read response sent again can be
        aborted again and is then sent once more. After 64 frames without such an abort the
        threshold steps back toward ``TX_START``. An abort for a read error leaves the
-       threshold unchanged and sends nothing again (see "Host errors").
+       threshold unchanged and starts no such resending (see "Host errors").
    * - RNR wait, ACK timeouts and the WQE pool
      - See "Go-back-N".
    * - WQE fetch and completion
@@ -3002,7 +3004,9 @@ unanswered and runs out of retries.
      - The response packet is not sent, or its frame is aborted if it has started. The QP
        goes to ERR. This holds also for a beat in the rest of a response frame that was aborted
        for a missing beat, and that frame is still sent again from a new read (see "Aborted
-       frame" under "Ordering"). The QP's read jobs still send their later response packets.
+       frame" under "Ordering"). The QP's read jobs still send their later response packets. If
+       an earlier response frame was aborted for a missing beat, the packet is read again with
+       the responses sent again after that frame, and it can then leave whole.
      - ``QP_FATAL``, ``HOST_RD_ERRS``
    * - Write of payload (received Send or Write data, or Read response data)
      - The QP goes to ERR. CQEs already queued stand, even ``SUCCESS`` for the failed

@@ -1324,3 +1324,150 @@ on job retirement. Rows 1 to 5 are faults, and rows 6 to 8 are cases that hold.
        keeps J's slot until the report arrives, and the report carries A's old generation, so
        its HOST_READ error is dropped as stale and nothing reaches a new QP on the QPN.
      - none, shown by reading
+
+Review of the Read response replay
+----------------------------------
+
+This review covers the replay of Read responses cut by an underrun, with only the requirements
+and the plan. Every row was run at the top level in dv/top. Row 1 is a fault that is older than
+the replay, which only adds to the frames it waits for. Rows 2 to 4 are document errors, and
+their wording is fixed in the documents. Rows 5 to 14 are cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QP C has a one-packet Read at PMTU 4,096, and B takes a command while C's response frame
+       waits: a Create while the frame is cut and its rest is held for 2,000 cycles, a Modify of
+       another QP from RST into INIT while the frame sent again waits 12,000 cycles for its
+       data, a Create while an uncut frame waits 12,000 cycles for its first beat, and a Create
+       while the MAC holds mac_tx_tready low for 12,000 cycles. "Modify" in the interface
+       specification says that every command other than a Modify into ERR or RST completes
+       without waiting for traffic, yet each of these completes only after C's frame has left.
+       rcz_rresp takes a broadcast into a state other than RTR, RTS or SQD only once every
+       response frame handed out before it has been reported, and the builder takes a row reset
+       only once every frame it started has left, whatever the QP of the frame. A MAC that
+       pauses transmission thus holds every Create and every change into INIT, and the command
+       engine takes no other command meanwhile.
+     - medium
+     - Not fixed. rcz_rresp and the builder can take at once the broadcast of a QP that has no
+       job or frame to stop, which holds for a Create and for a change out of RST or INIT, for
+       example by a flag in qp_cfg_t that the command engine sets from the old state. Otherwise
+       "Create" and "Modify" in the interface specification must state the wait.
+     - top-level review_abort_command_wait, fails at seeds 1 and 2 in all four cases, known
+       issue
+   * - 2
+     - A four-packet Read at PMTU 1,024, behind which a second Read exceeds max_dest_rd_atomic 1.
+       B's data for the second response returns SLVERR in mid-frame, so that frame ends on the
+       read error and is not sent again, and B sends the invalid request NAK after the other
+       three responses, as "Read-response engine" gives. "Responder errors" in the interface
+       specification said that a read job stays outstanding until each of its responses has
+       left in a whole frame, which would hold the NAK for good. The reference model keeps that
+       rule and fails the run, with every completion as the specification gives (the Read with
+       REM_INV_REQ_ERR from the NAK past its expected response PSN, the second Read with
+       WR_FLUSH_ERR).
+     - low
+     - Documents. "Responder errors" now says that a response frame aborted for a host read
+       error counts as sent. The reference model still counts every aborted response frame as
+       owed, because the wire does not show why a frame was aborted, so the test has to tell it
+       of each read error.
+     - top-level review_abort_error_nak, fails at seeds 1 and 2 in the model's NAK order check
+       only, known issue
+   * - 3
+     - A four-packet Read's second response is cut by an underrun, and its third, handed out
+       before the rewind, ends on SLVERR. The replay reads the third packet again and sends it
+       whole, so A's Read completes with SUCCESS while B's QP goes to ERR with QP_FATAL. "Host
+       errors" in the interface specification said that such a packet is not sent, and "Aborted
+       frame" that a read error sends nothing again.
+     - low
+     - Documents. The Read response row of "Host errors" now says that the packet is read again
+       and can leave whole when an earlier response frame was cut, and "Aborted frame" that a
+       read error starts no resending of its own.
+     - top-level review_abort_read_error, passes at seeds 1 and 2
+   * - 4
+     - "Responder" in the architecture said that a read job stays outstanding until the builder
+       has sent its last response frame, and "Transmit builder" that the builder reports the
+       last frame of a read job. Both predate the reports of every frame and the replay.
+     - low
+     - Documents. Both now refer to the job done report and the per-frame reports of
+       "Read-response engine".
+     - none, shown by reading
+   * - 5
+     - The last frame of a job is cut: the Only frame of a one-packet Read and the Last frame
+       of a four-packet Read at PMTU 4,096, each with an invalid request NAK held behind it.
+     - none
+     - No fault. The frame goes out again, Last as Only, and the NAK follows it.
+     - top-level review_abort_last_frame, passes at seeds 1 and 2
+   * - 6
+     - A four-packet Read whose PSNs wrap from 0xFFFFFF to 0 is cut at PSN 0.
+     - none
+     - No fault. The replay starts at offset 2 with First and the data of that offset.
+     - top-level review_abort_psn_wrap, passes at seeds 1 and 2
+   * - 7
+     - The frame sent again is cut once more, by a second hold at beat 48, above the start
+       threshold of 16 that the first cut left.
+     - none
+     - No fault. A second replay starts at the same PSN, its frames leave whole and the NAK
+       follows them.
+     - top-level review_abort_cut_twice, passes at seeds 1 and 2
+   * - 8
+     - Three QPs each have a three-packet Read and an invalid request NAK behind it. The first
+       QP's second response is cut, and the second QP's first response, handed out before that
+       rewind, is cut while the report count is still behind it.
+     - none
+     - No fault. The stale cut starts no rewind, the replay sends the second QP's Read again
+       from its first packet, and each NAK follows its own QP's responses.
+     - top-level review_abort_several_qps, passes at seeds 1 and 2
+   * - 9
+     - QP Y's Read is cut while X and Z have Reads behind it. B's X goes into ERR or RST at 16
+       delays around the end of the hold, which stops X's job before, during or after its
+       replay, and in a second test into ERR, RST or SQD while the replay waits for X's data in
+       the middle of a 24-packet Read.
+     - none
+     - No fault. Nothing of X leaves after the Modify's DONE, Y and Z complete, and after SQD,
+       which stops no job, X's Read completes too.
+     - top-level review_abort_modify and review_abort_modify_mid, pass at seeds 1 and 2
+   * - 10
+     - The link drops the second response of a six-packet Read, and the third frame of the job
+       made by A's duplicate Read Request is cut.
+     - none
+     - No fault. The replay starts at the duplicate job's PSN, from its own address.
+     - top-level review_abort_dup_job, passes at seeds 1 and 2
+   * - 11
+     - B's MAC is ready on 40% of cycles, so the read-response queue is full, when a frame of a
+       16-packet Read at PMTU 256 is cut, with a zero-length and a one-byte Read among the later
+       jobs.
+     - none
+     - No fault. Every Read completes with its data.
+     - top-level review_abort_queue_full, passes at seeds 1 and 2
+   * - 12
+     - Eight QPs post eight one-packet Reads each beside Writes into B, so every job slot is
+       taken and more jobs wait, and the first Read's response is cut.
+     - none
+     - No fault. The replay runs with every slot taken and every Read completes.
+     - top-level review_abort_slots_full, passes at seeds 1 and 2
+   * - 13
+     - Throughput after cuts. B's host returns read data at 0.7 beats per cycle under Reads on
+       eight QPs. 512 KiB of 16 KiB Reads at PMTU 4,096 take 12,215 cycles with TX_START 127,
+       where no frame is cut, and 14,104 with TX_START 8 (4 cuts, 23 more frames). 128 KiB of
+       4 KiB Reads at PMTU 256 take 9,946 cycles with TX_START 127 and 11,195 with TX_START 1
+       (10 cuts, 70 more frames).
+     - none
+     - No fault. The requirements and the interface specification give no figure for Read
+       responses, and no stated figure meets a cut. A cut costs the frames in flight and the
+       duplicate job that the peer's rewind asks for.
+     - top-level review_abort_slow_host, passes at seeds 1 and 2
+   * - 14
+     - Random Reads, Writes and Sends in both directions on 4 to 8 QPs, read data with 30 to 60%
+       valid gaps, TX_START 1 and random mac_tx ready gaps, so that frames are cut during
+       replays and beside the write fence.
+     - none
+     - No fault. 7 to 9 frames are cut on each side, and every completion and all memory are as
+       the model predicts.
+     - top-level review_abort_stress, passes at seeds 1 to 4

@@ -507,6 +507,75 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        completes with SUCCESS and its data and the second Read with REM_INV_REQ_ERR
      - passes at seeds 1 and 2: the four responses leave again after the aborted first one,
        then the NAK
+   * - review_abort_last_frame
+     - as read_abort_after_error at the largest PMTU, with the Only frame of a one-packet Read
+       and then the Last frame of a four-packet Read cut by a 3,000-cycle hold. Every response
+       PSN leaves whole before the NAK, and each Read completes with SUCCESS and its data
+     - passes at seeds 1 and 2
+   * - review_abort_psn_wrap
+     - as review_abort_last_frame, with a four-packet Read from PSN 0xFFFFFE cut at PSN 0
+     - passes at seeds 1 and 2
+   * - review_abort_cut_twice
+     - as review_abort_last_frame, with a six-packet Read whose second response is cut, and
+       cut again when it is sent again, at beat 48
+     - passes at seeds 1 and 2
+   * - review_abort_several_qps
+     - three QPs at PMTU 1,024, each with a three-packet Read and a second Read behind it that
+       draws an invalid request NAK. The first QP's second response is cut, and the second
+       QP's first response while it is stale. Each NAK follows every response PSN of its QP
+     - passes at seeds 1 and 2
+   * - review_abort_modify
+     - QP Y's three-packet Read at PMTU 1,024 is cut, with Reads of X and Z behind it, and B's
+       X is moved into ERR or RST at 16 delays around the end of the hold, then A's X into ERR.
+       No frame of X follows the Modify's DONE, and the Reads of Y and Z complete with SUCCESS
+     - passes at seeds 1 and 2
+   * - review_abort_modify_mid
+     - as review_abort_modify with a 24-packet Read of X whose third packet is held again in
+       the replay, and B's X moved into ERR, RST or SQD during that hold. After SQD X's Read
+       completes with SUCCESS as well
+     - passes at seeds 1 and 2
+   * - review_abort_dup_job
+     - the link drops the second response of a six-packet Read, and the third frame of the
+       duplicate job is cut. Every response on the wire carries the data of its PSN, and the
+       Read completes with SUCCESS
+     - passes at seeds 1 and 2
+   * - review_abort_error_nak
+     - a four-packet Read at PMTU 1,024 whose second response ends on a host read error, with
+       a second Read behind it that draws an invalid request NAK. The NAK follows the other
+       three responses, the Read completes with REM_INV_REQ_ERR and the second Read with
+       WR_FLUSH_ERR
+     - fails at seeds 1 and 2, known issue: the reference model holds the NAK for the response
+       cut by the read error
+   * - review_abort_command_wait
+     - a Create, or a Modify from RST into INIT, on B while another QP's Read response frame
+       waits for held host data, after a cut or not, or for mac_tx_tready held low. Each
+       command completes before the hold ends, and every Read completes with SUCCESS
+     - fails at seeds 1 and 2, known issue: each command waits for the frame
+   * - review_abort_read_error
+     - a four-packet Read at PMTU 1,024 whose second response is cut and whose third ends on a
+       host read error. The third is sent whole again, the Read completes with SUCCESS, and B's
+       QP goes to ERR with one host read error counted
+     - passes at seeds 1 and 2
+   * - review_abort_queue_full
+     - B's MAC ready on 40% of cycles, and a frame of a 16-packet Read at PMTU 256 cut, with
+       Reads of two more QPs, a zero-length Read and a one-byte Read behind it. Every Read
+       completes with SUCCESS and its data
+     - passes at seeds 1 and 2
+   * - review_abort_slots_full
+     - eight QPs at PMTU 256 post eight one-packet Reads each beside Writes into B, and the
+       first Read's response is cut. Every WQE completes with SUCCESS
+     - passes at seeds 1 and 2
+   * - review_abort_slow_host
+     - B's host returns read data at 0.7 beats per cycle under Reads on eight QPs, at PMTU 4,096
+       with ``TX_START`` 127 and 8 and at PMTU 256 with ``TX_START`` 127 and 1. Every Read
+       completes with SUCCESS, and the test reports the time of each round and the frames cut
+     - passes at seeds 1 and 2. The results are in row 13 of the design review's "Review of
+       the Read response replay"
+   * - review_abort_stress
+     - random Reads, Writes and Sends in both directions on 4 to 8 QPs with read data valid
+       gaps of 30 to 60%, ``TX_START`` 1 and random mac_tx ready gaps. Both engines cut frames,
+       and every completion and all memory are as predicted
+     - passes at seeds 1 to 4
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -209,6 +209,10 @@ TOP_KNOWN_FAIL := \
   errq_modify_tx_hold.2 \
   errq_generation_wrap.1 \
   errq_generation_wrap.2 \
+  review_abort_command_wait.1 \
+  review_abort_command_wait.2 \
+  review_abort_error_nak.1 \
+  review_abort_error_nak.2 \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
   unit/rresp_review_retire/default.3

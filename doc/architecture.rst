@@ -326,17 +326,18 @@ The command engine takes error events and the tracker's SQ drained reports at an
 during a broadcast or a command's wait, because a unit whose event waited for the engine could
 hold up the very broadcast or drain that the engine waits for. The events go into a pending
 table (rcz_qpc_pending) that has one row per QP, so it cannot overflow. One event enters per
-cycle, in round robin over the error ports and the drained port, and the engine's own accesses
-to the table come first, so no port waits more than 4 × (NUM_ERR_PORTS + 1) cycles. The rules
-of the table are these:
+cycle, in round robin over six sources: the error ports of the scheduler, the responder, the
+read-response engine, the tracker and the write DMA, and the tracker's drained port. The
+engine's own writes and takes of rows come first. rcz_qpc_chk asserts that no source waits 24
+cycles (four rounds of the six sources) or more. The rules of the table are these:
 
 * A row holds the QP's allocation and generation, and whether it is in ERR or RST, as the
   engine last wrote them into the RX state table. An event of another generation, of a free QP
   or of a QPN beyond the table is discarded and counted in STALE_EVENTS. An error of a QP in ERR
   or RST raises nothing and is dropped, so a stream of such errors cannot keep a command of the
   QP waiting (see below).
-* An error joins its QP's row. The first error's cause stays, as "Event registers" in the
-  interface specification asks, and a later error of the same generation changes nothing.
+* An error joins its QP's row. The cause of the first error to reach the table stays, and a
+  later error of the same generation changes nothing.
 * A write of a new generation or a free QP into the row (Create, Modify into RST, Destroy)
   discards what waits and counts it in STALE_EVENTS.
 * A drained report that came before the QP's error is applied first, and the error waits for

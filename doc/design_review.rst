@@ -1410,9 +1410,9 @@ of the documents, and rows 5 to 8 are cases that hold.
        testbench written from the specification expects ``QP_ERR``. For two errors found in
        the same cycle the specification names no first at all.
      - low
-     - Open, documents. The specification must say which error names the event, or that the
-       choice is free among errors found within a stated time of each other. The choice
-       decides what the tests may accept, so it is left to the specification's owner.
+     - Fixed, documents. "Event registers" now says that the event is that of the first error
+       to reach the command engine, and that errors different units find within a few cycles
+       of each other can reach it in either order. The architecture's table rule says the same.
      - none, shown by reading
    * - 4
      - The bound of 4 × (NUM_ERR_PORTS + 1) cycles on an error port's wait cannot be
@@ -1420,9 +1420,11 @@ of the documents, and rows 5 to 8 are cases that hold.
        units" lists five producers of qp_err_t), and the engine's own accesses come first at a
        rate that "Command engine" does not give, so the factor 4 rests on nothing stated.
      - low
-     - Open, documents. "Command engine" should give the number of ports and how many of every
-       four cycles the engine's own accesses can take.
-     - none, shown by reading. The bound is checked by rcz_qpc_chk
+     - Fixed, documents. "Command engine" now names the six sources and states the bound as
+       what rcz_qpc_chk asserts (under 24 cycles). How often the engine's own accesses come is
+       still not stated, so the bound rests on the assertion in the tests run, not on a
+       derivation.
+     - none, shown by reading. The bound is checked by rcz_qpc_chk in every test
    * - 5
      - B's QP X is in SQD with one Write whose ACK the link holds, and QP Y's change into ERR
        holds B's engine behind a held mac_tx. X's ACK is released, so X's drained report enters

@@ -1135,9 +1135,11 @@ entered it.
 
 A QP that enters ERR because of the datapath raises exactly one of events 1, 2, 3 and 6. An
 error found while the QP is already in ERR or RST raises no further event. When several errors
-of one QP are found before it is in ERR, the event is that of the first. Datapath errors never
-wait for a command, however many are found while one runs, and the errors of different QPs take
-effect in any order (see "Modify" for errors found while a Modify waits).
+of one QP are found before it is in ERR, the event is that of the first to reach the command
+engine. Errors that different units find within a few cycles of each other can reach it in
+either order, because each unit hands its errors over through a queue of its own. Datapath
+errors never wait for a command, however many are found while one runs, and the errors of
+different QPs take effect in any order (see "Modify" for errors found while a Modify waits).
 
 Counters
 ~~~~~~~~

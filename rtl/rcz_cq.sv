@@ -14,9 +14,11 @@ module rcz_cq
     input  logic                           retx_cq_cmp_valid,
     output logic                           cq_retx_cmp_ready,
     input  completion_t                    retx_cq_cmp,
+    input  logic                           retx_cq_cmp_aged,
     input  logic                           resp_cq_cmp_valid,
     output logic                           cq_resp_cmp_ready,
     input  completion_t                    resp_cq_cmp,
+    input  logic                           resp_cq_cmp_aged,
     input  tag_t                           rx_cq_drain_next,
     input  tag_t                           rx_cq_arrival_next,
     input  logic                           qpc_cq_cfg_valid,
@@ -69,6 +71,12 @@ module rcz_cq
     cq_item_t item;
   } cq_op_t;
 
+  // Completion as it waits at the intake, marked if it had aged at its producer
+  typedef struct packed {
+    logic        aged;
+    completion_t cmp;
+  } cq_in_t;
+
   // CQE on its way to the write DMA
   typedef struct packed {
     qpn_t       qpn;
@@ -85,10 +93,11 @@ module rcz_cq
   logic                                 accept_en_q;
   logic        [           Sources-1:0] in_push_valid;
   logic        [           Sources-1:0] in_push_ready;
-  completion_t                          in_push_data      [Sources];
+  cq_in_t                               in_push_data      [Sources];
   logic        [           Sources-1:0] in_pop_valid;
   logic        [           Sources-1:0] in_pop_ready;
-  completion_t                          in_head           [Sources];
+  cq_in_t                               in_head           [Sources];
+  logic        [           Sources-1:0] in_old;
   logic        [           Sources-1:0] in_passed;
   logic        [           Sources-1:0] held_valid_q;
   cq_item_t                             held_q            [Sources];
@@ -150,9 +159,10 @@ module rcz_cq
   logic        [         OutCountW-1:0] out_count;
   logic                                 stale_q;
 
-  // Occupancy and room that flow control does not need
-  /* verilator lint_off UNUSEDSIGNAL */
   logic        [$clog2(IN_DEPTH+1)-1:0] in_count          [Sources];
+
+  // Room that flow control does not need
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                 out_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -166,15 +176,15 @@ module rcz_cq
   end
 
   assign in_push_valid = {resp_cq_cmp_valid, retx_cq_cmp_valid};
-  assign in_push_data[SourceSend] = retx_cq_cmp;
-  assign in_push_data[SourceRecv] = resp_cq_cmp;
+  assign in_push_data[SourceSend] = '{aged: retx_cq_cmp_aged, cmp: retx_cq_cmp};
+  assign in_push_data[SourceRecv] = '{aged: resp_cq_cmp_aged, cmp: resp_cq_cmp};
   assign cq_retx_cmp_ready = accept_en_q && in_push_ready[SourceSend];
   assign cq_resp_cmp_ready = accept_en_q && in_push_ready[SourceRecv];
 
   // Queue each source and hold its head until the drain has passed its tag
   for (genvar source = 0; source < Sources; source++) begin : g_source
     rcz_fifo #(
-        .WIDTH($bits(completion_t)),
+        .WIDTH($bits(cq_in_t)),
         .DEPTH(IN_DEPTH)
     ) u_in_fifo (
         .clk       (clk),
@@ -188,8 +198,21 @@ module rcz_cq
         .count     (in_count[source])
     );
 
-    assign in_passed[source] = tag_passed(
-        in_head[source].tag, rx_cq_drain_next, rx_cq_arrival_next
+    // A head that has waited longer than any tag stays in flight, here or at its producer, has
+    // passed, whatever its tag's number names by now
+    rcz_tag_age #(
+        .DEPTH(IN_DEPTH)
+    ) u_in_age (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .arrival_next(rx_cq_arrival_next),
+        .count       (in_count[source]),
+        .pop         (in_pop_ready[source]),
+        .head_old    (in_old[source])
+    );
+
+    assign in_passed[source] = in_old[source] || in_head[source].aged || tag_passed(
+        in_head[source].cmp.tag, rx_cq_drain_next, rx_cq_arrival_next
     );
     assign in_pop_ready[source] = in_pop_valid[source] && in_passed[source] &&
         (!held_valid_q[source] || held_take[source]);
@@ -206,14 +229,14 @@ module rcz_cq
 
     always_ff @(posedge clk) begin
       if (in_pop_ready[source]) begin
-        held_qpn_q[source] <= in_head[source].qpn;
+        held_qpn_q[source] <= in_head[source].cmp.qpn;
         held_q[source] <= '{
-            gen: in_head[source].gen,
+            gen: in_head[source].cmp.gen,
             receive_side: source == SourceRecv,
-            wqe_idx: in_head[source].wqe_idx,
-            opcode: in_head[source].opcode,
-            status: in_head[source].status,
-            byte_len: in_head[source].byte_len
+            wqe_idx: in_head[source].cmp.wqe_idx,
+            opcode: in_head[source].cmp.opcode,
+            status: in_head[source].cmp.status,
+            byte_len: in_head[source].cmp.byte_len
         };
       end
     end

@@ -116,11 +116,17 @@ package rcz_pkg;
 
   // True once the drain has moved past tag. Tags between the drain pointer and the next
   // arrival tag are still pending; a half-space compare would misjudge a tag that waited
-  // while more than half the tag space drained.
+  // while more than half the tag space drained. The answer holds only while the tag is
+  // younger than 65,536 arrivals, so a tag held longer must have been marked passed before.
   function automatic logic tag_passed(input tag_t tag, input tag_t drain_next,
                                       input tag_t arrival_next);
     return tag_t'(tag - drain_next) >= tag_t'(arrival_next - drain_next);
   endfunction
+
+  // Every tag not yet drained holds a receive buffer beat, so a tag that lies more than this
+  // many arrivals behind arrival_next has drained
+  localparam int TAG_SPAN = RX_BUF_BYTES / BEAT_BYTES;
+  localparam int TAG_TICK_BIT = $clog2(TAG_SPAN);
 
   // ---------------------------------------------------------------------------
   // Wire encodings

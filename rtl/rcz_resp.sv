@@ -41,12 +41,14 @@ module rcz_resp
     output logic                              resp_rresp_job_valid,
     input  logic                              rresp_resp_job_ready,
     output read_job_t                         resp_rresp_job,
+    output logic                              resp_rresp_job_aged,
     input  logic                              rresp_resp_done_valid,
     output logic                              resp_rresp_done_ready,
     input  read_job_done_t                    rresp_resp_done,
     output logic                              resp_cq_cmp_valid,
     input  logic                              cq_resp_cmp_ready,
     output completion_t                       resp_cq_cmp,
+    output logic                              resp_cq_cmp_aged,
     output logic                              resp_dma_rd_req_valid,
     input  logic                              dma_rd_resp_req_ready,
     output dma_rd_req_t                       resp_dma_rd_req,
@@ -113,10 +115,10 @@ module rcz_resp
   logic                                     ack_queue_valid;
   ack_entry_t                               ack_queue_push;
   ack_entry_t                               ack_queue_head;
+  logic           [         QpIndexWidth:0] ack_queue_count;
   // Read only by the bound checker, or not at all where a queue cannot fill
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                     ack_queue_push_ready;
-  logic           [         QpIndexWidth:0] ack_queue_count;
   logic                                     disp_push_ready;
   logic                                     cmp_push_ready;
   logic                                     job_push_ready;
@@ -125,6 +127,7 @@ module rcz_resp
   logic                                     flush_queue_push_ready;
   logic           [         QpIndexWidth:0] flush_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     ack_head_old;
   logic                                     ack_head_passed;
   tag_t                                     drain_next_q;
   tag_t                                     drain_span_q;
@@ -144,6 +147,8 @@ module rcz_resp
   logic                                     flush_gate_q;
   tag_t                                     frontier_q;
   tag_t                                     arrival_q;
+  tag_t                                     taken_last;
+  tag_t                                     arrival_last;
 
   // Fetch
   logic                                     fetch_op_valid;
@@ -421,7 +426,22 @@ module rcz_resp
     end
   end
 
-  assign ack_head_passed = tag_t'(ack_queue_head.tag - drain_next_q) >= drain_span_q;
+  // The queue keeps each QP's entry until its ACK op issues, which can take any number of frames
+  // while the builder stalls, so a head that has waited longer than any tag stays in flight
+  // counts as passed whatever its tag's number names by now
+  rcz_tag_age #(
+      .DEPTH(NUM_QP)
+  ) u_ack_age (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .arrival_next(rx_resp_arrival_next),
+      .count       (ack_queue_count),
+      .pop         (take_ack),
+      .head_old    (ack_head_old)
+  );
+
+  assign ack_head_passed = ack_head_old ||
+      tag_t'(ack_queue_head.tag - drain_next_q) >= drain_span_q;
 
   // Queue QPNs whose receive queue flushes, each at most once
   rcz_fifo #(
@@ -508,6 +528,11 @@ module rcz_resp
     end
   end
 
+  // Newest tag committed, for flush completions, and newest tag given, for queued responses
+  // that cover every request committed before their op
+  assign taken_last   = frontier_q - 1'b1;
+  assign arrival_last = arrival_q - 1'b1;
+
   // Leave room in every output queue for the ops already in flight
   assign inflight = 2'(valid_s1_q) + 2'(valid_s2_q) + 2'(valid_s3_q);
   assign room_disp = (CountWidth + 1)'(disp_count) + (CountWidth + 1)'(inflight) <
@@ -547,6 +572,7 @@ module rcz_resp
       pick_op.kind = KIND_READ_DONE;
       pick_op.qpn  = done.qpn;
       pick_op.gen  = done.gen;
+      pick_op.tag  = arrival_last;
     end else if (want_doorbell) begin
       pick_op.kind = KIND_DOORBELL;
       pick_op.qpn = doorbell.qpn;
@@ -554,7 +580,7 @@ module rcz_resp
     end else if (want_ack) begin
       pick_op.kind = KIND_ACK;
       pick_op.qpn  = ack_queue_head.qpn;
-      pick_op.tag  = ack_queue_head.tag;
+      pick_op.tag  = arrival_last;
     end else if (want_request) begin
       pick_op.kind  = KIND_REQUEST;
       pick_op.qpn   = ring_issue_qpn;
@@ -564,7 +590,7 @@ module rcz_resp
       pick_op.kind = KIND_FLUSH;
       pick_op.qpn = flush_qpn_q;
       pick_op.tag = flush_tag_q;
-      pick_op.flush_stamp = frontier_q - 1'b1;
+      pick_op.flush_stamp = taken_last;
     end else begin
       pick_valid = 1'b0;
     end
@@ -675,6 +701,7 @@ module rcz_resp
       .fx_s2               (modify_fx),
       .valid_s3            (valid_s3_q),
       .fx_s3               (fx_s3_q),
+      .rx_resp_arrival_next(rx_resp_arrival_next),
       .disp_count          (disp_count),
       .cmp_count           (cmp_count),
       .job_count           (job_count),
@@ -697,9 +724,11 @@ module rcz_resp
       .resp_rresp_job_valid(resp_rresp_job_valid),
       .rresp_resp_job_ready(rresp_resp_job_ready),
       .resp_rresp_job      (resp_rresp_job),
+      .resp_rresp_job_aged (resp_rresp_job_aged),
       .resp_cq_cmp_valid   (resp_cq_cmp_valid),
       .cq_resp_cmp_ready   (cq_resp_cmp_ready),
       .resp_cq_cmp         (resp_cq_cmp),
+      .resp_cq_cmp_aged    (resp_cq_cmp_aged),
       .resp_csr_count      (resp_csr_count)
   );
 

@@ -269,7 +269,6 @@ module rcz_resp_modify
             // Mark the QP for a response
             if (outcome inside {OUT_ACCEPT, OUT_INVALID, OUT_LENGTH, OUT_ACCESS, OUT_RNR,
                                 OUT_DUP_ACK, OUT_SEQ} && !(outcome == OUT_ACCEPT && info.is_read)) begin
-              modify_row_new.ack_tag = info.tag;
               if (!row.ack_queued && !reads_busy) begin
                 modify_fx.ackq_valid = 1'b1;
                 modify_fx.ackq_tag = info.tag;
@@ -462,7 +461,7 @@ module rcz_resp_modify
             // Release the held response once the last job is done
             if (last_read && (row.ack_pending || row.nak != PEND_NONE) && !row.ack_queued) begin
               modify_fx.ackq_valid = 1'b1;
-              modify_fx.ackq_tag = row.ack_tag;
+              modify_fx.ackq_tag = op.tag;
               modify_row_new.ack_queued = 1'b1;
             end
           end else begin
@@ -540,7 +539,7 @@ module rcz_resp_modify
             modify_write = 1'b0;
           end else if (!(row.ack_pending || row.nak != PEND_NONE) || reads_busy) begin
             modify_row_new.ack_queued = 1'b0;
-          end else if (op.tag == row.ack_tag) begin
+          end else if (!row.ack_fresh && !row.nak_fresh) begin
             // The drain has passed every frame the response covers
             modify_row_new.ack_pending = 1'b0;
             modify_row_new.nak = PEND_NONE;
@@ -554,7 +553,7 @@ module rcz_resp_modify
           end else begin
             // Send the state recorded with the drained frame and queue the newer frames again
             modify_fx.ackq_valid = 1'b1;
-            modify_fx.ackq_tag   = row.ack_tag;
+            modify_fx.ackq_tag   = op.tag;
             // Keep pending only what came after the snapshot
             if (!row.nak_fresh) begin
               modify_row_new.nak = PEND_NONE;

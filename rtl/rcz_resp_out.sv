@@ -17,6 +17,7 @@ module rcz_resp_out
     /* verilator lint_off UNUSEDSIGNAL */
     input  resp_fx_t                               fx_s3,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  tag_t                                   rx_resp_arrival_next,
     output logic         [$clog2(OUT_DEPTH+1)-1:0] disp_count,
     output logic         [$clog2(OUT_DEPTH+1)-1:0] cmp_count,
     output logic         [$clog2(OUT_DEPTH+1)-1:0] job_count,
@@ -39,9 +40,11 @@ module rcz_resp_out
     output logic                                   resp_rresp_job_valid,
     input  logic                                   rresp_resp_job_ready,
     output read_job_t                              resp_rresp_job,
+    output logic                                   resp_rresp_job_aged,
     output logic                                   resp_cq_cmp_valid,
     input  logic                                   cq_resp_cmp_ready,
     output completion_t                            resp_cq_cmp,
+    output logic                                   resp_cq_cmp_aged,
     output logic         [       NUM_COUNTERS-1:0] resp_csr_count
 );
 
@@ -180,6 +183,30 @@ module rcz_resp_out
       .pop_ready (qpc_resp_err_ready),
       .pop_data  (resp_qpc_err),
       .count     (err_count)
+  );
+
+  // A completion or job that has waited longer than any tag stays in flight has passed the
+  // drain, whatever its tag's number names by now, and leaves marked aged
+  rcz_tag_age #(
+      .DEPTH(OUT_DEPTH)
+  ) u_cmp_age (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .arrival_next(rx_resp_arrival_next),
+      .count       (cmp_count),
+      .pop         (resp_cq_cmp_valid && cq_resp_cmp_ready),
+      .head_old    (resp_cq_cmp_aged)
+  );
+
+  rcz_tag_age #(
+      .DEPTH(OUT_DEPTH)
+  ) u_job_age (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .arrival_next(rx_resp_arrival_next),
+      .count       (job_count),
+      .pop         (resp_rresp_job_valid && rresp_resp_job_ready),
+      .head_old    (resp_rresp_job_aged)
   );
 
   // Strobe the counters

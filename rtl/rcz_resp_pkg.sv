@@ -87,7 +87,6 @@ package rcz_resp_pkg;
     pend_nak_e               nak;
     logic                    nak_fresh;
     logic                    ack_queued;
-    tag_t                    ack_tag;
     logic                    snap_valid;
     pend_nak_e               snap_nak;
     psn_t                    snap_epsn;

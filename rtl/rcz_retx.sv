@@ -42,6 +42,7 @@ module rcz_retx
     output logic                            retx_cq_cpl_valid,
     input  logic                            cq_retx_cpl_ready,
     output completion_t                     retx_cq_cpl,
+    output logic                            retx_cq_cpl_aged,
     output logic                            retx_qpc_err_valid,
     input  logic                            qpc_retx_err_ready,
     output qp_err_t                         retx_qpc_err,
@@ -395,10 +396,12 @@ module rcz_retx
       .emit_compl_group_valid(emit_compl_group_valid),
       .emit_compl_group      (emit_compl_group),
       .inflight              (inflight_q),
+      .rx_retx_arrival_next  (rx_retx_arrival_next),
       .group_open            (group_open),
       .retx_cq_cpl_valid     (retx_cq_cpl_valid),
       .cq_retx_cpl_ready     (cq_retx_cpl_ready),
-      .retx_cq_cpl           (retx_cq_cpl)
+      .retx_cq_cpl           (retx_cq_cpl),
+      .retx_cq_cpl_aged      (retx_cq_cpl_aged)
   );
 
   rcz_retx_timer #(

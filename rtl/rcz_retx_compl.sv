@@ -12,10 +12,12 @@ module rcz_retx_compl
     input  logic                         emit_compl_group_valid,
     input  cpl_group_t                   emit_compl_group,
     input  logic        [INFLIGHT_W-1:0] inflight,
+    input  tag_t                         rx_retx_arrival_next,
     output logic                         group_open,
     output logic                         retx_cq_cpl_valid,
     input  logic                         cq_retx_cpl_ready,
-    output completion_t                  retx_cq_cpl
+    output completion_t                  retx_cq_cpl,
+    output logic                         retx_cq_cpl_aged
 );
 
   localparam int CountW = $clog2(GROUP_DEPTH + 1);
@@ -49,6 +51,19 @@ module rcz_retx_compl
       .pop_ready (group_pop),
       .pop_data  (group_head),
       .count     (group_count)
+  );
+
+  // A group that has waited longer than any tag stays in flight has passed the drain, whatever
+  // its tag's number names by now, and its completions leave marked aged
+  rcz_tag_age #(
+      .DEPTH(GROUP_DEPTH)
+  ) u_group_age (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .arrival_next(rx_retx_arrival_next),
+      .count       (group_count),
+      .pop         (group_pop),
+      .head_old    (retx_cq_cpl_aged)
   );
 
   // Walk the entries of the head group

@@ -14,6 +14,7 @@ module rcz_rresp
     input  logic                               resp_rresp_job_valid,
     output logic                               rresp_resp_job_ready,
     input  read_job_t                          resp_rresp_job,
+    input  logic                               resp_rresp_job_aged,
     input  tag_t                               rx_rresp_drain_next,
     input  tag_t                               rx_rresp_arrival_next,
     input  logic           [WRITE_COUNT_W-1:0] dma_wr_fence_issued,
@@ -77,10 +78,14 @@ module rcz_rresp
   logic                                   job_pop_valid;
   logic                                   job_pop_ready;
   read_job_t                              job_head;
+  logic                                   job_head_aged;
+  logic                                   job_old;
+  logic         [$clog2(JOB_DEPTH+1)-1:0] job_count;
 
   // Tag stage
   logic                                   tag_valid_q;
   read_job_t                              tag_job_q;
+  logic                                   tag_aged_q;
   logic                                   tag_passed_now;
   logic                                   tag_advance;
 
@@ -168,7 +173,6 @@ module rcz_rresp
 
   // Occupancy and room that flow control does not need
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [$clog2(JOB_DEPTH+1)-1:0] job_count;
   logic         [$clog2(OUT_DEPTH+1)-1:0] desc_count;
   logic         [$clog2(OUT_DEPTH+1)-1:0] read_count;
   logic         [                    1:0] err_count;
@@ -231,32 +235,49 @@ module rcz_rresp
   assign rresp_resp_job_ready = accept_en_q && init_done_q && job_push_ready;
 
   rcz_fifo #(
-      .WIDTH($bits(read_job_t)),
+      .WIDTH($bits(read_job_t) + 1),
       .DEPTH(JOB_DEPTH)
   ) u_job_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(resp_rresp_job_valid && rresp_resp_job_ready),
       .push_ready(job_push_ready),
-      .push_data (resp_rresp_job),
+      .push_data ({resp_rresp_job_aged, resp_rresp_job}),
       .pop_valid (job_pop_valid),
       .pop_ready (job_pop_ready),
-      .pop_data  (job_head),
+      .pop_data  ({job_head_aged, job_head}),
       .count     (job_count)
   );
 
-  // Wait for the drain to pass the job's tag
-  assign tag_passed_now = tag_passed(tag_job_q.tag, rx_rresp_drain_next, rx_rresp_arrival_next);
+  rcz_tag_age #(
+      .DEPTH(JOB_DEPTH)
+  ) u_job_age (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .arrival_next(rx_rresp_arrival_next),
+      .count       (job_count),
+      .pop         (job_pop_ready),
+      .head_old    (job_old)
+  );
+
+  // Wait for the drain to pass the job's tag. A job that has waited longer than any tag stays in
+  // flight has passed whatever its tag's number names by now, and a job once passed stays so.
+  assign tag_passed_now = tag_aged_q ||
+      tag_passed(tag_job_q.tag, rx_rresp_drain_next, rx_rresp_arrival_next);
   assign tag_advance = tag_valid_q && tag_passed_now && (!fence_valid_q || fence_advance);
   assign job_pop_ready = job_pop_valid && (!tag_valid_q || tag_advance);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid_q <= 1'b0;
+      tag_aged_q  <= 1'b0;
     end else if (job_pop_ready) begin
       tag_valid_q <= 1'b1;
+      tag_aged_q  <= job_head_aged || job_old;
     end else if (tag_advance) begin
       tag_valid_q <= 1'b0;
+    end else begin
+      tag_aged_q <= tag_passed_now;
     end
   end
 

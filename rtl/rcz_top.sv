@@ -281,6 +281,7 @@ module rcz_top
   logic                                                    resp_rresp_job_valid;
   logic                                                    rresp_resp_job_ready;
   read_job_t                                               resp_rresp_job;
+  logic                                                    resp_rresp_job_aged;
   logic                                                    rresp_resp_done_valid;
   logic                                                    resp_rresp_done_ready;
   read_job_done_t                                          rresp_resp_done;
@@ -293,9 +294,11 @@ module rcz_top
   logic                                                    retx_cq_cpl_valid;
   logic                                                    cq_retx_cpl_ready;
   completion_t                                             retx_cq_cpl;
+  logic                                                    retx_cq_cpl_aged;
   logic                                                    resp_cq_cmp_valid;
   logic                                                    cq_resp_cmp_ready;
   completion_t                                             resp_cq_cmp;
+  logic                                                    resp_cq_cmp_aged;
   logic                                                    cq_dma_wr_req_valid;
   logic                                                    dma_wr_cq_req_ready;
   dma_wr_req_t                                             cq_dma_wr_req;
@@ -679,12 +682,14 @@ module rcz_top
       .resp_rresp_job_valid  (resp_rresp_job_valid),
       .rresp_resp_job_ready  (rresp_resp_job_ready),
       .resp_rresp_job        (resp_rresp_job),
+      .resp_rresp_job_aged   (resp_rresp_job_aged),
       .rresp_resp_done_valid (rresp_resp_done_valid),
       .resp_rresp_done_ready (resp_rresp_done_ready),
       .rresp_resp_done       (rresp_resp_done),
       .resp_cq_cmp_valid     (resp_cq_cmp_valid),
       .cq_resp_cmp_ready     (cq_resp_cmp_ready),
       .resp_cq_cmp           (resp_cq_cmp),
+      .resp_cq_cmp_aged      (resp_cq_cmp_aged),
       .resp_dma_rd_req_valid (client_dma_rd_req_valid[RD_CLIENT_RQ_WQE]),
       .dma_rd_resp_req_ready (dma_rd_client_req_ready[RD_CLIENT_RQ_WQE]),
       .resp_dma_rd_req       (client_dma_rd_req[RD_CLIENT_RQ_WQE]),
@@ -704,6 +709,7 @@ module rcz_top
       .resp_rresp_job_valid   (resp_rresp_job_valid),
       .rresp_resp_job_ready   (rresp_resp_job_ready),
       .resp_rresp_job         (resp_rresp_job),
+      .resp_rresp_job_aged    (resp_rresp_job_aged),
       .rx_rresp_drain_next    (rx_all_drain_next),
       .rx_rresp_arrival_next  (rx_all_arrival_next),
       .dma_wr_fence_issued    (dma_wr_fence_issued),
@@ -771,6 +777,7 @@ module rcz_top
       .retx_cq_cpl_valid        (retx_cq_cpl_valid),
       .cq_retx_cpl_ready        (cq_retx_cpl_ready),
       .retx_cq_cpl              (retx_cq_cpl),
+      .retx_cq_cpl_aged         (retx_cq_cpl_aged),
       .retx_qpc_err_valid       (unit_qpc_err_valid[ErrRetx]),
       .qpc_retx_err_ready       (qpc_unit_err_ready[ErrRetx]),
       .retx_qpc_err             (unit_qpc_err[ErrRetx]),
@@ -791,9 +798,11 @@ module rcz_top
       .retx_cq_cmp_valid  (retx_cq_cpl_valid),
       .cq_retx_cmp_ready  (cq_retx_cpl_ready),
       .retx_cq_cmp        (retx_cq_cpl),
+      .retx_cq_cmp_aged   (retx_cq_cpl_aged),
       .resp_cq_cmp_valid  (resp_cq_cmp_valid),
       .cq_resp_cmp_ready  (cq_resp_cmp_ready),
       .resp_cq_cmp        (resp_cq_cmp),
+      .resp_cq_cmp_aged   (resp_cq_cmp_aged),
       .rx_cq_drain_next   (rx_all_drain_next),
       .rx_cq_arrival_next (rx_all_arrival_next),
       .qpc_cq_cfg_valid   (qpc_owner_cfg_valid[CfgCq]),

@@ -8,9 +8,11 @@ module rcz_cq_chk
     input logic        retx_cq_cmp_valid,
     input logic        cq_retx_cmp_ready,
     input completion_t retx_cq_cmp,
+    input logic        retx_cq_cmp_aged,
     input logic        resp_cq_cmp_valid,
     input logic        cq_resp_cmp_ready,
     input completion_t resp_cq_cmp,
+    input logic        resp_cq_cmp_aged,
     input logic        qpc_cq_cfg_valid,
     input logic        cq_qpc_cfg_ready,
     input qp_cfg_t     qpc_cq_cfg,
@@ -42,6 +44,15 @@ module rcz_cq_chk
     resp_cq_cmp_valid && !cq_resp_cmp_ready |=> resp_cq_cmp_valid && $stable(
       resp_cq_cmp
   ));
+
+  // A completion marked aged stays marked until taken
+  retx_aged_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retx_cq_cmp_valid && !cq_retx_cmp_ready && retx_cq_cmp_aged |=> retx_cq_cmp_aged);
+
+  resp_aged_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resp_cq_cmp_valid && !cq_resp_cmp_ready && resp_cq_cmp_aged |=> resp_cq_cmp_aged);
 
   retx_side_a :
   assert property (@(posedge clk) disable iff (!rst_n)

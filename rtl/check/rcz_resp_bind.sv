@@ -33,6 +33,7 @@ bind rcz_resp rcz_resp_chk #(
     .resp_cq_cmp_valid     (resp_cq_cmp_valid),
     .cq_resp_cmp_ready     (cq_resp_cmp_ready),
     .resp_cq_cmp           (resp_cq_cmp),
+    .resp_cq_cmp_aged      (resp_cq_cmp_aged),
     .resp_dma_rd_req_valid (resp_dma_rd_req_valid),
     .dma_rd_resp_req_ready (dma_rd_resp_req_ready),
     .resp_dma_rd_req       (resp_dma_rd_req),

@@ -41,6 +41,7 @@ module rcz_resp_chk
     input logic                         resp_cq_cmp_valid,
     input logic                         cq_resp_cmp_ready,
     input completion_t                  resp_cq_cmp,
+    input logic                         resp_cq_cmp_aged,
     input logic                         resp_dma_rd_req_valid,
     input logic                         dma_rd_resp_req_ready,
     input dma_rd_req_t                  resp_dma_rd_req,
@@ -85,6 +86,10 @@ module rcz_resp_chk
   // Tags accepted and not yet committed, oldest first
   tag_t uncommitted_tags[$];
   tag_t frontier;
+  tag_t arrival_prev_q;
+  longint arrivals_q;
+  longint arrivals_now;
+  longint cmp_arrivals_q[$];
   localparam int QpIndexWidth = $clog2(NUM_QP);
 
   logic [WQE_IDX_W-1:0] next_cmp_idx[NUM_QP];
@@ -338,8 +343,32 @@ module rcz_resp_chk
     end
   end
 
+  // One marked aged has waited longer than any tag stays in flight, counted in arrivals since
+  // it was queued
+  assign arrivals_now = arrivals_q + longint'(tag_t'(rx_resp_arrival_next - arrival_prev_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_prev_q <= '0;
+      arrivals_q <= 0;
+      cmp_arrivals_q.delete();
+    end else begin
+      arrival_prev_q <= rx_resp_arrival_next;
+      arrivals_q <= arrivals_now;
+      if (resp_cq_cmp_valid && cq_resp_cmp_ready) void'(cmp_arrivals_q.pop_front());
+      if (valid_s3 && fx_s3.cmp_valid) cmp_arrivals_q.push_back(arrivals_now);
+    end
+  end
+
+  cmp_aged_a :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_cq_cmp_valid && resp_cq_cmp_aged |->
+      cmp_arrivals_q.size() != 0 && arrivals_now - cmp_arrivals_q[0] > longint'(TAG_SPAN))
+  else $error("QP %0d completion of WQE %0d marked aged too early", $sampled(resp_cq_cmp.qpn),
+              $sampled(resp_cq_cmp.wqe_idx));
+
   cmp_committed_a :
-  assert property (@(posedge clk) disable iff (!rst_n) resp_cq_cmp_valid |-> tag_passed(
+  assert property (@(posedge clk) disable iff (!rst_n) resp_cq_cmp_valid && !resp_cq_cmp_aged |->
+      tag_passed(
       resp_cq_cmp.tag, frontier, rx_resp_arrival_next
   ))
   else

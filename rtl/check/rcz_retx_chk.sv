@@ -39,6 +39,9 @@ module rcz_retx_chk
     input logic                cpl_valid,
     input logic                cpl_ready,
     input completion_t         cpl,
+    input logic                cpl_aged,
+    input logic                group_push,
+    input logic                group_pop,
     input logic                err_valid,
     input logic                err_ready,
     input qp_err_t             err,
@@ -78,6 +81,10 @@ module rcz_retx_chk
   int         disp_owed_q;
   logic [7:0] queue_push_valid;
   tag_t       frontier;
+  tag_t       arrival_prev_q;
+  longint     arrivals_q;
+  longint     arrivals_now;
+  longint     group_arrivals_q[$];
 
   // Track ops taken by the PSN slice but not yet by the state stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -202,11 +209,33 @@ module rcz_retx_chk
   ));
 
   // A completion names a frame the tracker has taken, so the completion writer releases it
-  // once the drain reaches the oldest header not taken
+  // once the drain reaches the oldest header not taken. One marked aged has waited at the
+  // tracker longer than any tag stays in flight, counted in arrivals since its group was queued.
   assign frontier = hdr_valid ? hdr.tag : arrival_next;
 
+  assign arrivals_now = arrivals_q + longint'(tag_t'(arrival_next - arrival_prev_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrival_prev_q <= '0;
+      arrivals_q <= 0;
+      group_arrivals_q.delete();
+    end else begin
+      arrival_prev_q <= arrival_next;
+      arrivals_q <= arrivals_now;
+      if (group_pop) void'(group_arrivals_q.pop_front());
+      if (group_push) group_arrivals_q.push_back(arrivals_now);
+    end
+  end
+
+  cpl_aged_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_aged |->
+      group_arrivals_q.size() != 0 && arrivals_now - group_arrivals_q[0] > longint'(TAG_SPAN))
+  else $error("QP %0d completion of WQE %0d marked aged too early", $sampled(cpl.qpn),
+              $sampled(cpl.wqe_idx));
+
   cpl_taken_a :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> tag_passed(
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && !cpl_aged |-> tag_passed(
       cpl.tag, frontier, arrival_next
   ))
   else

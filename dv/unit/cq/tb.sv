@@ -25,10 +25,11 @@ module tb
     int          recv_count;
   } qp_model_t;
 
+  // The tag is kept as its arrival number, which never wraps
   typedef struct {
     dma_wr_req_t request;
     cqe_t        cqe;
-    tag_t        tag;
+    longint      arrival;
   } exp_cqe_t;
 
   logic                           clk;
@@ -37,9 +38,11 @@ module tb
   logic                           retx_cq_cmp_valid;
   logic                           cq_retx_cmp_ready;
   completion_t                    retx_cq_cmp;
+  logic                           retx_cq_cmp_aged;
   logic                           resp_cq_cmp_valid;
   logic                           cq_resp_cmp_ready;
   completion_t                    resp_cq_cmp;
+  logic                           resp_cq_cmp_aged;
   tag_t                           rx_cq_drain_next;
   tag_t                           rx_cq_arrival_next;
   logic                           qpc_cq_cfg_valid;
@@ -60,9 +63,11 @@ module tb
       .retx_cq_cmp_valid  (retx_cq_cmp_valid),
       .cq_retx_cmp_ready  (cq_retx_cmp_ready),
       .retx_cq_cmp        (retx_cq_cmp),
+      .retx_cq_cmp_aged   (retx_cq_cmp_aged),
       .resp_cq_cmp_valid  (resp_cq_cmp_valid),
       .cq_resp_cmp_ready  (cq_resp_cmp_ready),
       .resp_cq_cmp        (resp_cq_cmp),
+      .resp_cq_cmp_aged   (resp_cq_cmp_aged),
       .rx_cq_drain_next   (rx_cq_drain_next),
       .rx_cq_arrival_next (rx_cq_arrival_next),
       .qpc_cq_cfg_valid   (qpc_cq_cfg_valid),
@@ -89,7 +94,11 @@ module tb
   bit          fresh_tags_only;
   int          qps_used;
 
-  // Model
+  // Model. Tags are counted as arrival numbers beside the 16-bit ports.
+  longint      arrivals;
+  longint      drained;
+  longint      send_arrival;
+  longint      recv_arrival;
   qp_model_t   qps              [Qps];
   exp_cqe_t    send_expected    [  $];
   exp_cqe_t    recv_expected    [  $];
@@ -132,6 +141,7 @@ module tb
 
   function automatic completion_t make_completion(input bit receive_side);
     completion_t completion;
+    longint      arrival;
     int          index;
     index = $urandom_range(0, qps_used - 1);
     completion.qpn = qpn_t'(FirstQpn + index);
@@ -146,16 +156,34 @@ module tb
     end
     completion.byte_len = len_t'($urandom);
     if (only_passed_tags || (!fresh_tags_only && $urandom_range(0, 3) == 0)) begin
-      completion.tag = rx_cq_drain_next - tag_t'($urandom_range(1, 50));
+      arrival = drained - longint'($urandom_range(1, 50));
     end else begin
-      completion.tag = rx_cq_arrival_next;
-      rx_cq_arrival_next = rx_cq_arrival_next + 1'b1;
+      arrival = arrivals;
+      give_tag();
+    end
+    completion.tag = tag_t'(arrival);
+    if (receive_side) begin
+      recv_arrival = arrival;
+    end else begin
+      send_arrival = arrival;
     end
     return completion;
   endfunction
 
+  // Give the next arrival tag
+  function automatic void give_tag();
+    arrivals++;
+    rx_cq_arrival_next = tag_t'(arrivals);
+  endfunction
+
+  // Drain the oldest tag given
+  function automatic void drain_tag();
+    drained++;
+    rx_cq_drain_next = tag_t'(drained);
+  endfunction
+
   // Work out the CQE of a taken completion from the model, or count it stale
-  task automatic expect_completion(input completion_t completion);
+  task automatic expect_completion(input completion_t completion, input longint arrival);
     exp_cqe_t        expected;
     int              index;
     int              count;
@@ -187,7 +215,7 @@ module tb
       expected.cqe.byte_len = '0;
     end
     expected.cqe.flags[0] = ((count >> log_size) % 2) == 0;
-    expected.tag = completion.tag;
+    expected.arrival = arrival;
     if (completion.receive_side) begin
       qps[index].recv_count = (count + 1) % 65536;
       recv_expected.push_back(expected);
@@ -202,17 +230,17 @@ module tb
     matched = 1'b0;
     if (send_expected.size() != 0 && send_expected[0].request == s_out_req &&
         send_expected[0].cqe == s_out_cqe) begin
-      if (!tag_passed(send_expected[0].tag, rx_cq_drain_next, rx_cq_arrival_next)) begin
-        fail($sformatf("send CQE for tag %0d left before the drain passed it", send_expected[0].tag
-             ));
+      if (send_expected[0].arrival >= drained) begin
+        fail($sformatf("send CQE for arrival %0d left before the drain passed it",
+                       send_expected[0].arrival));
       end
       void'(send_expected.pop_front());
       matched = 1'b1;
     end else if (recv_expected.size() != 0 && recv_expected[0].request == s_out_req &&
                  recv_expected[0].cqe == s_out_cqe) begin
-      if (!tag_passed(recv_expected[0].tag, rx_cq_drain_next, rx_cq_arrival_next)) begin
-        fail($sformatf(
-             "receive CQE for tag %0d left before the drain passed it", recv_expected[0].tag));
+      if (recv_expected[0].arrival >= drained) begin
+        fail($sformatf("receive CQE for arrival %0d left before the drain passed it",
+                       recv_expected[0].arrival));
       end
       void'(recv_expected.pop_front());
       matched = 1'b1;
@@ -265,12 +293,14 @@ module tb
       if (s_cfg_fire) qpc_cq_cfg_valid = 1'b0;
 
       if (s_send_fire) begin
-        expect_completion(retx_cq_cmp);
+        expect_completion(retx_cq_cmp, send_arrival);
         retx_cq_cmp_valid = 1'b0;
+        retx_cq_cmp_aged  = 1'b0;
       end
       if (s_recv_fire) begin
-        expect_completion(resp_cq_cmp);
+        expect_completion(resp_cq_cmp, recv_arrival);
         resp_cq_cmp_valid = 1'b0;
+        resp_cq_cmp_aged  = 1'b0;
       end
       if (!retx_cq_cmp_valid && send_left > 0 && $urandom_range(0, 99) < send_percent) begin
         retx_cq_cmp = make_completion(1'b0);
@@ -283,10 +313,8 @@ module tb
         recv_left--;
       end
 
-      if (!drain_frozen && rx_cq_drain_next != rx_cq_arrival_next && $urandom_range(
-              0, 99
-          ) < drain_percent) begin
-        rx_cq_drain_next = rx_cq_drain_next + 1'b1;
+      if (!drain_frozen && drained != arrivals && $urandom_range(0, 99) < drain_percent) begin
+        drain_tag();
       end
       dma_wr_cq_req_ready = $urandom_range(0, 99) < out_percent;
     end
@@ -331,11 +359,107 @@ module tb
     send_cfg(CFG_ROW_RESET, index);
   endtask
 
+  // Offer one completion of a given arrival from a producer
+  task automatic offer(input bit receive_side, input longint arrival, input bit aged);
+    completion_t completion;
+    if (receive_side) begin
+      wait (!resp_cq_cmp_valid);
+    end else begin
+      wait (!retx_cq_cmp_valid);
+    end
+    completion = make_completion(receive_side);
+    completion.tag = tag_t'(arrival);
+    if (receive_side) begin
+      recv_arrival = arrival;
+      resp_cq_cmp = completion;
+      resp_cq_cmp_aged = aged;
+      resp_cq_cmp_valid = 1'b1;
+    end else begin
+      send_arrival = arrival;
+      retx_cq_cmp = completion;
+      retx_cq_cmp_aged = aged;
+      retx_cq_cmp_valid = 1'b1;
+    end
+  endtask
+
+  // Completions wait while the CQE writes stall and 65,536 more frames pass, so their tags name
+  // frames again. The frame at the drain then belongs to the send producer, which takes it only
+  // once its completion is handed over, so the writer must tell by their age that the waiting
+  // completions have passed. Completions that their producer marks aged, with numbers inside
+  // the span still to drain, must leave while the drain stands still.
+  task automatic phase_aged();
+    longint first;
+    longint last;
+    longint blocked;
+    int     written;
+    stale_percent = 0;
+    fail_percent = 0;
+    only_passed_tags = 1'b0;
+    fresh_tags_only = 1'b1;
+    out_percent = 0;
+    send_percent = 100;
+    recv_percent = 100;
+    first = arrivals;
+    written = cqes_seen;
+    send_left = 64;
+    recv_left = 64;
+    repeat (300) @(negedge clk);
+    send_left = 0;
+    recv_left = 0;
+    last_progress = cycle;
+    last = arrivals - 1;
+
+    // The frames of the waiting completions drain, and others pass one per cycle
+    drain_frozen = 1'b1;
+    while (drained != arrivals) begin
+      @(negedge clk);
+      drain_tag();
+    end
+    while (arrivals < first + 65536) begin
+      @(negedge clk);
+      give_tag();
+      drain_tag();
+      last_progress = cycle;
+    end
+    while (arrivals <= last + 65536) begin
+      @(negedge clk);
+      give_tag();
+    end
+    $display("aged: %0d completions wait with tags %0d to %0d, the drain at %0d and arrivals at %0d",
+             send_expected.size() + recv_expected.size() + 32'(retx_cq_cmp_valid) +
+             32'(resp_cq_cmp_valid), tag_t'(first), tag_t'(last), rx_cq_drain_next,
+             rx_cq_arrival_next);
+    if (cqes_seen != written) fail("aged: CQEs left while the writes stalled");
+
+    // The writes resume, and the frame at the drain waits for its completion
+    out_percent = 100;
+    blocked = drained;
+    offer(1'b0, blocked, 1'b0);
+    wait (!retx_cq_cmp_valid);
+    drain_tag();
+    drain_frozen = 1'b0;
+    wait_drained("aged");
+
+    // Aged completions whose numbers lie inside the span still to drain leave at once
+    drain_frozen = 1'b1;
+    repeat (4) give_tag();
+    for (int count = 0; count < 8; count++) begin
+      offer(count % 2 == 1, drained + longint'(count % 4) - 65536, 1'b1);
+    end
+    wait (!retx_cq_cmp_valid && !resp_cq_cmp_valid);
+    repeat (100) @(negedge clk);
+    if (send_expected.size() != 0 || recv_expected.size() != 0) begin
+      fail($sformatf("aged: %0d completions marked aged wait for the drain",
+                     send_expected.size() + recv_expected.size()));
+    end
+    wait_drained("aged marked");
+    fresh_tags_only = 1'b0;
+  endtask
+
   task automatic wait_drained(input string name);
     drain_frozen = 1'b0;
     wait (send_left == 0 && recv_left == 0 && !retx_cq_cmp_valid && !resp_cq_cmp_valid);
-    wait (send_expected.size() == 0 && recv_expected.size() == 0 &&
-          rx_cq_drain_next == rx_cq_arrival_next);
+    wait (send_expected.size() == 0 && recv_expected.size() == 0 && drained == arrivals);
     repeat (20) @(negedge clk);
     if (send_expected.size() != 0 || recv_expected.size() != 0) begin
       fail($sformatf("%s: CQEs missing", name));
@@ -365,11 +489,15 @@ module tb
     resp_cq_cmp_valid = 1'b0;
     retx_cq_cmp = '0;
     resp_cq_cmp = '0;
+    retx_cq_cmp_aged = 1'b0;
+    resp_cq_cmp_aged = 1'b0;
     qpc_cq_cfg_valid = 1'b0;
     qpc_cq_cfg = '0;
     dma_wr_cq_req_ready = 1'b0;
-    rx_cq_drain_next = 16'hFFF0;
-    rx_cq_arrival_next = 16'hFFF0;
+    arrivals = 64'hFFF0;
+    drained = 64'hFFF0;
+    rx_cq_drain_next = tag_t'(drained);
+    rx_cq_arrival_next = tag_t'(arrivals);
     send_percent = 0;
     recv_percent = 0;
     out_percent = 100;
@@ -442,6 +570,9 @@ module tb
     only_passed_tags = 1'b0;
     qps_used = Qps;
     wait_drained("reset behind stalled CQEs");
+
+    // Completions wait behind stalled CQE writes while the tags go round
+    phase_aged();
 
     // Rate with both producers streaming and the write port always ready
     stale_percent = 0;

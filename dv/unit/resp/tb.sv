@@ -107,7 +107,16 @@ module tb
     gen_t   gen;
     longint due;
     tag_t   tag;
+    bit     aged;
+    longint given;
   } done_t;
+
+  // Completion at the completion writer's intake, with the arrivals counted when it was taken
+  typedef struct {
+    tag_t   tag;
+    bit     aged;
+    longint given;
+  } cq_entry_t;
 
   // One doorbell to ring
   typedef struct {
@@ -152,12 +161,14 @@ module tb
   logic                              resp_rresp_job_valid;
   logic                              rresp_resp_job_ready;
   read_job_t                         resp_rresp_job;
+  logic                              resp_rresp_job_aged;
   logic                              rresp_resp_done_valid;
   logic                              resp_rresp_done_ready;
   read_job_done_t                    rresp_resp_done;
   logic                              resp_cq_cmp_valid;
   logic                              cq_resp_cmp_ready;
   completion_t                       resp_cq_cmp;
+  logic                              resp_cq_cmp_aged;
   logic                              resp_dma_rd_req_valid;
   logic                              dma_rd_resp_req_ready;
   dma_rd_req_t                       resp_dma_rd_req;
@@ -201,12 +212,14 @@ module tb
       .resp_rresp_job_valid  (resp_rresp_job_valid),
       .rresp_resp_job_ready  (rresp_resp_job_ready),
       .resp_rresp_job        (resp_rresp_job),
+      .resp_rresp_job_aged   (resp_rresp_job_aged),
       .rresp_resp_done_valid (rresp_resp_done_valid),
       .resp_rresp_done_ready (resp_rresp_done_ready),
       .rresp_resp_done       (rresp_resp_done),
       .resp_cq_cmp_valid     (resp_cq_cmp_valid),
       .cq_resp_cmp_ready     (cq_resp_cmp_ready),
       .resp_cq_cmp           (resp_cq_cmp),
+      .resp_cq_cmp_aged      (resp_cq_cmp_aged),
       .resp_dma_rd_req_valid (resp_dma_rd_req_valid),
       .dma_rd_resp_req_ready (dma_rd_resp_req_ready),
       .resp_dma_rd_req       (resp_dma_rd_req),
@@ -320,10 +333,12 @@ module tb
   int                 total             [           7];
 
   // Completion writer model: an intake of four that holds its head until the drain has passed
-  // the head's tag, and releases nothing while the host holds its write channel
+  // the head's tag, and releases nothing while the host holds its write channel. A head marked
+  // aged by the responder, or taken more than TAG_SPAN arrivals ago, has passed.
   bit                 cq_model;
   bit                 cq_frozen;
-  tag_t               cq_intake         [           $];
+  cq_entry_t          cq_intake         [           $];
+  int                 cq_aged_taken;
   longint             cq_last_move;
 
   // Receive path model
@@ -1474,12 +1489,16 @@ module tb
           end
         end
         done_q.push_back('{qpn: resp_rresp_job.qpn, gen: resp_rresp_job.gen,
-                         due: cycle + $urandom_range(60, 3), tag: resp_rresp_job.tag});
+                         due: cycle + $urandom_range(60, 3), tag: resp_rresp_job.tag,
+                         aged: resp_rresp_job_aged, given: tags_given});
       end
 
       // Completions
       if (resp_cq_cmp_valid && cq_resp_cmp_ready) begin
-        if (cq_model) cq_intake.push_back(resp_cq_cmp.tag);
+        if (resp_cq_cmp_aged) cq_aged_taken++;
+        if (cq_model) begin
+          cq_intake.push_back('{tag: resp_cq_cmp.tag, aged: resp_cq_cmp_aged, given: tags_given});
+        end
         slot = slot_of(resp_cq_cmp.qpn);
         if (slot >= 0) begin
           status_log[slot].push_back(int'(resp_cq_cmp.status));
@@ -1613,8 +1632,9 @@ module tb
 
       // Move the drain and the completion writer's intake
       drain_step();
-      if (cq_model && !cq_frozen && cq_intake.size() > 0 &&
-          tag_passed(cq_intake[0], drain_next, tag_next)) begin
+      if (cq_model && !cq_frozen && cq_intake.size() > 0 && (cq_intake[0].aged ||
+          tags_given - cq_intake[0].given > longint'(TAG_SPAN) ||
+          tag_passed(cq_intake[0].tag, drain_next, tag_next))) begin
         void'(cq_intake.pop_front());
         cq_last_move = cycle;
       end
@@ -1733,9 +1753,10 @@ module tb
 
       // Done reports in job order, after the drain passed the Read
       if (!(rresp_resp_done_valid && !resp_rresp_done_ready)) begin
-        if (done_q.size() > 0 && !done_hold && done_q[0].due <= cycle && tag_passed(
+        if (done_q.size() > 0 && !done_hold && done_q[0].due <= cycle && (done_q[0].aged ||
+            tags_given - done_q[0].given > longint'(TAG_SPAN) || tag_passed(
                 done_q[0].tag, drain_next, tag_next
-            )) begin
+            ))) begin
           rresp_resp_done_valid <= 1'b1;
           rresp_resp_done <= '{qpn: done_q[0].qpn, gen: done_q[0].gen};
         end else begin
@@ -2656,7 +2677,7 @@ module tb
         if (cycle - cq_last_move > 2000) begin
           fail($sformatf(
                "completion writer stuck for 2000 cycles, head tag %0d, drain at %0d, %0d Sends not taken",
-               cq_intake.size() > 0 ? int'(cq_intake[0]) : -1, drain_next, req_q.size()));
+               cq_intake.size() > 0 ? int'(cq_intake[0].tag) : -1, drain_next, req_q.size()));
           break;
         end
       end
@@ -2749,7 +2770,7 @@ module tb
         if (cycle - cq_last_move > 2000) begin
           fail($sformatf(
                "completion writer stuck for 2000 cycles, head tag %0d, drain at %0d, %0d requests not taken",
-               cq_intake.size() > 0 ? int'(cq_intake[0]) : -1,
+               cq_intake.size() > 0 ? int'(cq_intake[0].tag) : -1,
                drain_next,
                req_q.size()
                ));
@@ -2766,6 +2787,97 @@ module tb
       end
       if (flushed != 72)
         fail($sformatf("QP %0d flushed %0d of 72 receive WQEs", slot_qpn[x], flushed));
+      received = 0;
+      for (int index = 0; index < status_log[y].size(); index++) begin
+        if (status_log[y][index] == int'(WC_SUCCESS) && status_gen_log[y][index] == m_gen[y]) begin
+          received++;
+        end
+      end
+      if (received != 1) fail($sformatf("QP %0d received %0d of 1 Send", slot_qpn[y], received));
+      foreign_percent = saved_foreign;
+      drain_percent = saved_drain;
+      drain_burst = saved_burst;
+    endtask
+
+    // Twelve Sends complete while the host holds the completion writes, four at the writer and
+    // eight in the responder's output, and 65,536 frames of other units pass, one per cycle, so
+    // the completions' tags name frames again. A Send of another QP then takes the number of the
+    // oldest completion still in the output.
+    task automatic phase_cmp_tag_age();
+      int x;
+      int y;
+      tag_t first_tag;
+      tag_t send_tag;
+      longint start;
+      int received;
+      int aged_before;
+      int saved_foreign;
+      int saved_drain;
+      int saved_burst;
+      phase = "completion tag age";
+      $display("[%0d] phase completion tag age: receive completions held while the tags go round",
+               cycle);
+      settle("before completion tag age");
+      saved_foreign = foreign_percent;
+      saved_drain = drain_percent;
+      saved_burst = drain_burst;
+      foreign_percent = 0;
+      drain_percent = 100;
+      drain_burst = 64;
+      x = 11;
+      y = 1;
+      open_qp(x, NUM_QP / 4 + 9, 2, $urandom_range(1000, 0), 7, 4);
+      open_qp(y, slot_qpn[y], m_pmtu[y], $urandom_range(1000, 0), 5, m_max_rd[y]);
+      post_wqes(x, 12, 64, -1);
+      post_wqes(y, 4, 64, -1);
+      settle("completion tag age open");
+
+      // The host holds the writes while the Sends complete
+      cq_intake.delete();
+      cq_frozen = 1;
+      cq_model = 1;
+      aged_before = cq_aged_taken;
+      first_tag = tag_next;
+      repeat (12) send_message(x, MsgSend, 32, '0, '0);
+      wait_cycles(1000);
+      if (cq_intake.size() != 4) fail($sformatf("%0d completions at the writer, 4 expected",
+                                                cq_intake.size()));
+
+      // Frames of other units pass until the next tag given has the fifth Send's number
+      while (tag_next != tag_t'(first_tag + 4)) begin
+        pass_foreign(1);
+        wait_cycles(1);
+      end
+      send_tag = tag_next;
+      send_message(y, MsgSend, 32, '0, '0);
+      wait_cycles(200);
+      cq_frozen = 0;
+      cq_last_move = cycle;
+
+      // The host writes again: everything must drain
+      start = cycle;
+      while ((cq_intake.size() > 0 || busy()) && cycle - start < 20000) begin
+        @(negedge clk);
+        if (cycle - cq_last_move > 2000) begin
+          fail($sformatf(
+               "completion writer stuck for 2000 cycles, head tag %0d, drain at %0d, %0d requests not taken",
+               cq_intake.size() > 0 ? int'(cq_intake[0].tag) : -1,
+               drain_next,
+               req_q.size()
+               ));
+          break;
+        end
+      end
+      settle("completion tag age");
+      cq_model = 0;
+      if (cq_aged_taken == aged_before) fail("no completion was handed over marked aged");
+      received = 0;
+      for (int index = 0; index < status_log[x].size(); index++) begin
+        if (status_log[x][index] == int'(WC_SUCCESS) && status_gen_log[x][index] == m_gen[x]) begin
+          received++;
+        end
+      end
+      if (received != 12) fail($sformatf("QP %0d received %0d of 12 Sends", slot_qpn[x], received));
       received = 0;
       for (int index = 0; index < status_log[y].size(); index++) begin
         if (status_log[y][index] == int'(WC_SUCCESS) && status_gen_log[y][index] == m_gen[y]) begin
@@ -3403,6 +3515,7 @@ module tb
       stop_armed = 0;
       cq_model   = 0;
       cq_frozen  = 0;
+      cq_aged_taken = 0;
       cq_intake.delete();
     endfunction
 
@@ -3491,6 +3604,7 @@ module tb
     steps.phase_nak_after_read();
     steps.phase_flush_held();
     steps.phase_flush_tag_age();
+    steps.phase_cmp_tag_age();
     steps.phase_held_hand_over();
     steps.phase_rate();
     steps.phase_random("random again", 10000, 30, 20, 20, 10);

@@ -53,6 +53,7 @@ module tb #(
   addr_t                           slot_addr;
   logic                            cpl_valid;
   logic                            cpl_ready;
+  logic                            cpl_aged;
   completion_t                     cpl;
   logic                            err_valid;
   logic                            err_ready;
@@ -98,10 +99,15 @@ module tb #(
   int                              quiet_run;
 
   // Completion writer model: an intake of four that holds its head until the drain has passed
-  // the head's tag, and releases nothing while the host holds its write channel
+  // the head's tag, and releases nothing while the host holds its write channel. A head marked
+  // aged by the tracker, or taken more than TAG_SPAN arrivals ago, has passed.
   bit                              cq_model;
   bit                              cq_frozen;
   tag_t                            cq_intake        [           $];
+  bit                              cq_intake_aged   [           $];
+  longint                          cq_intake_given  [           $];
+  int                              cq_aged_taken;
+  longint                          tags_given;
   int                              drain_tag;
   bit                              drain_disposed   [int];
   longint                          cq_last_move;
@@ -166,6 +172,7 @@ module tb #(
       .retx_cq_cpl_valid        (cpl_valid),
       .cq_retx_cpl_ready        (cpl_ready),
       .retx_cq_cpl              (cpl),
+      .retx_cq_cpl_aged         (cpl_aged),
       .retx_qpc_err_valid       (err_valid),
       .qpc_retx_err_ready       (err_ready),
       .retx_qpc_err             (err),
@@ -353,7 +360,12 @@ module tb #(
     // Outputs
     if (cpl_valid && cpl_ready) begin
       check_completion(cpl);
-      if (cq_model) cq_intake.push_back(cpl.tag);
+      if (cpl_aged) cq_aged_taken++;
+      if (cq_model) begin
+        cq_intake.push_back(cpl.tag);
+        cq_intake_aged.push_back(cpl_aged);
+        cq_intake_given.push_back(tags_given);
+      end
     end
     if (rewind_valid && rewind_ready) check_rewind(rewind);
     if (disp_valid && disp_ready) begin
@@ -462,11 +474,25 @@ module tb #(
       drain_disposed.delete(drain_tag);
       drain_tag = (drain_tag + 1) % 65536;
     end
-    if (cq_model && !cq_frozen && cq_intake.size() != 0 && tag_passed(
+    if (cq_model && !cq_frozen && cq_intake.size() != 0 && (cq_intake_aged[0] ||
+        tags_given - cq_intake_given[0] > longint'(TAG_SPAN) || tag_passed(
             cq_intake[0], tag_t'(drain_tag), tag_t'(tag_next)
-        )) begin
-      void'(cq_intake.pop_front());
+        ))) begin
+      cq_intake_clear(1);
       cq_last_move = cycle;
+    end
+  endfunction
+
+  // Drop the intake head, or the whole intake
+  function automatic void cq_intake_clear(bit head_only);
+    if (head_only) begin
+      void'(cq_intake.pop_front());
+      void'(cq_intake_aged.pop_front());
+      void'(cq_intake_given.pop_front());
+    end else begin
+      cq_intake.delete();
+      cq_intake_aged.delete();
+      cq_intake_given.delete();
     end
   endfunction
 
@@ -475,6 +501,7 @@ module tb #(
     h.tag = tag_t'(tag_next);
     seq_of_tag[tag_next] = seq_next;
     seq_next++;
+    tags_given++;
     tag_next = (tag_next + 1) % 65536;
     rsp_q.push_back(h);
   endfunction
@@ -484,6 +511,7 @@ module tb #(
     drain_disposed[tag_next] = 1;
     seq_of_tag[tag_next] = seq_next;
     seq_next++;
+    tags_given++;
     tag_next = (tag_next + 1) % 65536;
   endfunction
 
@@ -1125,7 +1153,7 @@ module tb #(
     // Hold the completion writes, then let every WQE of the other QPs be acknowledged at once
     drain_tag = tag_next;
     drain_disposed.delete();
-    cq_intake.delete();
+    cq_intake_clear(0);
     cq_frozen = 1;
     cq_model  = 1;
     foreach (ys[i]) begin
@@ -1175,7 +1203,7 @@ module tb #(
   task automatic hold_behind_acks(int ys[8], string name);
     drain_tag = tag_next;
     drain_disposed.delete();
-    cq_intake.delete();
+    cq_intake_clear(0);
     cq_frozen = 1;
     cq_model  = 1;
     foreach (ys[i]) begin
@@ -1321,7 +1349,7 @@ module tb #(
     // X flushes its ring, then the host holds the writes once the hand-over has begun
     drain_tag = tag_next;
     drain_disposed.delete();
-    cq_intake.delete();
+    cq_intake_clear(0);
     cq_model = 1;
     push_state(x, QPS_ERR);
     start_cycle = cycle;
@@ -1451,7 +1479,7 @@ module tb #(
     // X flushes its ring, and its hand-over is kept back
     drain_tag = tag_next;
     drain_disposed.delete();
-    cq_intake.delete();
+    cq_intake_clear(0);
     cq_model = 1;
     hold_flush_qpn = x;
     push_state(x, QPS_ERR);
@@ -1484,6 +1512,76 @@ module tb #(
     expect_true(count_status(y, WC_SUCCESS) == 1, "flush_tag_age: the ACKed Write must complete");
     check_settled("flush_tag_age");
     engine.free_slot(slot);
+    retire_all();
+  endtask
+
+  // Two coalesced ACKs complete 16 Writes each while the host holds the completion writes, and
+  // 65,534 frames of other units pass, one per cycle, so the completions' tags name frames
+  // again. An ACK of a third QP then takes the first ACK's number and a duplicate ACK the
+  // second's, while the completions still wait at the tracker's output.
+  task automatic scenario_cpl_tag_age();
+    int qps[2] = '{qp(220), qp(221)};
+    int z = qp(222);
+    int first = 24'h000100;
+    int n;
+    int slots[$];
+    int ack_tag[2];
+    int z_tag;
+    int aged_before;
+    wqe_start_t s;
+    $display("scenario cpl_tag_age: completions held while the tags go round");
+    n = (WQE_INFLIGHT < 16) ? WQE_INFLIGHT : 16;
+    foreach (qps[i]) open_qp(qps[i], first, 1, 0, 7, 7, 5);
+    open_qp(z, first, 1, 0, 7, 7, 4);
+    wait_quiet(10000);
+    foreach (qps[i]) begin
+      for (int k = 0; k < n; k += 4) begin
+        s = new_event(qps[i], 0);
+        for (int e = k; e < k + 4 && e < n; e++) begin
+          slots.push_back(engine.bind_slot(buffer()));
+          add_entry(s, slots[$], e, first + e, 1, WQE_OP_WRITE, 64);
+        end
+        start_q.push_back(s);
+      end
+    end
+    s = new_event(z, 0);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 64);
+    start_q.push_back(s);
+    wait_quiet(10000);
+
+    // The host holds the writes and both QPs are acknowledged at once
+    drain_tag = tag_next;
+    drain_disposed.delete();
+    cq_intake_clear(0);
+    cq_model = 1;
+    cq_frozen = 1;
+    aged_before = cq_aged_taken;
+    foreach (qps[i]) ack_tag[i] = send_response(qps[i], OP_ACKNOWLEDGE, first + n - 1, 0,
+                                                {AETH_ACK, 5'd16}, n);
+    repeat (500) @(posedge clk);
+    expect_true(rsp_q.size() == 0, "cpl_tag_age: both ACKs must be taken");
+
+    // Frames of other units pass until the next tag given has the first ACK's number
+    while (tag_next != ack_tag[0]) begin
+      pass_foreign();
+      @(posedge clk);
+    end
+    z_tag = send_response(z, OP_ACKNOWLEDGE, first, 0, {AETH_ACK, 5'd16}, 1);
+    void'(send_response(z, OP_ACKNOWLEDGE, first, 0, {AETH_ACK, 5'd16}, 1));
+    expect_true(z_tag == ack_tag[0], "cpl_tag_age: the ACK must take the first ACK's number");
+    repeat (200) @(posedge clk);
+    release_held("cpl_tag_age");
+    expect_true(cq_aged_taken > aged_before,
+                "cpl_tag_age: completions that waited must be handed over marked aged");
+    foreach (qps[i]) begin
+      expect_true(count_status(qps[i], WC_SUCCESS) == n, $sformatf(
+                  "cpl_tag_age: qp %0d completed %0d of %0d", qps[i],
+                  count_status(qps[i], WC_SUCCESS), n));
+    end
+    expect_true(count_status(z, WC_SUCCESS) == 1, "cpl_tag_age: the third QP's Write must complete");
+    check_settled("cpl_tag_age");
+    foreach (slots[i]) engine.free_slot(slots[i]);
     retire_all();
   endtask
 
@@ -2282,6 +2380,8 @@ module tb #(
     cq_model = 0;
     cq_frozen = 0;
     drain_tag = 0;
+    tags_given = 0;
+    cq_aged_taken = 0;
     hold_flush_qpn = -1;
     measure = 0;
     state_stalls = 0;
@@ -2305,6 +2405,7 @@ module tb #(
     if (only == "all" || only == "flush_again") scenario_flush_again();
     if (only == "all" || only == "flush_wait_timer") scenario_flush_wait_timer();
     if (only == "all" || only == "flush_tag_age") scenario_flush_tag_age();
+    if (only == "all" || only == "cpl_tag_age") scenario_cpl_tag_age();
     if (only == "all" || only == "error_nak") scenario_error_nak();
     if (only == "all" || only == "retry") scenario_retry();
     if (only == "all" || only == "rnr") scenario_rnr();

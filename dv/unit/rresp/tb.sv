@@ -48,6 +48,7 @@ module tb
   logic                        resp_rresp_job_valid;
   logic                        rresp_resp_job_ready;
   read_job_t                   resp_rresp_job;
+  logic                        resp_rresp_job_aged;
   tag_t                        rx_rresp_drain_next;
   tag_t                        rx_rresp_arrival_next;
   logic           [CountW-1:0] dma_wr_fence_issued;
@@ -86,6 +87,7 @@ module tb
       .resp_rresp_job_valid   (resp_rresp_job_valid),
       .rresp_resp_job_ready   (rresp_resp_job_ready),
       .resp_rresp_job         (resp_rresp_job),
+      .resp_rresp_job_aged    (resp_rresp_job_aged),
       .rx_rresp_drain_next    (rx_rresp_drain_next),
       .rx_rresp_arrival_next  (rx_rresp_arrival_next),
       .dma_wr_fence_issued    (dma_wr_fence_issued),
@@ -724,6 +726,7 @@ module tb
     fence_frozen = 1'b0;
     resp_rresp_job_valid = 1'b0;
     resp_rresp_job = '0;
+    resp_rresp_job_aged = 1'b0;
     rx_rresp_drain_next = 16'hFFF8;
     rx_rresp_arrival_next = 16'hFFF8;
     dma_wr_fence_issued = 16'hFFF0;

@@ -207,6 +207,8 @@ module rcz_qpc_engine
   logic                              create_misaligned;
   logic                              event_qpn_bad;
   logic                              drain_passed;
+  logic                              drain_reached;
+  logic                              flush_seen_q;
   logic                              fence_reached;
   logic          [WRITE_COUNT_W-1:0] fence_distance;
   logic                              va_carry_q;
@@ -418,6 +420,22 @@ module rcz_qpc_engine
   // whose error the engine does not take could hold up the very drain the command waits for.
   assign wait_tag = park_q ? park_tag_q : flush_tag_q;
   assign drain_passed = tag_passed(wait_tag, drain_next, arrival_next);
+
+  // The broadcast can wait on the units while any number of frames arrive, and after 65,536 of
+  // them the flush tag's number names a new frame, so the drain's passing is kept from the tag's
+  // first cycle
+  assign drain_reached = drain_passed || (!park_q && flush_seen_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_seen_q <= 1'b0;
+    end else if (state_q == ST_TAG_SETTLE && settle_q == '0) begin
+      flush_seen_q <= 1'b0;
+    end else if (!park_q && drain_passed) begin
+      flush_seen_q <= 1'b1;
+    end
+  end
+
   assign fence_distance = write_responded - fence_target_q;
   assign fence_reached = !fence_distance[WRITE_COUNT_W-1];
 
@@ -637,11 +655,11 @@ module rcz_qpc_engine
       park_fence_q <= 1'b0;
     end else if (state_q == ST_PARK) begin
       park_q <= 1'b1;
-      park_fence_q <= drain_passed;
+      park_fence_q <= drain_reached;
     end else if (state_q == ST_IDLE && resume) begin
       park_q <= 1'b0;
       park_fence_q <= 1'b0;
-    end else if (park_q && drain_passed) begin
+    end else if (park_q && drain_reached) begin
       park_fence_q <= 1'b1;
     end
   end
@@ -657,7 +675,7 @@ module rcz_qpc_engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fence_target_q <= '0;
-    end else if ((state_q == ST_PARK || park_q) && !park_fence_q && drain_passed) begin
+    end else if ((state_q == ST_PARK || park_q) && !park_fence_q && drain_reached) begin
       fence_target_q <= write_issued;
     end
   end

@@ -143,8 +143,14 @@ module rcz_resp
   resp_row_t                                row_s2;
   /* verilator lint_on UNUSEDSIGNAL */
   tag_t                                     flush_newest_q;
+  logic                                     flush_newest_passed_q;
+  logic                                     flush_newest_passed;
+  logic                                     flush_newest_load;
   logic                                     flush_tag_change;
   logic                                     flush_gate_q;
+  logic                                     cfg_held_q;
+  logic                                     cfg_tag_passed_q;
+  logic                                     cfg_tag_passed;
   tag_t                                     frontier_q;
   tag_t                                     arrival_q;
   tag_t                                     taken_last;
@@ -488,17 +494,37 @@ module rcz_resp
     end
   end
 
-  // A flush op issues only once every request up to its flush tag has committed, and its
-  // completion carries the newest tag committed before the op, so the completion writer holds
-  // it until the drain passes the flush tag but never waits on a request still to commit. The
-  // stored flush tag itself can be 2^16 frames old and name a request yet to come. The op
-  // completes nothing if the row holds another tag, and the row's tag is waited for next; the
-  // first tag tried is the newest one taken.
+  // A flush op issues only once every request up to the newest flush tag taken has committed,
+  // which covers the tag of every QP in ERR, and its completion carries the newest tag committed
+  // before the op, so the completion writer holds it until the drain passes the QP's flush tag
+  // but never waits on a request still to commit. A broadcast can wait at the input, and the
+  // newest tag in its register, while any number of frames arrive, and after 65,536 of them the
+  // number names a new frame. Each is therefore compared in every cycle and marked once it lies
+  // before the frontier, a broadcast from its second cycle, when the registered arrival tag is
+  // known to follow its flush tag. The op completes nothing if the row holds another tag and is
+  // tried again with the row's tag; the first tag tried is the newest one taken.
+  assign flush_newest_load = cfg_take && qpc_resp_cfg.kind == CFG_STATE &&
+      qpc_resp_cfg.state == QPS_ERR;
+  assign cfg_tag_passed = cfg_tag_passed_q ||
+      (cfg_held_q && tag_passed(qpc_resp_cfg.flush_tag, frontier_q, arrival_q));
+  assign flush_newest_passed = flush_newest_passed_q ||
+      tag_passed(flush_newest_q, frontier_q, arrival_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_newest_q <= '0;
-    end else if (cfg_take && qpc_resp_cfg.kind == CFG_STATE && qpc_resp_cfg.state == QPS_ERR) begin
-      flush_newest_q <= qpc_resp_cfg.flush_tag;
+      flush_newest_passed_q <= 1'b1;
+      cfg_held_q <= 1'b0;
+      cfg_tag_passed_q <= 1'b0;
+    end else begin
+      if (flush_newest_load) begin
+        flush_newest_q <= qpc_resp_cfg.flush_tag;
+        flush_newest_passed_q <= cfg_tag_passed;
+      end else begin
+        flush_newest_passed_q <= flush_newest_passed;
+      end
+      cfg_held_q <= qpc_resp_cfg_valid && !cfg_take;
+      cfg_tag_passed_q <= qpc_resp_cfg_valid && !cfg_take && cfg_tag_passed;
     end
   end
 
@@ -524,7 +550,7 @@ module rcz_resp
       frontier_q <= ring_commit_valid ? ring_commit_tag :
           (rx_resp_req_valid ? rx_resp_req.tag : rx_resp_arrival_next);
       arrival_q <= rx_resp_arrival_next;
-      flush_gate_q <= !flush_tag_change && tag_passed(flush_tag_q, frontier_q, arrival_q);
+      flush_gate_q <= !flush_tag_change && !flush_newest_load && flush_newest_passed;
     end
   end
 

@@ -73,8 +73,13 @@ module rcz_retx_front
   tag_t frontier_q;
   tag_t arrival_q;
   tag_t flush_newest_q;
+  logic flush_newest_passed_q;
+  logic flush_newest_passed;
   logic flush_gate_q;
   logic cfg_err_take;
+  logic cfg_held_q;
+  logic cfg_tag_passed_q;
+  logic cfg_tag_passed;
 
   // Choose a source: commands first, then drains, flush starts, host errors and timers,
   // responses and starts in turn. Only a drain may issue while the drain queue is full, so
@@ -118,19 +123,36 @@ module rcz_retx_front
   assign cfg_err_take = retx_qpc_cfg_ready && qpc_retx_cfg.kind == CFG_STATE &&
       qpc_retx_cfg.state == QPS_ERR;
 
+  // A broadcast can wait at the input, and a flush tag in the register, while any number of
+  // frames arrive, and after 65,536 of them the number names a new frame. Each is therefore
+  // compared in every cycle and marked once it lies before the frontier. A broadcast is compared
+  // from its second cycle, when the registered arrival tag is known to follow its flush tag.
+  assign cfg_tag_passed = cfg_tag_passed_q ||
+      (cfg_held_q && tag_passed(qpc_retx_cfg.flush_tag, frontier_q, arrival_q));
+  assign flush_newest_passed = flush_newest_passed_q ||
+      tag_passed(flush_newest_q, frontier_q, arrival_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frontier_q <= '0;
       arrival_q <= '0;
       flush_newest_q <= '0;
+      flush_newest_passed_q <= 1'b1;
       flush_gate_q <= 1'b0;
+      cfg_held_q <= 1'b0;
+      cfg_tag_passed_q <= 1'b0;
     end else begin
       frontier_q <= rx_retx_hdr_valid ? rx_retx_hdr.tag : rx_retx_arrival_next;
       arrival_q  <= rx_retx_arrival_next;
       if (cfg_err_take) begin
         flush_newest_q <= qpc_retx_cfg.flush_tag;
+        flush_newest_passed_q <= cfg_tag_passed;
+      end else begin
+        flush_newest_passed_q <= flush_newest_passed;
       end
-      flush_gate_q <= !cfg_err_take && tag_passed(flush_newest_q, frontier_q, arrival_q);
+      flush_gate_q <= !cfg_err_take && flush_newest_passed;
+      cfg_held_q <= qpc_retx_cfg_valid && !retx_qpc_cfg_ready;
+      cfg_tag_passed_q <= qpc_retx_cfg_valid && !retx_qpc_cfg_ready && cfg_tag_passed;
     end
   end
 
@@ -152,6 +174,7 @@ module rcz_retx_front
       pick_op.qpn = qpc_retx_cfg.qpn;
       pick_op.gen = qpc_retx_cfg.gen;
       pick_op.tag = qpc_retx_cfg.flush_tag;
+      pick_op.flush_open = cfg_tag_passed_q;
       pick_op.cfg_kind = qpc_retx_cfg.kind;
       pick_op.cfg_state = qpc_retx_cfg.state;
       pick_op.cfg_timeout = qpc_retx_cfg.attr.timeout;
@@ -298,7 +321,7 @@ module rcz_retx_front
     end
 
     // A change into ERR flushes at once if every header up to its tag was taken before it
-    decoded_s1.flush_open = tag_passed(op_s1.tag, frontier_q, arrival_q);
+    decoded_s1.flush_open = op_s1.flush_open || tag_passed(op_s1.tag, frontier_q, arrival_q);
 
     // Last tag before the oldest header not taken, for flush completions
     decoded_s1.flush_stamp = frontier_q - 1'b1;

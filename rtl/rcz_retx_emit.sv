@@ -191,12 +191,7 @@ module rcz_retx_emit
   );
 
   // Drain ops back to the front
-  assign drain_s4 = '{
-          qpn: result_s4.qpn,
-          gen: result_s4.gen,
-          psn: result_s4.drain_psn,
-          tag: result_s4.drain_tag
-      };
+  assign drain_s4 = '{qpn: result_s4.qpn, gen: result_s4.gen, psn: result_s4.drain_psn};
 
   rcz_fifo #(
       .WIDTH($bits(drain_op_t)),

@@ -187,7 +187,6 @@ module rcz_retx_front
       pick_op.kind = OP_DRAIN;
       pick_op.qpn  = drain_front_op.qpn;
       pick_op.gen  = drain_front_op.gen;
-      pick_op.tag  = drain_front_op.tag;
       pick_op.psn  = drain_front_op.psn;
     end else if (pick_flush) begin
       pick_op.kind = OP_FLUSH;
@@ -325,6 +324,11 @@ module rcz_retx_front
 
     // Last tag before the oldest header not taken, for flush completions
     decoded_s1.flush_stamp = frontier_q - 1'b1;
+
+    // A drain op completes WQEs of a response taken earlier, so its own tag is the last one taken
+    if (op_s1.kind == OP_DRAIN) begin
+      decoded_s1.tag = frontier_q - 1'b1;
+    end
 
     // An ACK covers its own PSN, so compare one past it
     decoded_s1.x = op_s1.psn;

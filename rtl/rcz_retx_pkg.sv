@@ -118,7 +118,6 @@ package rcz_retx_pkg;
     pos_t       head;
     wqe_idx_t   next_wqe;
     psn_t       una;
-    tag_t       una_tag;
     logic [2:0] retry_left;
     logic [2:0] rnr_left;
     msn_t       lsn;
@@ -170,7 +169,6 @@ package rcz_retx_pkg;
     qpn_t qpn;
     gen_t gen;
     psn_t psn;
-    tag_t tag;
   } drain_op_t;
 
   typedef struct packed {
@@ -223,7 +221,6 @@ package rcz_retx_pkg;
     err_cause_e     err_cause;
     logic           drain_valid;
     psn_t           drain_psn;
-    tag_t           drain_tag;
     logic           timer_write;
     logic           timer_armed;
     logic           timer_rnr;

@@ -665,7 +665,6 @@ module rcz_retx_track
       st_new.sq_log_size = op_s3.cfg_sq_log_size;
       if (op_s3.cfg_kind == CFG_ROW_RESET || enter_rts) begin
         st_new.una = op_s3.cfg_sq_psn;
-        st_new.una_tag = '0;
         st_new.retry_left = op_s3.cfg_retry_cnt;
         st_new.rnr_left = op_s3.cfg_rnr_retry;
         st_new.lsn = '0;
@@ -703,7 +702,6 @@ module rcz_retx_track
       st_new.una = una_new;
     end
     if (una_moved) begin
-      st_new.una_tag = op_s3.tag;
       st_new.retry_left = st.retry_cnt;
       st_new.rnr_left = st.rnr_retry;
     end
@@ -831,7 +829,6 @@ module rcz_retx_track
 
     result_s3.drain_valid = drain_spawn;
     result_s3.drain_psn = st_new.una;
-    result_s3.drain_tag = st_new.una_tag;
 
     result_s3.timer_write = timer_action != TIMER_KEEP && !timer_defer;
     result_s3.timer_armed = timer_action != TIMER_STOP;

@@ -782,13 +782,14 @@ length is treated as DISP_NO_PAYLOAD.
    * - DISP_DROP
      - discard the frame, including a stale one
 
-The receive drain executes dispositions in arrival order. It publishes drain_next, the oldest
-tag not yet drained, beside arrival_next, the next tag to be given, and tag_passed in rcz_pkg
-decides from the two exactly whether the drain has passed a tag. The drain moves past a frame
-when the write-queue entry of its payload is reserved, not when the write finishes, and that
-move is the commit point of the receive side. An ACK, a receive completion, a read job or a send
-completion that depends on a frame carries that frame's tag and is held until the drain has
-passed it. No completion, ACK or Read can therefore overtake the data it covers.
+The receive drain executes dispositions in arrival order. It publishes drain_next, the oldest tag
+not yet drained, beside arrival_next, the next tag to be given, and tag_passed in rcz_pkg decides
+from the two exactly whether the drain has passed a tag that arrived less than 65,536 frames ago.
+The drain moves past a frame when the write-queue entry of its payload is reserved, not when the
+write finishes, and that move is the commit point of the receive side. An ACK, a receive
+completion, a read job or a send completion that depends on a frame carries that frame's tag and is
+held until the drain has passed it. No completion, ACK or Read can therefore overtake the data it
+covers.
 
 These waits never close a cycle with the drain, because a unit hands over an item that waits
 for the drain only once it has taken every frame of its own up to the item's tag. The tracker has
@@ -801,17 +802,40 @@ arrival_next will name. A unit tells whether a tag lies before its frontier with
 frontier taking the place of drain_next, so any tag outside the span from the frontier to
 arrival_next counts as before it, however old.
 
-A flush completion must wait until the drain has passed the QP's flush tag, which can name a
-frame still waiting at the unit's input, and one flush can make up to 2\ :sup:`15` completions,
-more than any queue in front of the completion writer holds. The tracker and the responder
-therefore start a QP's flush only once the flush tag lies before their frontier, and take other
-frames meanwhile. A flush can also run long after its change into ERR, because receive WQEs
-posted in ERR flush whenever they are posted and a long hand-over takes time. After 65,536 more
-frames the 16-bit flush tag names a new frame, which may wait at the unit's input. A flush
-completion therefore carries the tag just before the unit's frontier when its op issued, not the
-flush tag, and the flush start keeps that tag at or after the flush tag. When the drain waits for
-a frame that its unit has not taken, every item of that unit is thus already passed, the unit's
-outputs empty, and it takes the frame.
+An item can wait far longer than 65,536 frames, for example a completion behind CQE writes that
+the host stalls while dropped frames keep arriving, and its tag then names a new frame. Every
+frame not yet drained holds a beat of the receive buffer, so arrival_next runs at most 256 tags
+ahead of drain_next, and a tag that arrived more than 256 frames ago has been passed for
+certain. Every unit that holds waiting items therefore marks them passed by their age, before
+their number can come round, and never holds mac_rx_tready back for them:
+
+* A queue of waiting items (rcz_tag_age beside it) counts the entries from its head that have
+  seen arrival_next cross one and two multiples of 256 since they were queued. Entries leave in
+  the order they came, so these form two runs from the head, and two counters per queue hold
+  them. An entry that has seen two crossings has passed, whatever its tag now names.
+* A unit hands such an entry on with an aged flag beside it (retx_cq_cpl_aged,
+  resp_cq_cmp_aged, resp_rresp_job_aged), which the next queue keeps with the entry. The flag
+  can rise while the entry waits at the port, and the entry itself stays as it was offered.
+* A single register that holds a waiting tag compares it in every cycle and keeps the first
+  pass: the read job at rcz_rresp's tag stage, the newest flush tag in the tracker and the
+  responder, a broadcast's flush tag while it waits at their inputs, and the command engine's
+  flush tag from the moment it is recorded.
+* No item takes a tag that may already be old. A drain op takes the tag just before the
+  tracker's frontier when it issues, and an ACK queued again, or queued when its QP's last read
+  job is done, takes the newest tag given. Each waits for at least the frames its response
+  covers.
+
+A flush completion must wait until the drain has passed the QP's flush tag, which can name a frame
+still waiting at the unit's input, and one flush can make up to 2\ :sup:`15` completions, more than
+any queue in front of the completion writer holds. The tracker and the responder therefore start a
+QP's flush only once the newest flush tag they have taken lies before their frontier, which covers
+the QP's own, and take other frames meanwhile. A flush can also run long after its change into ERR,
+because receive WQEs posted in ERR flush whenever they are posted and a long hand-over takes time.
+After 65,536 more frames the 16-bit flush tag names a new frame, which may wait at the unit's
+input. A flush completion therefore carries the tag just before the unit's frontier when its op
+issued, not the flush tag, and the flush start keeps that tag at or after the flush tag. When the
+drain waits for a frame that its unit has not taken, every item of that unit is thus already
+passed, the unit's outputs empty, and it takes the frame.
 
 An exception frame is copied out of the buffer into the exception FIFO when it is classified,
 not in drain order. The FIFO holds one maximum frame. A frame that does not fit is dropped and
@@ -863,20 +887,22 @@ that finds the ring full stalls new request ops like a Send waiting for its WQE,
 dropped nor NAKed. A read job carries the credit code of the moment it was made, which its
 responses put in their AETH.
 
-MSN advances when a message completes. The credit count is the number of free RQ WQEs, encoded
-with the AETH credit table. ACKs are coalesced. An accepted or duplicate Send or Write sets an
+MSN advances when a message completes. The credit count is the number of free RQ WQEs, encoded with
+the AETH credit table. ACKs are coalesced. An accepted or duplicate Send or Write sets an
 ACK-pending flag and queues the QPN once, with a snapshot of ePSN, MSN and NAK state as of that
 frame. When the drain has passed the frame, the ACK op sends the snapshot if newer frames have
-marked the QP since, and queues the QP again with the newer state. If none has, it sends the
-state as it stands when the ACK is built, which can include a Read request executed after the
-frame, and the hold behind read jobs below keeps that ACK behind the Read's responses. A
-continuous stream on one QP thus still gets ACKs. A sequence or RNR NAK snapshot that newer
-state has superseded is dropped, and a pending NAK takes the place of a pending ACK. The credit
-code is taken from the free RQ WQEs when the ACK is built. An accepted Read request sets no
-ACK-pending, because its responses carry their own AETH. While a QP has read jobs outstanding,
-its ACKs and NAKs are held in its slice row, and the ACK op builds them only once the last of
-those jobs is done, so they cannot leave ahead of read responses with lower PSNs. A read job
-stays outstanding until the builder has sent its last response frame.
+marked the QP since, and queues the QP again with the newer state, to wait for the drain to pass
+every frame given before the op. If none has, it sends the state as it stands when the ACK is
+built, which can include a Read request executed after the frame, and the hold behind read jobs
+below keeps that ACK behind the Read's responses. A continuous stream on one QP thus still gets
+ACKs. A sequence or RNR NAK snapshot that newer state has superseded is dropped, and a pending NAK
+takes the place of a pending ACK. The credit code is taken from the free RQ WQEs when the ACK is
+built. An accepted Read request sets no ACK-pending, because its responses carry their own AETH.
+While a QP has read jobs outstanding, its ACKs and NAKs are held in its slice row, and the ACK op
+builds them only once the last of those jobs is done, so they cannot leave ahead of read responses
+with lower PSNs. The QP is then queued to wait for the drain to pass every frame given before the
+last job's done report. A read job stays outstanding until the builder has sent its last response
+frame.
 
 After a responder error, or a read error on an RQ WQE, the responder drops the QP's later
 requests until the broadcast of its ERR state arrives. An error NAK is still sent, after the
@@ -918,12 +944,12 @@ send completions carry the SQ ring index.
      - ERR, with EV_QP_FATAL
 
 In ERR the responder completes the posted receive WQEs with flush status, one QP at a time, one
-WQE per op and at the lowest priority. A flush op issues only once its flush tag lies before the
-responder's frontier (see `Receive path`_), so every request up to it has committed, and its
-completion carries the tag just before that frontier. The op carries the flush tag and
-completes nothing if the QP's row holds another one, as after a Modify into RST and a new change
-into ERR, and the flush then waits for the row's tag. The first tag tried for a QP is the newest
-flush tag the responder has taken, that of a change from ERR to ERR included. Such a change
+WQE per op and at the lowest priority. A flush op issues only once the newest flush tag the
+responder has taken, that of a change from ERR to ERR included, lies before its frontier (see
+`Receive path`_). Every request up to the QP's own flush tag has then committed, and the op's
+completion carries the tag just before that frontier. The op carries the flush tag it tries,
+first the newest one, and completes nothing if the QP's row holds another one, as after a Modify
+into RST and a new change into ERR. The flush then tries the row's tag. A change from ERR to ERR
 leaves the row's flush tag as it is.
 
 Retransmission tracker
@@ -1349,7 +1375,8 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - read_job_t
      - rcz_resp
      - rcz_rresp
-     - valid and ready into the job FIFO
+     - valid and ready into the job FIFO, with the aged flag beside it (see `Receive path`_),
+       which may rise while the job waits
    * - read_job_done_t
      - rcz_rresp
      - rcz_resp
@@ -1357,7 +1384,8 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - completion_t
      - rcz_retx (send), rcz_resp (receive)
      - rcz_cq
-     - valid and ready, held in rcz_cq until the drain passes its tag. wqe_idx is the ring
+     - valid and ready, held in rcz_cq until the drain passes its tag or the completion has
+       aged. The aged flag beside it may rise while the completion waits. wqe_idx is the ring
        index on both sides
 
 Budgets

@@ -1190,13 +1190,16 @@ on job retirement. Rows 1 to 5 are faults, and rows 6 to 8 are cases that hold.
        rate) is legal at the host port. The receive flush, with a Send in place of the ACK, and
        ordinary completions fail the same way.
      - low
-     - None. Confirmed by reading: the interface specification bounds neither the write address
-       stall nor the wait of a completion, and the drain passes dropped frames and ACKs that
-       complete nothing without a host write, so a completion held behind stalled CQE writes
-       can see 65,536 frames pass. A mend needs a wider tag or a limit on how far arrival_next
-       may run ahead of the oldest waiting item, neither of them within rcz_cq. Listed in the
-       README's known issues.
-     - none, open
+     - Fixed. Confirmed by reading: the interface specification bounds neither the write
+       address stall nor the wait of a completion, and the drain passes dropped frames and ACKs
+       that complete nothing without a host write, so a completion held behind stalled CQE
+       writes can see 65,536 frames pass. A wider tag only moves the limit, and holding
+       mac_rx_tready back would make the receive stream wait on the host's writes. Every queue
+       and register that holds a waiting tag now marks its items passed once they have seen
+       more arrivals than tags can be in flight, as "Receive path" in the architecture states,
+       and no item takes a tag that may already be old.
+     - top-level tag_wrap_cqe_stall, dv/unit/cq phase aged, dv/unit/retx scenario cpl_tag_age
+       and dv/unit/resp phase completion tag age, each failing without the fix
    * - 2
      - Software runs a Modify of X into ERR while the host delays the write response of a
        payload write of a Write that X received by 5,000 cycles, and the MAC holds

@@ -163,7 +163,8 @@ output.
        a Read job across an error event's change into ERR, a Write ACK and an error NAK held
        behind a Read job while changes into ERR reach the builder, a change into ERR while a model
        of the completion writer holds completions and Sends to other QPs wait, receive WQEs
-       flushed 40,000 frames after the change and again once the tags have wrapped, rates
+       flushed 40,000 frames after the change and again once the tags have wrapped, receive
+       completions held by that model while 65,536 frames pass one per cycle, rates
      - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
        credits, read jobs, completions, dispositions, counters). Each directed error case is
        also held to the specification's AETH syndrome byte, error cause and receive completion
@@ -177,7 +178,8 @@ output.
        through three passes, a change into ERR while a model of the completion writer holds
        completions and ACKs of other QPs wait, Read responses and an ACK timer deadline while
        such a flush waits, a change from ERR to ERR during a long hand-over, a hand-over run
-       once the tags have wrapped
+       once the tags have wrapped, completions held by that model while 65,534 frames pass one
+       per cycle
      - go-back-N model of the ring, window, counters and timers
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_sq_sched (dv/unit/sq_sched)
@@ -210,8 +212,10 @@ output.
      - three seeds
    * - rcz_cq (dv/unit/cq)
      - both producers with backpressure, failures, stale generations, ring wraps, a frozen
-       drain, row resets, a row reset behind stalled CQEs
-     - ring model per QP (address, phase bit, CQE fields), drain order, rate
+       drain, row resets, a row reset behind stalled CQEs, completions held behind stalled CQEs
+       while 65,536 frames pass one per cycle, completions marked aged whose numbers lie among
+       the tags still to drain
+     - ring model per QP (address, phase bit, CQE fields), drain order by arrival number, rate
      - three seeds
    * - rcz_rresp (dv/unit/rresp)
      - random jobs, frozen drain and fence, a command's change into ERR in mid-job, an error
@@ -500,8 +504,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        32 CQEs wait. AWREADY rises once all have arrived. No checker fires, every Write
        completes with ``SUCCESS`` within 20,000 cycles of the rise, and ``RX_CSUM_DROPS`` is
        65,529. Below WQE_INFLIGHT 16, more Z QPs with fewer Writes each keep 32 CQEs waiting
-     - fails at seeds 1 and 2 and at every parameter end: the tracker's completion-order
-       checker fires about 196,800 cycles into the stall
+     - passes at seeds 1 and 2, and at seed 1 at NUM_QP 64 and 4,096, PMTU_MAX 256 and
+       WQE_INFLIGHT 4 and 64
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected
@@ -625,13 +629,15 @@ the whole design.
    * - rcz_resp_chk
      - handshakes, sweep, one WQE per fetch, credit-bounded output queues, the expected PSN
        moving only by commits (each PSN once and in order), MSN steps, read job ring bounds,
-       commits in acceptance order, completions naming only committed requests
+       commits in acceptance order, completions naming only committed requests unless marked
+       aged, and marked aged only after more than 256 arrivals in the output queue
      - exists
    * - rcz_retx_chk
      - producer rules, sweep, handshakes, failed completions without opcode or length, op
        record aligned with both slices, exactly one disposition per response, ring invariants,
        a waiting start fewer than 8 releases behind its QP's bind epoch, completions naming
-       only headers taken
+       only headers taken unless marked aged, and marked aged only after more than 256 arrivals
+       in the completion queue
      - exists
    * - rcz_rresp_chk
      - handshakes, reads within what the read DMA takes, no job past the fence before its
@@ -644,7 +650,8 @@ the whole design.
        sending only from FILLED slots of its QP
      - exists
    * - rcz_cq_chk
-     - held completions, row reset only with no CQE on its way, slice latency, CQE writes
+     - held completions and their aged flags, row reset only with no CQE on its way, slice
+       latency, CQE writes
      - exists
    * - rcz_qpc_chk
      - command handshake, nothing leaves before the sweep ends, held events and MR writes, free

@@ -90,80 +90,80 @@ module rcz_cq
   } cq_out_t;
 
   // Intake
-  logic                                 accept_en_q;
-  logic        [           Sources-1:0] in_push_valid;
-  logic        [           Sources-1:0] in_push_ready;
-  cq_in_t                               in_push_data      [Sources];
-  logic        [           Sources-1:0] in_pop_valid;
-  logic        [           Sources-1:0] in_pop_ready;
-  cq_in_t                               in_head           [Sources];
-  logic        [           Sources-1:0] in_old;
-  logic        [           Sources-1:0] in_passed;
-  logic        [           Sources-1:0] held_valid_q;
-  cq_item_t                             held_q            [Sources];
-  qpn_t                                 held_qpn_q        [Sources];
-  logic        [           Sources-1:0] held_take;
+  logic                              accept_en_q;
+  logic     [           Sources-1:0] in_push_valid;
+  logic     [           Sources-1:0] in_push_ready;
+  cq_in_t                            in_push_data      [Sources];
+  logic     [           Sources-1:0] in_pop_valid;
+  logic     [           Sources-1:0] in_pop_ready;
+  cq_in_t                            in_head           [Sources];
+  logic     [           Sources-1:0] in_old;
+  logic     [           Sources-1:0] in_passed;
+  logic     [           Sources-1:0] held_valid_q;
+  cq_item_t                          held_q            [Sources];
+  qpn_t                              held_qpn_q        [Sources];
+  logic     [           Sources-1:0] held_take;
 
   // Issue
-  logic                                 rr_recv_q;
-  logic                                 cfg_reset;
-  logic                                 quiet;
-  logic                                 credit;
-  logic                                 pick_config;
-  logic        [           Sources-1:0] pick;
-  logic                                 op_valid;
-  logic                                 op_ready;
-  qpn_t                                 op_qpn;
-  cq_op_t                               op_tag;
-  logic                                 op_fire;
-  logic                                 busy_s1_q;
-  logic                                 busy_s2_q;
-  gen_t                                 cfg_gen_q;
-  line_t                                cfg_scq_line_q;
-  line_t                                cfg_rcq_line_q;
-  logic        [                   3:0] cfg_sq_log_size_q;
-  logic        [                   3:0] cfg_rq_log_size_q;
+  logic                              rr_recv_q;
+  logic                              cfg_reset;
+  logic                              quiet;
+  logic                              credit;
+  logic                              pick_config;
+  logic     [           Sources-1:0] pick;
+  logic                              op_valid;
+  logic                              op_ready;
+  qpn_t                              op_qpn;
+  cq_op_t                            op_tag;
+  logic                              op_fire;
+  logic                              busy_s1_q;
+  logic                              busy_s2_q;
+  gen_t                              cfg_gen_q;
+  line_t                             cfg_scq_line_q;
+  line_t                             cfg_rcq_line_q;
+  logic     [                   3:0] cfg_sq_log_size_q;
+  logic     [                   3:0] cfg_rq_log_size_q;
 
   // Modify
-  logic                                 mod_valid;
-  qpn_t                                 mod_qpn;
-  cq_op_t                               mod_tag;
-  cq_row_t                              mod_row;
-  logic                                 mod_write;
-  cq_row_t                              mod_row_new;
-  logic        [            CountW-1:0] ring_count;
-  logic        [                   3:0] ring_log_size;
-  line_t                                ring_line;
-  logic        [            IndexW-1:0] ring_index;
-  logic                                 ring_phase;
-  logic                                 mod_stale;
-  logic                                 mod_cqe;
+  logic                              mod_valid;
+  qpn_t                              mod_qpn;
+  cq_op_t                            mod_tag;
+  cq_row_t                           mod_row;
+  logic                              mod_write;
+  cq_row_t                           mod_row_new;
+  logic     [            CountW-1:0] ring_count;
+  logic     [                   3:0] ring_log_size;
+  line_t                             ring_line;
+  logic     [            IndexW-1:0] ring_index;
+  logic                              ring_phase;
+  logic                              mod_stale;
+  logic                              mod_cqe;
 
   // Address stages
-  logic                                 valid_a1_q;
-  cq_item_t                             item_a1_q;
-  qpn_t                                 qpn_a1_q;
-  line_t                                line_a1_q;
-  logic        [            IndexW-1:0] index_a1_q;
-  logic                                 phase_a1_q;
-  logic                                 valid_a2_q;
-  cq_item_t                             item_a2_q;
-  qpn_t                                 qpn_a2_q;
-  logic        [        LineW-LowW-1:0] line_high_a2_q;
-  logic        [                LowW:0] line_low_a2_q;
-  logic                                 phase_a2_q;
-  logic        [        LineW-LowW-1:0] line_high_sum;
-  cq_out_t                              out_push_data;
-  logic                                 out_pop_valid;
-  cq_out_t                              out_head;
-  logic        [         OutCountW-1:0] out_count;
-  logic                                 stale_q;
+  logic                              valid_a1_q;
+  cq_item_t                          item_a1_q;
+  qpn_t                              qpn_a1_q;
+  line_t                             line_a1_q;
+  logic     [            IndexW-1:0] index_a1_q;
+  logic                              phase_a1_q;
+  logic                              valid_a2_q;
+  cq_item_t                          item_a2_q;
+  qpn_t                              qpn_a2_q;
+  logic     [        LineW-LowW-1:0] line_high_a2_q;
+  logic     [                LowW:0] line_low_a2_q;
+  logic                              phase_a2_q;
+  logic     [        LineW-LowW-1:0] line_high_sum;
+  cq_out_t                           out_push_data;
+  logic                              out_pop_valid;
+  cq_out_t                           out_head;
+  logic     [         OutCountW-1:0] out_count;
+  logic                              stale_q;
 
-  logic        [$clog2(IN_DEPTH+1)-1:0] in_count          [Sources];
+  logic     [$clog2(IN_DEPTH+1)-1:0] in_count          [Sources];
 
   // Room that flow control does not need
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 out_push_ready;
+  logic                              out_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Hold both completion ports closed in the first cycle after reset

@@ -505,10 +505,12 @@ module rcz_resp
   // tried again with the row's tag; the first tag tried is the newest one taken.
   assign flush_newest_load = cfg_take && qpc_resp_cfg.kind == CFG_STATE &&
       qpc_resp_cfg.state == QPS_ERR;
-  assign cfg_tag_passed = cfg_tag_passed_q ||
-      (cfg_held_q && tag_passed(qpc_resp_cfg.flush_tag, frontier_q, arrival_q));
-  assign flush_newest_passed = flush_newest_passed_q ||
-      tag_passed(flush_newest_q, frontier_q, arrival_q);
+  assign cfg_tag_passed = cfg_tag_passed_q || (cfg_held_q && tag_passed(
+      qpc_resp_cfg.flush_tag, frontier_q, arrival_q
+  ));
+  assign flush_newest_passed = flush_newest_passed_q || tag_passed(
+      flush_newest_q, frontier_q, arrival_q
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -556,7 +558,7 @@ module rcz_resp
 
   // Newest tag committed, for flush completions, and newest tag given, for queued responses
   // that cover every request committed before their op
-  assign taken_last   = frontier_q - 1'b1;
+  assign taken_last = frontier_q - 1'b1;
   assign arrival_last = arrival_q - 1'b1;
 
   // Leave room in every output queue for the ops already in flight

@@ -127,10 +127,12 @@ module rcz_retx_front
   // frames arrive, and after 65,536 of them the number names a new frame. Each is therefore
   // compared in every cycle and marked once it lies before the frontier. A broadcast is compared
   // from its second cycle, when the registered arrival tag is known to follow its flush tag.
-  assign cfg_tag_passed = cfg_tag_passed_q ||
-      (cfg_held_q && tag_passed(qpc_retx_cfg.flush_tag, frontier_q, arrival_q));
-  assign flush_newest_passed = flush_newest_passed_q ||
-      tag_passed(flush_newest_q, frontier_q, arrival_q);
+  assign cfg_tag_passed = cfg_tag_passed_q || (cfg_held_q && tag_passed(
+      qpc_retx_cfg.flush_tag, frontier_q, arrival_q
+  ));
+  assign flush_newest_passed = flush_newest_passed_q || tag_passed(
+      flush_newest_q, frontier_q, arrival_q
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -320,7 +322,7 @@ module rcz_retx_front
     end
 
     // A change into ERR flushes at once if every header up to its tag was taken before it
-    decoded_s1.flush_open = op_s1.flush_open || tag_passed(op_s1.tag, frontier_q, arrival_q);
+    decoded_s1.flush_open  = op_s1.flush_open || tag_passed(op_s1.tag, frontier_q, arrival_q);
 
     // Last tag before the oldest header not taken, for flush completions
     decoded_s1.flush_stamp = frontier_q - 1'b1;

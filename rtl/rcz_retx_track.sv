@@ -703,7 +703,7 @@ module rcz_retx_track
     end
     if (una_moved) begin
       st_new.retry_left = st.retry_cnt;
-      st_new.rnr_left = st.rnr_retry;
+      st_new.rnr_left   = st.rnr_retry;
     end
     if (lsn_apply && lsn_forward) begin
       st_new.lsn = op_s3.lsn_candidate;

@@ -262,8 +262,9 @@ module rcz_rresp
 
   // Wait for the drain to pass the job's tag. A job that has waited longer than any tag stays in
   // flight has passed whatever its tag's number names by now, and a job once passed stays so.
-  assign tag_passed_now = tag_aged_q ||
-      tag_passed(tag_job_q.tag, rx_rresp_drain_next, rx_rresp_arrival_next);
+  assign tag_passed_now = tag_aged_q || tag_passed(
+      tag_job_q.tag, rx_rresp_drain_next, rx_rresp_arrival_next
+  );
   assign tag_advance = tag_valid_q && tag_passed_now && (!fence_valid_q || fence_advance);
   assign job_pop_ready = job_pop_valid && (!tag_valid_q || tag_advance);
 

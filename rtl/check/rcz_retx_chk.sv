@@ -77,14 +77,14 @@ module rcz_retx_chk
     input group_count_t        done_count
 );
 
-  logic       ring_ahead_q;
-  int         disp_owed_q;
-  logic [7:0] queue_push_valid;
-  tag_t       frontier;
-  tag_t       arrival_prev_q;
-  longint     arrivals_q;
-  longint     arrivals_now;
-  longint     group_arrivals_q[$];
+  logic         ring_ahead_q;
+  int           disp_owed_q;
+  logic   [7:0] queue_push_valid;
+  tag_t         frontier;
+  tag_t         arrival_prev_q;
+  longint       arrivals_q;
+  longint       arrivals_now;
+  longint       group_arrivals_q [$];
 
   // Track ops taken by the PSN slice but not yet by the state stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -231,8 +231,16 @@ module rcz_retx_chk
   cpl_aged_a :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && cpl_aged |->
       group_arrivals_q.size() != 0 && arrivals_now - group_arrivals_q[0] > longint'(TAG_SPAN))
-  else $error("QP %0d completion of WQE %0d marked aged too early", $sampled(cpl.qpn),
-              $sampled(cpl.wqe_idx));
+  else
+    $error(
+        "QP %0d completion of WQE %0d marked aged too early",
+        $sampled(
+            cpl.qpn
+        ),
+        $sampled(
+            cpl.wqe_idx
+        )
+    );
 
   cpl_taken_a :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid && !cpl_aged |-> tag_passed(

@@ -231,16 +231,17 @@ module tb
     if (send_expected.size() != 0 && send_expected[0].request == s_out_req &&
         send_expected[0].cqe == s_out_cqe) begin
       if (send_expected[0].arrival >= drained) begin
-        fail($sformatf("send CQE for arrival %0d left before the drain passed it",
-                       send_expected[0].arrival));
+        fail($sformatf(
+             "send CQE for arrival %0d left before the drain passed it", send_expected[0].arrival));
       end
       void'(send_expected.pop_front());
       matched = 1'b1;
     end else if (recv_expected.size() != 0 && recv_expected[0].request == s_out_req &&
                  recv_expected[0].cqe == s_out_cqe) begin
       if (recv_expected[0].arrival >= drained) begin
-        fail($sformatf("receive CQE for arrival %0d left before the drain passed it",
-                       recv_expected[0].arrival));
+        fail($sformatf(
+             "receive CQE for arrival %0d left before the drain passed it", recv_expected[0].arrival
+             ));
       end
       void'(recv_expected.pop_front());
       matched = 1'b1;
@@ -425,10 +426,10 @@ module tb
       @(negedge clk);
       give_tag();
     end
-    $display("aged: %0d completions wait with tags %0d to %0d, the drain at %0d and arrivals at %0d",
-             send_expected.size() + recv_expected.size() + 32'(retx_cq_cmp_valid) +
-             32'(resp_cq_cmp_valid), tag_t'(first), tag_t'(last), rx_cq_drain_next,
-             rx_cq_arrival_next);
+    $display(
+        "aged: %0d completions wait with tags %0d to %0d, the drain at %0d and arrivals at %0d",
+        send_expected.size() + recv_expected.size() + 32'(retx_cq_cmp_valid) + 32'(resp_cq_cmp_valid),
+        tag_t'(first), tag_t'(last), rx_cq_drain_next, rx_cq_arrival_next);
     if (cqes_seen != written) fail("aged: CQEs left while the writes stalled");
 
     // The writes resume, and the frame at the drain waits for its completion
@@ -449,8 +450,10 @@ module tb
     wait (!retx_cq_cmp_valid && !resp_cq_cmp_valid);
     repeat (100) @(negedge clk);
     if (send_expected.size() != 0 || recv_expected.size() != 0) begin
-      fail($sformatf("aged: %0d completions marked aged wait for the drain",
-                     send_expected.size() + recv_expected.size()));
+      fail($sformatf(
+           "aged: %0d completions marked aged wait for the drain",
+           send_expected.size() + recv_expected.size()
+           ));
     end
     wait_drained("aged marked");
     fresh_tags_only = 1'b0;

@@ -1497,7 +1497,9 @@ module tb
       if (resp_cq_cmp_valid && cq_resp_cmp_ready) begin
         if (resp_cq_cmp_aged) cq_aged_taken++;
         if (cq_model) begin
-          cq_intake.push_back('{tag: resp_cq_cmp.tag, aged: resp_cq_cmp_aged, given: tags_given});
+          cq_entry_t entry;
+          entry = '{tag: resp_cq_cmp.tag, aged: resp_cq_cmp_aged, given: tags_given};
+          cq_intake.push_back(entry);
         end
         slot = slot_of(resp_cq_cmp.qpn);
         if (slot >= 0) begin
@@ -2840,8 +2842,8 @@ module tb
       first_tag = tag_next;
       repeat (12) send_message(x, MsgSend, 32, '0, '0);
       wait_cycles(1000);
-      if (cq_intake.size() != 4) fail($sformatf("%0d completions at the writer, 4 expected",
-                                                cq_intake.size()));
+      if (cq_intake.size() != 4)
+        fail($sformatf("%0d completions at the writer, 4 expected", cq_intake.size()));
 
       // Frames of other units pass until the next tag given has the fifth Send's number
       while (tag_next != tag_t'(first_tag + 4)) begin
@@ -3515,8 +3517,8 @@ module tb
       stop_armed = 0;
       cq_model   = 0;
       cq_frozen  = 0;
-      cq_aged_taken = 0;
       cq_intake.delete();
+      cq_aged_taken = 0;
     endfunction
 
   endclass

@@ -1557,8 +1557,8 @@ module tb #(
     cq_model = 1;
     cq_frozen = 1;
     aged_before = cq_aged_taken;
-    foreach (qps[i]) ack_tag[i] = send_response(qps[i], OP_ACKNOWLEDGE, first + n - 1, 0,
-                                                {AETH_ACK, 5'd16}, n);
+    foreach (qps[i])
+      ack_tag[i] = send_response(qps[i], OP_ACKNOWLEDGE, first + n - 1, 0, {AETH_ACK, 5'd16}, n);
     repeat (500) @(posedge clk);
     expect_true(rsp_q.size() == 0, "cpl_tag_age: both ACKs must be taken");
 
@@ -1575,11 +1575,12 @@ module tb #(
     expect_true(cq_aged_taken > aged_before,
                 "cpl_tag_age: completions that waited must be handed over marked aged");
     foreach (qps[i]) begin
-      expect_true(count_status(qps[i], WC_SUCCESS) == n, $sformatf(
-                  "cpl_tag_age: qp %0d completed %0d of %0d", qps[i],
-                  count_status(qps[i], WC_SUCCESS), n));
+      expect_true(
+          count_status(qps[i], WC_SUCCESS) == n, $sformatf(
+          "cpl_tag_age: qp %0d completed %0d of %0d", qps[i], count_status(qps[i], WC_SUCCESS), n));
     end
-    expect_true(count_status(z, WC_SUCCESS) == 1, "cpl_tag_age: the third QP's Write must complete");
+    expect_true(count_status(z, WC_SUCCESS) == 1,
+                "cpl_tag_age: the third QP's Write must complete");
     check_settled("cpl_tag_age");
     foreach (slots[i]) engine.free_slot(slots[i]);
     retire_all();

@@ -28,6 +28,7 @@ bind rcz_resp rcz_resp_chk #(
     .resp_rresp_job_valid  (resp_rresp_job_valid),
     .rresp_resp_job_ready  (rresp_resp_job_ready),
     .resp_rresp_job        (resp_rresp_job),
+    .resp_rresp_job_aged   (resp_rresp_job_aged),
     .rresp_resp_done_valid (rresp_resp_done_valid),
     .resp_rresp_done_ready (resp_rresp_done_ready),
     .resp_cq_cmp_valid     (resp_cq_cmp_valid),

@@ -36,6 +36,7 @@ module rcz_resp_chk
     input logic                         resp_rresp_job_valid,
     input logic                         rresp_resp_job_ready,
     input read_job_t                    resp_rresp_job,
+    input logic                         resp_rresp_job_aged,
     input logic                         rresp_resp_done_valid,
     input logic                         resp_rresp_done_ready,
     input logic                         resp_cq_cmp_valid,
@@ -125,6 +126,9 @@ module rcz_resp_chk
         $stable(
       resp_rresp_job
   ));
+  job_aged_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resp_rresp_job_valid && !rresp_resp_job_ready && resp_rresp_job_aged |=> resp_rresp_job_aged);
   cmp_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     resp_cq_cmp_valid && !cq_resp_cmp_ready |=> resp_cq_cmp_valid && $stable(
@@ -363,8 +367,16 @@ module rcz_resp_chk
   cmp_aged_a :
   assert property (@(posedge clk) disable iff (!rst_n) resp_cq_cmp_valid && resp_cq_cmp_aged |->
       cmp_arrivals_q.size() != 0 && arrivals_now - cmp_arrivals_q[0] > longint'(TAG_SPAN))
-  else $error("QP %0d completion of WQE %0d marked aged too early", $sampled(resp_cq_cmp.qpn),
-              $sampled(resp_cq_cmp.wqe_idx));
+  else
+    $error(
+        "QP %0d completion of WQE %0d marked aged too early",
+        $sampled(
+            resp_cq_cmp.qpn
+        ),
+        $sampled(
+            resp_cq_cmp.wqe_idx
+        )
+    );
 
   cmp_committed_a :
   assert property (@(posedge clk) disable iff (!rst_n) resp_cq_cmp_valid && !resp_cq_cmp_aged |->

@@ -92,6 +92,11 @@ module rcz_rx
   logic                            count_exc_frame;
   logic                            count_exc_drop;
 
+  // Check that no more tags can be in flight than the span that marks waiting items passed
+  if (DISP_SLOTS > TAG_SPAN) begin : g_bad_tag_span
+    $error("%0d tags can be in flight, more than the span of %0d", DISP_SLOTS, TAG_SPAN);
+  end
+
   rcz_rx_ingress u_ingress (
       .clk                          (clk),
       .rst_n                        (rst_n),

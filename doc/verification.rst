@@ -258,9 +258,9 @@ make test runs them all.
      - exists
    * - host memory model
      - AXI4 slave with random read and write latency, ready backpressure, per-ID interleaving,
-       injected error responses and AWREADY held low on command. It holds every AR and AW burst
-       to the 64-byte alignment, size, burst type, cache and protection values of the host
-       memory port table
+       injected error responses, and AWREADY or BVALID held low on command. It holds every AR
+       and AW burst to the 64-byte alignment, size, burst type, cache and protection values of
+       the host memory port table
      - exists
    * - register driver
      - AXI4-Lite master for commands, doorbells, counter reads and event pops
@@ -506,6 +506,47 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        65,529. Below WQE_INFLIGHT 16, more Z QPs with fewer Writes each keep 32 CQEs waiting
      - passes at seeds 1 and 2, and at seed 1 at NUM_QP 64 and 4,096, PMTU_MAX 256 and
        WQE_INFLIGHT 4 and 64
+   * - tag_wrap_recv_cqe
+     - QPs Z1 and Z2 of B at PMTU 256, with their ACK timeouts off, each send 12 one-packet
+       Sends to A, the first with 100 bytes and the rest empty, while A's host holds AWREADY
+       low, so the 24 receive CQEs wait. Then 65,512 one-beat frames with a bad IPv4 checksum,
+       one every three cycles, a Send of B's QP S, whose receive WQE read the host holds back
+       for 30,000 cycles, and 23 more such frames reach A. S's Send and the frames behind it
+       thus stay undrained in the tags of the 24 Sends. AWREADY rises once all have arrived. No
+       checker fires, every Send completes with ``SUCCESS``, and every receive CQE of Z1 and Z2
+       is read with ``SUCCESS``, its length and its data before S's receive WQE returns. More
+       Sends would fill the completion path, which stops the receive drain
+     - fails at seeds 1 and 2 and at NUM_QP 64: the responder's completion checker fires in
+       every cycle from the arrival of S's Send (cycle 199,371 at seed 1) until S's receive WQE
+       returns, and 9 receive CQEs are read only after that
+   * - tag_wrap_read_fence
+     - B's QP X at PMTU 256 writes 512 bytes to A and reads them back, and eight other B QPs
+       each read 256 bytes of A, while A's host holds BVALID low. Then 65,527 frames with a bad
+       checksum, S's Send and 8 more such frames reach A, as in tag_wrap_recv_cqe, in the tags
+       of the nine Read requests. BVALID rises once all have arrived. No Read response leaves
+       before the rise, every Read completes with ``SUCCESS`` before S's receive WQE returns, and
+       X's Read returns the data of its Write
+     - fails at seeds 1 and 2 and at NUM_QP 64: X's Read completes in time, and the other 8
+       only after S's receive WQE returns
+   * - tag_wrap_modify_fence
+     - A's QP M at PMTU 256, with its ACK timeout off, has four Writes whose responses the link
+       drops and eight receive WQEs. A's host holds BVALID low, B's QP P writes 512 bytes to A,
+       and M is modified into ERR. Then 65,535 frames with a bad checksum and S's Send, in the
+       flush tag, reach A, and two receive WQEs are posted on M. BVALID rises once all have
+       arrived. The Modify ends with OK and ``CMD_DONE`` before S's receive WQE returns, and
+       M's four Writes and ten receive WQEs complete with ``WR_FLUSH_ERR``
+     - passes at seeds 1 and 2 and at NUM_QP 64
+   * - tag_wrap_ack_hold
+     - After a Write that gives it credits, B's QP X at PMTU 256 writes 256 bytes to A, reads
+       them back, sends 64 bytes and writes three packets, while A's host holds BVALID low and
+       the link drops the middle packet. The Send's ACK and the sequence NAK of the third packet
+       wait behind the Read. Then 65,532 frames with a bad checksum, S's Send and 3 more such
+       frames reach A, in the tags of the Read, the Send and the two Write packets. BVALID rises
+       once all have arrived. The Read response leaves after the rise and the NAK after it,
+       before S's receive WQE returns, and after B's re-send every WQE completes with
+       ``SUCCESS``
+     - fails at seeds 1 and 2 and at NUM_QP 64: the NAK leaves only after S's receive WQE
+       returns
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

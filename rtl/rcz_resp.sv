@@ -154,7 +154,6 @@ module rcz_resp
   tag_t                                     frontier_q;
   tag_t                                     arrival_q;
   tag_t                                     taken_last;
-  tag_t                                     arrival_last;
 
   // Fetch
   logic                                     fetch_op_valid;
@@ -402,7 +401,12 @@ module rcz_resp
   end
 
   // Queue QPNs with a response to send, each at most once
-  assign ack_queue_push = '{qpn: fx_s3_q.qpn, tag: fx_s3_q.ackq_tag};
+  // A QP queued again, or once its last read job is done, waits for every request committed
+  // before its op. The frontier has moved past those requests by the time the entry is queued.
+  assign ack_queue_push = '{
+          qpn: fx_s3_q.qpn,
+          tag: fx_s3_q.ackq_stamp ? taken_last : fx_s3_q.ackq_tag
+      };
 
   rcz_fifo #(
       .WIDTH($bits(ack_entry_t)),
@@ -556,10 +560,8 @@ module rcz_resp
     end
   end
 
-  // Newest tag committed, for flush completions, and newest tag given, for queued responses
-  // that cover every request committed before their op
+  // Newest tag committed, for flush completions and queued responses
   assign taken_last = frontier_q - 1'b1;
-  assign arrival_last = arrival_q - 1'b1;
 
   // Leave room in every output queue for the ops already in flight
   assign inflight = 2'(valid_s1_q) + 2'(valid_s2_q) + 2'(valid_s3_q);
@@ -600,7 +602,6 @@ module rcz_resp
       pick_op.kind = KIND_READ_DONE;
       pick_op.qpn  = done.qpn;
       pick_op.gen  = done.gen;
-      pick_op.tag  = arrival_last;
     end else if (want_doorbell) begin
       pick_op.kind = KIND_DOORBELL;
       pick_op.qpn = doorbell.qpn;
@@ -608,7 +609,6 @@ module rcz_resp
     end else if (want_ack) begin
       pick_op.kind = KIND_ACK;
       pick_op.qpn  = ack_queue_head.qpn;
-      pick_op.tag  = arrival_last;
     end else if (want_request) begin
       pick_op.kind  = KIND_REQUEST;
       pick_op.qpn   = ring_issue_qpn;

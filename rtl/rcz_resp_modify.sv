@@ -461,7 +461,7 @@ module rcz_resp_modify
             // Release the held response once the last job is done
             if (last_read && (row.ack_pending || row.nak != PEND_NONE) && !row.ack_queued) begin
               modify_fx.ackq_valid = 1'b1;
-              modify_fx.ackq_tag = op.tag;
+              modify_fx.ackq_stamp = 1'b1;
               modify_row_new.ack_queued = 1'b1;
             end
           end else begin
@@ -553,7 +553,7 @@ module rcz_resp_modify
           end else begin
             // Send the state recorded with the drained frame and queue the newer frames again
             modify_fx.ackq_valid = 1'b1;
-            modify_fx.ackq_tag   = op.tag;
+            modify_fx.ackq_stamp = 1'b1;
             // Keep pending only what came after the snapshot
             if (!row.nak_fresh) begin
               modify_row_new.nak = PEND_NONE;

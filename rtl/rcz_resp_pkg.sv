@@ -173,6 +173,7 @@ package rcz_resp_pkg;
     wqe_idx_t   job_rq_free;
     logic       ackq_valid;
     tag_t       ackq_tag;
+    logic       ackq_stamp;
     logic       ack_valid;
     pend_nak_e  ack_nak;
     psn_t       ack_epsn;

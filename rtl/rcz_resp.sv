@@ -401,8 +401,8 @@ module rcz_resp
   end
 
   // Queue QPNs with a response to send, each at most once
-  // A QP queued again, or once its last read job is done, waits for every request committed
-  // before its op. The frontier has moved past those requests by the time the entry is queued.
+  // A QP queued again after its entry aged, or once its last read job is done, waits for every
+  // request committed before its op, which the frontier has passed by the time it is queued
   assign ack_queue_push = '{
           qpn: fx_s3_q.qpn,
           tag: fx_s3_q.ackq_stamp ? taken_last : fx_s3_q.ackq_tag
@@ -609,6 +609,7 @@ module rcz_resp
     end else if (want_ack) begin
       pick_op.kind = KIND_ACK;
       pick_op.qpn  = ack_queue_head.qpn;
+      pick_op.aged = ack_head_old;
     end else if (want_request) begin
       pick_op.kind  = KIND_REQUEST;
       pick_op.qpn   = ring_issue_qpn;

@@ -269,6 +269,7 @@ module rcz_resp_modify
             // Mark the QP for a response
             if (outcome inside {OUT_ACCEPT, OUT_INVALID, OUT_LENGTH, OUT_ACCESS, OUT_RNR,
                                 OUT_DUP_ACK, OUT_SEQ} && !(outcome == OUT_ACCEPT && info.is_read)) begin
+              modify_row_new.ack_tag = info.tag;
               if (!row.ack_queued && !reads_busy) begin
                 modify_fx.ackq_valid = 1'b1;
                 modify_fx.ackq_tag = info.tag;
@@ -551,9 +552,12 @@ module rcz_resp_modify
               modify_fx.ack_msn   = row.msn;
             end
           end else begin
-            // Send the state recorded with the drained frame and queue the newer frames again
+            // Send the state recorded with the drained frame and queue the newer frames again.
+            // The newest mark came after the entry was queued, so its tag is young unless the
+            // entry aged in the queue.
             modify_fx.ackq_valid = 1'b1;
-            modify_fx.ackq_stamp = 1'b1;
+            modify_fx.ackq_tag   = row.ack_tag;
+            modify_fx.ackq_stamp = op.aged;
             // Keep pending only what came after the snapshot
             if (!row.nak_fresh) begin
               modify_row_new.nak = PEND_NONE;

@@ -87,6 +87,7 @@ package rcz_resp_pkg;
     pend_nak_e               nak;
     logic                    nak_fresh;
     logic                    ack_queued;
+    tag_t                    ack_tag;
     logic                    snap_valid;
     pend_nak_e               snap_nak;
     psn_t                    snap_epsn;
@@ -135,6 +136,7 @@ package rcz_resp_pkg;
     addr_t                   wqe_addr;
     len_t                    wqe_length;
     logic                    error;
+    logic                    aged;
   } resp_op_t;
 
   // Fetch command for one or two consecutive receive WQEs

@@ -66,6 +66,7 @@ module tb
     longint ci;
     longint pi;
     tag_t   tag;
+    longint arrival;
     int     jobs;
     int     rnr_timer;
   } snap_t;
@@ -346,6 +347,7 @@ module tb
   int                 inflight_req      [       Slots];
   tag_t               tag_next;
   longint             tags_given;
+  longint             tags_drained;
   tag_t               drain_next;
   bit                 tag_foreign       [int];
   bit                 tag_done          [int];
@@ -772,6 +774,7 @@ module tb
             ci: m_ci[slot],
             pi: m_pi[slot],
             tag: hdr.tag,
+            arrival: arrival_of(hdr.tag),
             jobs: m_jobs_created[slot],
             rnr_timer: m_min_rnr[slot]
         };
@@ -965,7 +968,7 @@ module tb
       bit ack;
       int nak;
       bit marks;
-      tag_t mark_tag;
+      longint mark_arrival;
       bit have_mark;
       longint psn;
       logic [2:0] kind;
@@ -983,13 +986,13 @@ module tb
         ack = 0;
         nak = NakNone;
         have_mark = 0;
-        mark_tag = '0;
+        mark_arrival = 0;
         for (longint j = hyp[slot][h] + 1; j <= req_count[slot]; j++) begin
           snap = hist[slot][j-hist_base[slot]];
           apply_effect(snap.effect, ack, nak, marks);
           if (marks) begin
             have_mark = 1;
-            mark_tag  = snap.tag;
+            mark_arrival = snap.arrival;
           end
           if (!(ack || nak != NakNone)) continue;
           descriptor_of(slot, snap, nak, psn, kind, value);
@@ -1003,7 +1006,7 @@ module tb
             match = match && desc.syndrome[4:0] == value;
           end
           match = match && snap.jobs <= m_jobs_done[slot];
-          match = match && have_mark && tag_passed(mark_tag, drain_next, tag_next);
+          match = match && have_mark && mark_arrival < tags_drained;
           if (match && !contains(next_hyp, j)) next_hyp.push_back(j);
         end
       end
@@ -1710,6 +1713,7 @@ module tb
         end
         tag_passed_at[key] = cycle;
         drain_next++;
+        tags_drained++;
         steps++;
       end
     endfunction
@@ -2892,6 +2896,92 @@ module tb
       drain_burst = saved_burst;
     endtask
 
+    // Eleven QPs each take a Write while the builder takes no response, so eight ACKs wait at
+    // the builder and three QPs in the responder's queue, and 65,536 frames of other units pass,
+    // one per cycle. A second Write of the QP at the queue's head and a Send of another QP, whose
+    // receive WQE read the host holds, then take the numbers just before the head's tag and of
+    // it. Once the builder takes responses again, every one must leave before that read returns.
+    task automatic phase_ack_tag_age();
+      int y;
+      int head;
+      tag_t head_tag;
+      int order[$];
+      tag_t tags[$];
+      int built;
+      longint start;
+      longint want_psn;
+      int saved_foreign;
+      int saved_drain;
+      int saved_burst;
+      phase = "ack tag age";
+      $display("[%0d] phase ack tag age: responses held at the builder while the tags go round",
+               cycle);
+      settle("before ack tag age");
+      saved_foreign = foreign_percent;
+      saved_drain = drain_percent;
+      saved_burst = drain_burst;
+      foreign_percent = 0;
+      drain_percent = 100;
+      drain_burst = 64;
+      y = 1;
+      for (int slot = 0; slot < Slots; slot++) begin
+        open_qp(slot, slot_qpn[slot], m_pmtu[slot], $urandom_range(1000, 0), 5, m_max_rd[slot]);
+      end
+      settle("ack tag age open");
+
+      // One Write to each QP but Y, with the builder stopped. The responses that do not fit at
+      // the builder wait in the queue, the first of them at its head.
+      ack_hold = 1;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (slot == y) continue;
+        order.push_back(slot);
+        tags.push_back(tag_next);
+        send_message(slot, MsgWrite, 32, va_base[slot], slot_rkey[slot]);
+      end
+      wait_cycles(500);
+      built = int'(dut.ack_count);
+      if (built >= order.size()) begin
+        fail($sformatf("all %0d responses fit at the builder, none waits in the queue", built));
+        built = order.size() - 1;
+      end
+      head = order[built];
+      head_tag = tags[built];
+
+      // Frames of other units pass until the next tag given has the number before the head's
+      while (tag_next != tag_t'(head_tag - 1'b1)) begin
+        pass_foreign(1);
+        wait_cycles(1);
+      end
+      dma_hold = 1;
+      dma_release_at = 64'h7FFF_FFFF_FFFF;
+      post_wqes(y, 1, 64, -1);
+      wait_cycles(100);
+      send_message(head, MsgWrite, 32, va_base[head], slot_rkey[head]);
+      send_message(y, MsgSend, 32, '0, '0);
+      wait_cycles(200);
+      want_psn = psn_wrap(m_epsn[head] - 1);
+
+      // The builder takes responses again while Y's Send waits for its receive WQE
+      ack_hold = 0;
+      start = cycle;
+      while (!(last_valid[head] && last_ack_psn[head] == want_psn) && cycle - start < 3000) begin
+        @(negedge clk);
+      end
+      if (!(last_valid[head] && last_ack_psn[head] == want_psn)) begin
+        fail($sformatf(
+             "QP %0d got no ACK of PSN %0d while the receive WQE read was held",
+             slot_qpn[head],
+             want_psn
+             ));
+      end
+      dma_release_at = cycle;
+      settle("ack tag age");
+      dma_hold = 0;
+      foreign_percent = saved_foreign;
+      drain_percent = saved_drain;
+      drain_burst = saved_burst;
+    endtask
+
     // Fetch returns meet a Send op of the same QP at each offset
     task automatic phase_collision();
       int slot;
@@ -3512,6 +3602,7 @@ module tb
       for (int index = 0; index < NUM_MR; index++) m_mr[index] = '0;
       tag_next   = '0;
       tags_given = 0;
+      tags_drained = 0;
       drain_next = '0;
       ack_hold   = 0;
       stop_armed = 0;
@@ -3607,6 +3698,7 @@ module tb
     steps.phase_flush_held();
     steps.phase_flush_tag_age();
     steps.phase_cmp_tag_age();
+    steps.phase_ack_tag_age();
     steps.phase_held_hand_over();
     steps.phase_rate();
     steps.phase_random("random again", 10000, 30, 20, 20, 10);

@@ -821,8 +821,9 @@ their number can come round, and never holds mac_rx_tready back for them:
   responder, a broadcast's flush tag while it waits at their inputs, and the command engine's
   flush tag from the moment it is recorded.
 * No item takes a tag that may already be old. A drain op takes the tag just before the
-  tracker's frontier when it issues, and an ACK queued again, or queued when its QP's last read
-  job is done, the tag just before the responder's frontier when it is queued. Each waits for
+  tracker's frontier when it issues. An ACK queued again after its entry aged in the queue, or
+  queued when its QP's last read job is done, takes the tag just before the responder's frontier
+  when it is queued, because the mark kept in the slice row can then be any age. Each waits for
   at least the frames its response covers, and for none that its unit has not taken.
 
 A flush completion must wait until the drain has passed the QP's flush tag, which can name a frame
@@ -892,17 +893,17 @@ the AETH credit table. ACKs are coalesced. An accepted or duplicate Send or Writ
 ACK-pending flag and queues the QPN once, with a snapshot of ePSN, MSN and NAK state as of that
 frame. When the drain has passed the frame, the ACK op sends the snapshot if newer frames have
 marked the QP since, and queues the QP again with the newer state, to wait for the drain to pass
-every request committed before the op. If none has, it sends the state as it stands when the ACK is
-built, which can include a Read request executed after the frame, and the hold behind read jobs
-below keeps that ACK behind the Read's responses. A continuous stream on one QP thus still gets
-ACKs. A sequence or RNR NAK snapshot that newer state has superseded is dropped, and a pending NAK
-takes the place of a pending ACK. The credit code is taken from the free RQ WQEs when the ACK is
-built. An accepted Read request sets no ACK-pending, because its responses carry their own AETH.
-While a QP has read jobs outstanding, its ACKs and NAKs are held in its slice row, and the ACK op
-builds them only once the last of those jobs is done, so they cannot leave ahead of read responses
-with lower PSNs. The QP is then queued to wait for the drain to pass every request committed before
-the last job's done report. A read job stays outstanding until the builder has sent its last
-response frame.
+the newest frame that marked it, or every request committed before the op if the entry had aged in
+the queue. If none has, it sends the state as it stands when the ACK is built, which can include a
+Read request executed after the frame, and the hold behind read jobs below keeps that ACK behind
+the Read's responses. A continuous stream on one QP thus still gets ACKs. A sequence or RNR NAK
+snapshot that newer state has superseded is dropped, and a pending NAK takes the place of a pending
+ACK. The credit code is taken from the free RQ WQEs when the ACK is built. An accepted Read request
+sets no ACK-pending, because its responses carry their own AETH. While a QP has read jobs
+outstanding, its ACKs and NAKs are held in its slice row, and the ACK op builds them only once the
+last of those jobs is done, so they cannot leave ahead of read responses with lower PSNs. The QP is
+then queued to wait for the drain to pass every request committed before the last job's done
+report. A read job stays outstanding until the builder has sent its last response frame.
 
 After a responder error, or a read error on an RQ WQE, the responder drops the QP's later
 requests until the broadcast of its ERR state arrives. An error NAK is still sent, after the

@@ -1198,8 +1198,10 @@ on job retirement. Rows 1 to 5 are faults, and rows 6 to 8 are cases that hold.
        and register that holds a waiting tag now marks its items passed once they have seen
        more arrivals than tags can be in flight, as "Receive path" in the architecture states,
        and no item takes a tag that may already be old.
-     - top-level tag_wrap_cqe_stall, dv/unit/cq phase aged, dv/unit/retx scenario cpl_tag_age
-       and dv/unit/resp phase completion tag age, each failing without the fix
+     - top-level tag_wrap_cqe_stall, tag_wrap_recv_cqe, tag_wrap_read_fence,
+       tag_wrap_modify_fence and tag_wrap_ack_hold, dv/unit/cq phase aged, dv/unit/retx
+       scenario cpl_tag_age and dv/unit/resp phases completion tag age and ack tag age. All
+       but tag_wrap_modify_fence fail without the fix
    * - 2
      - Software runs a Modify of X into ERR while the host delays the write response of a
        payload write of a Write that X received by 5,000 cycles, and the MAC holds

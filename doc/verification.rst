@@ -164,11 +164,13 @@ output.
        behind a Read job while changes into ERR reach the builder, a change into ERR while a model
        of the completion writer holds completions and Sends to other QPs wait, receive WQEs
        flushed 40,000 frames after the change and again once the tags have wrapped, receive
-       completions held by that model while 65,536 frames pass one per cycle, rates
-     - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
-       credits, read jobs, completions, dispositions, counters). Each directed error case is
-       also held to the specification's AETH syndrome byte, error cause and receive completion
-       codes, written as literals
+       completions held by that model while 65,536 frames pass one per cycle, responses held
+       at the builder while as many frames pass and a stalled Send takes the number of the
+       oldest queued one, rates
+     - responder model in the testbench (PSN class, NAK once per gap, ACK state judged by
+       arrival numbers, MSN and credits, read jobs, completions, dispositions, counters). Each
+       directed error case is also held to the specification's AETH syndrome byte, error cause
+       and receive completion codes, written as literals
      - NUM_QP 64, 1,024 and 4,096, 8 banks, six seeds
    * - rcz_retx (dv/unit/retx)
      - a peer and link model with loss and delay, mid-message NAK, RNR waits, lost ACK and Read
@@ -516,9 +518,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        checker fires, every Send completes with ``SUCCESS``, and every receive CQE of Z1 and Z2
        is read with ``SUCCESS``, its length and its data before S's receive WQE returns. More
        Sends would fill the completion path, which stops the receive drain
-     - fails at seeds 1 and 2 and at NUM_QP 64: the responder's completion checker fires in
-       every cycle from the arrival of S's Send (cycle 199,371 at seed 1) until S's receive WQE
-       returns, and 9 receive CQEs are read only after that
+     - passes at seeds 1 and 2, and at seed 1 at NUM_QP 64
    * - tag_wrap_read_fence
      - B's QP X at PMTU 256 writes 512 bytes to A and reads them back, and eight other B QPs
        each read 256 bytes of A, while A's host holds BVALID low. Then 65,527 frames with a bad
@@ -526,8 +526,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        of the nine Read requests. BVALID rises once all have arrived. No Read response leaves
        before the rise, every Read completes with ``SUCCESS`` before S's receive WQE returns, and
        X's Read returns the data of its Write
-     - fails at seeds 1 and 2 and at NUM_QP 64: X's Read completes in time, and the other 8
-       only after S's receive WQE returns
+     - passes at seeds 1 and 2, and at seed 1 at NUM_QP 64
    * - tag_wrap_modify_fence
      - A's QP M at PMTU 256, with its ACK timeout off, has four Writes whose responses the link
        drops and eight receive WQEs. A's host holds BVALID low, B's QP P writes 512 bytes to A,
@@ -545,8 +544,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        once all have arrived. The Read response leaves after the rise and the NAK after it,
        before S's receive WQE returns, and after B's re-send every WQE completes with
        ``SUCCESS``
-     - fails at seeds 1 and 2 and at NUM_QP 64: the NAK leaves only after S's receive WQE
-       returns
+     - passes at seeds 1 and 2, and at seed 1 at NUM_QP 64
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -166,11 +166,14 @@ output.
        a Read job across an error event's change into ERR, a Write ACK and an error NAK held
        behind a Read job while changes into ERR reach the builder, a change into ERR while a model
        of the completion writer holds completions and Sends to other QPs wait, receive WQEs
-       flushed 40,000 frames after the change and again once the tags have wrapped, rates
-     - responder model in the testbench (PSN class, NAK once per gap, ACK state, MSN and
-       credits, read jobs, completions, dispositions, counters). Each directed error case is
-       also held to the specification's AETH syndrome byte, error cause and receive completion
-       codes, written as literals
+       flushed 40,000 frames after the change and again once the tags have wrapped, receive
+       completions held by that model while 65,536 frames pass one per cycle, responses held
+       at the builder while as many frames pass and a stalled Send takes the number of the
+       oldest queued one, rates
+     - responder model in the testbench (PSN class, NAK once per gap, ACK state judged by
+       arrival numbers, MSN and credits, read jobs, completions, dispositions, counters). Each
+       directed error case is also held to the specification's AETH syndrome byte, error cause
+       and receive completion codes, written as literals
      - NUM_QP 64, 1,024 and 4,096, 8 banks, six seeds
    * - rcz_retx (dv/unit/retx)
      - a peer and link model with loss and delay, mid-message NAK, RNR waits, lost ACK and Read
@@ -180,7 +183,8 @@ output.
        through three passes, a change into ERR while a model of the completion writer holds
        completions and ACKs of other QPs wait, Read responses and an ACK timer deadline while
        such a flush waits, a change from ERR to ERR during a long hand-over, a hand-over run
-       once the tags have wrapped
+       once the tags have wrapped, completions held by that model while 65,534 frames pass one
+       per cycle
      - go-back-N model of the ring, window, counters and timers
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_sq_sched (dv/unit/sq_sched)
@@ -220,8 +224,10 @@ output.
      - three seeds
    * - rcz_cq (dv/unit/cq)
      - both producers with backpressure, failures, stale generations, ring wraps, a frozen
-       drain, row resets, a row reset behind stalled CQEs
-     - ring model per QP (address, phase bit, CQE fields), drain order, rate
+       drain, row resets, a row reset behind stalled CQEs, completions held behind stalled CQEs
+       while 65,536 frames pass one per cycle, completions marked aged whose numbers lie among
+       the tags still to drain
+     - ring model per QP (address, phase bit, CQE fields), drain order by arrival number, rate
      - three seeds
    * - rcz_rresp (dv/unit/rresp)
      - random jobs, frozen drain and fence, a command's change into ERR in mid-job, an error
@@ -533,8 +539,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        32 CQEs wait. AWREADY rises once all have arrived. No checker fires, every Write
        completes with ``SUCCESS`` within 20,000 cycles of the rise, and ``RX_CSUM_DROPS`` is
        65,529. Below WQE_INFLIGHT 16, more Z QPs with fewer Writes each keep 32 CQEs waiting
-     - fails at seeds 1 and 2 and at every parameter end: the tracker's completion-order
-       checker fires about 196,800 cycles into the stall
+     - passes at seeds 1 and 2, and at seed 1 at NUM_QP 64 and 4,096, PMTU_MAX 256 and
+       WQE_INFLIGHT 4 and 64
    * - tag_wrap_recv_cqe
      - QPs Z1 and Z2 of B at PMTU 256, with their ACK timeouts off, each send 12 one-packet
        Sends to A, the first with 100 bytes and the rest empty, while A's host holds AWREADY
@@ -545,9 +551,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        checker fires, every Send completes with ``SUCCESS``, and every receive CQE of Z1 and Z2
        is read with ``SUCCESS``, its length and its data before S's receive WQE returns. More
        Sends would fill the completion path, which stops the receive drain
-     - fails at seeds 1 and 2 and at NUM_QP 64: the responder's completion checker fires in
-       every cycle from the arrival of S's Send (cycle 199,371 at seed 1) until S's receive WQE
-       returns, and 9 receive CQEs are read only after that
+     - passes at seeds 1 and 2, and at seed 1 at NUM_QP 64
    * - tag_wrap_read_fence
      - B's QP X at PMTU 256 writes 512 bytes to A and reads them back, and eight other B QPs
        each read 256 bytes of A, while A's host holds BVALID low. Then 65,527 frames with a bad
@@ -555,8 +559,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        of the nine Read requests. BVALID rises once all have arrived. No Read response leaves
        before the rise, every Read completes with ``SUCCESS`` before S's receive WQE returns, and
        X's Read returns the data of its Write
-     - fails at seeds 1 and 2 and at NUM_QP 64: X's Read completes in time, and the other 8
-       only after S's receive WQE returns
+     - passes at seeds 1 and 2, and at seed 1 at NUM_QP 64
    * - tag_wrap_modify_fence
      - A's QP M at PMTU 256, with its ACK timeout off, has four Writes whose responses the link
        drops and eight receive WQEs. A's host holds BVALID low, B's QP P writes 512 bytes to A,
@@ -574,8 +577,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        once all have arrived. The Read response leaves after the rise and the NAK after it,
        before S's receive WQE returns, and after B's re-send every WQE completes with
        ``SUCCESS``
-     - fails at seeds 1 and 2 and at NUM_QP 64: the NAK leaves only after S's receive WQE
-       returns
+     - passes at seeds 1 and 2, and at seed 1 at NUM_QP 64
    * - errq_command_tx_hold
      - B holds ``mac_tx_tready`` low under a 4 KiB Write frame of QP P, with ACK timeouts off. A
        NOP and a Query of P complete at once. A Write with a bad rkey from A then moves B's QP E
@@ -806,13 +808,15 @@ the whole design.
    * - rcz_resp_chk
      - handshakes, sweep, one WQE per fetch, credit-bounded output queues, the expected PSN
        moving only by commits (each PSN once and in order), MSN steps, read job ring bounds,
-       commits in acceptance order, completions naming only committed requests
+       commits in acceptance order, completions naming only committed requests unless marked
+       aged, and marked aged only after more than 256 arrivals in the output queue
      - exists
    * - rcz_retx_chk
      - producer rules, sweep, handshakes, failed completions without opcode or length, op
        record aligned with both slices, exactly one disposition per response, ring invariants,
        a waiting start fewer than 8 releases behind its QP's bind epoch, completions naming
-       only headers taken
+       only headers taken unless marked aged, and marked aged only after more than 256 arrivals
+       in the completion queue
      - exists
    * - rcz_rresp_chk
      - handshakes, reads within what the read DMA takes, no job past the fence before its
@@ -825,7 +829,8 @@ the whole design.
        sending only from FILLED slots of its QP
      - exists
    * - rcz_cq_chk
-     - held completions, row reset only with no CQE on its way, slice latency, CQE writes
+     - held completions and their aged flags, row reset only with no CQE on its way, slice
+       latency, CQE writes
      - exists
    * - rcz_qpc_chk
      - command handshake, nothing leaves before the sweep ends, held events and MR writes, free

@@ -41,12 +41,14 @@ module rcz_resp
     output logic                              resp_rresp_job_valid,
     input  logic                              rresp_resp_job_ready,
     output read_job_t                         resp_rresp_job,
+    output logic                              resp_rresp_job_aged,
     input  logic                              rresp_resp_done_valid,
     output logic                              resp_rresp_done_ready,
     input  read_job_done_t                    rresp_resp_done,
     output logic                              resp_cq_cmp_valid,
     input  logic                              cq_resp_cmp_ready,
     output completion_t                       resp_cq_cmp,
+    output logic                              resp_cq_cmp_aged,
     output logic                              resp_dma_rd_req_valid,
     input  logic                              dma_rd_resp_req_ready,
     output dma_rd_req_t                       resp_dma_rd_req,
@@ -113,10 +115,10 @@ module rcz_resp
   logic                                     ack_queue_valid;
   ack_entry_t                               ack_queue_push;
   ack_entry_t                               ack_queue_head;
+  logic           [         QpIndexWidth:0] ack_queue_count;
   // Read only by the bound checker, or not at all where a queue cannot fill
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                     ack_queue_push_ready;
-  logic           [         QpIndexWidth:0] ack_queue_count;
   logic                                     disp_push_ready;
   logic                                     cmp_push_ready;
   logic                                     job_push_ready;
@@ -125,6 +127,7 @@ module rcz_resp
   logic                                     flush_queue_push_ready;
   logic           [         QpIndexWidth:0] flush_queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     ack_head_old;
   logic                                     ack_head_passed;
   tag_t                                     drain_next_q;
   tag_t                                     drain_span_q;
@@ -140,10 +143,17 @@ module rcz_resp
   resp_row_t                                row_s2;
   /* verilator lint_on UNUSEDSIGNAL */
   tag_t                                     flush_newest_q;
+  logic                                     flush_newest_passed_q;
+  logic                                     flush_newest_passed;
+  logic                                     flush_newest_load;
   logic                                     flush_tag_change;
   logic                                     flush_gate_q;
+  logic                                     cfg_held_q;
+  logic                                     cfg_tag_passed_q;
+  logic                                     cfg_tag_passed;
   tag_t                                     frontier_q;
   tag_t                                     arrival_q;
+  tag_t                                     taken_last;
 
   // Fetch
   logic                                     fetch_op_valid;
@@ -391,7 +401,12 @@ module rcz_resp
   end
 
   // Queue QPNs with a response to send, each at most once
-  assign ack_queue_push = '{qpn: fx_s3_q.qpn, tag: fx_s3_q.ackq_tag};
+  // A QP queued again after its entry aged, or once its last read job is done, waits for every
+  // request committed before its op, which the frontier has passed by the time it is queued
+  assign ack_queue_push = '{
+          qpn: fx_s3_q.qpn,
+          tag: fx_s3_q.ackq_stamp ? taken_last : fx_s3_q.ackq_tag
+      };
 
   rcz_fifo #(
       .WIDTH($bits(ack_entry_t)),
@@ -421,7 +436,22 @@ module rcz_resp
     end
   end
 
-  assign ack_head_passed = tag_t'(ack_queue_head.tag - drain_next_q) >= drain_span_q;
+  // The queue keeps each QP's entry until its ACK op issues, which can take any number of frames
+  // while the builder stalls, so a head that has waited longer than any tag stays in flight
+  // counts as passed whatever its tag's number names by now
+  rcz_tag_age #(
+      .DEPTH(NUM_QP)
+  ) u_ack_age (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .arrival_next(rx_resp_arrival_next),
+      .count       (ack_queue_count),
+      .pop         (take_ack),
+      .head_old    (ack_head_old)
+  );
+
+  assign ack_head_passed = ack_head_old ||
+      tag_t'(ack_queue_head.tag - drain_next_q) >= drain_span_q;
 
   // Queue QPNs whose receive queue flushes, each at most once
   rcz_fifo #(
@@ -468,17 +498,39 @@ module rcz_resp
     end
   end
 
-  // A flush op issues only once every request up to its flush tag has committed, and its
-  // completion carries the newest tag committed before the op, so the completion writer holds
-  // it until the drain passes the flush tag but never waits on a request still to commit. The
-  // stored flush tag itself can be 2^16 frames old and name a request yet to come. The op
-  // completes nothing if the row holds another tag, and the row's tag is waited for next; the
-  // first tag tried is the newest one taken.
+  // A flush op issues only once every request up to the newest flush tag taken has committed,
+  // which covers the tag of every QP in ERR, and its completion carries the newest tag committed
+  // before the op, so the completion writer holds it until the drain passes the QP's flush tag
+  // but never waits on a request still to commit. A broadcast can wait at the input, and the
+  // newest tag in its register, while any number of frames arrive, and after 65,536 of them the
+  // number names a new frame. Each is therefore compared in every cycle and marked once it lies
+  // before the frontier, a broadcast from its second cycle, when the registered arrival tag is
+  // known to follow its flush tag. The op completes nothing if the row holds another tag and is
+  // tried again with the row's tag; the first tag tried is the newest one taken.
+  assign flush_newest_load = cfg_take && qpc_resp_cfg.kind == CFG_STATE &&
+      qpc_resp_cfg.state == QPS_ERR;
+  assign cfg_tag_passed = cfg_tag_passed_q || (cfg_held_q && tag_passed(
+      qpc_resp_cfg.flush_tag, frontier_q, arrival_q
+  ));
+  assign flush_newest_passed = flush_newest_passed_q || tag_passed(
+      flush_newest_q, frontier_q, arrival_q
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_newest_q <= '0;
-    end else if (cfg_take && qpc_resp_cfg.kind == CFG_STATE && qpc_resp_cfg.state == QPS_ERR) begin
-      flush_newest_q <= qpc_resp_cfg.flush_tag;
+      flush_newest_passed_q <= 1'b1;
+      cfg_held_q <= 1'b0;
+      cfg_tag_passed_q <= 1'b0;
+    end else begin
+      if (flush_newest_load) begin
+        flush_newest_q <= qpc_resp_cfg.flush_tag;
+        flush_newest_passed_q <= cfg_tag_passed;
+      end else begin
+        flush_newest_passed_q <= flush_newest_passed;
+      end
+      cfg_held_q <= qpc_resp_cfg_valid && !cfg_take;
+      cfg_tag_passed_q <= qpc_resp_cfg_valid && !cfg_take && cfg_tag_passed;
     end
   end
 
@@ -504,9 +556,12 @@ module rcz_resp
       frontier_q <= ring_commit_valid ? ring_commit_tag :
           (rx_resp_req_valid ? rx_resp_req.tag : rx_resp_arrival_next);
       arrival_q <= rx_resp_arrival_next;
-      flush_gate_q <= !flush_tag_change && tag_passed(flush_tag_q, frontier_q, arrival_q);
+      flush_gate_q <= !flush_tag_change && !flush_newest_load && flush_newest_passed;
     end
   end
+
+  // Newest tag committed, for flush completions and queued responses
+  assign taken_last = frontier_q - 1'b1;
 
   // Leave room in every output queue for the ops already in flight
   assign inflight = 2'(valid_s1_q) + 2'(valid_s2_q) + 2'(valid_s3_q);
@@ -554,7 +609,7 @@ module rcz_resp
     end else if (want_ack) begin
       pick_op.kind = KIND_ACK;
       pick_op.qpn  = ack_queue_head.qpn;
-      pick_op.tag  = ack_queue_head.tag;
+      pick_op.aged = ack_head_old;
     end else if (want_request) begin
       pick_op.kind  = KIND_REQUEST;
       pick_op.qpn   = ring_issue_qpn;
@@ -564,7 +619,7 @@ module rcz_resp
       pick_op.kind = KIND_FLUSH;
       pick_op.qpn = flush_qpn_q;
       pick_op.tag = flush_tag_q;
-      pick_op.flush_stamp = frontier_q - 1'b1;
+      pick_op.flush_stamp = taken_last;
     end else begin
       pick_valid = 1'b0;
     end
@@ -675,6 +730,7 @@ module rcz_resp
       .fx_s2               (modify_fx),
       .valid_s3            (valid_s3_q),
       .fx_s3               (fx_s3_q),
+      .rx_resp_arrival_next(rx_resp_arrival_next),
       .disp_count          (disp_count),
       .cmp_count           (cmp_count),
       .job_count           (job_count),
@@ -697,9 +753,11 @@ module rcz_resp
       .resp_rresp_job_valid(resp_rresp_job_valid),
       .rresp_resp_job_ready(rresp_resp_job_ready),
       .resp_rresp_job      (resp_rresp_job),
+      .resp_rresp_job_aged (resp_rresp_job_aged),
       .resp_cq_cmp_valid   (resp_cq_cmp_valid),
       .cq_resp_cmp_ready   (cq_resp_cmp_ready),
       .resp_cq_cmp         (resp_cq_cmp),
+      .resp_cq_cmp_aged    (resp_cq_cmp_aged),
       .resp_csr_count      (resp_csr_count)
   );
 

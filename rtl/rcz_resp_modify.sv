@@ -462,7 +462,7 @@ module rcz_resp_modify
             // Release the held response once the last job is done
             if (last_read && (row.ack_pending || row.nak != PEND_NONE) && !row.ack_queued) begin
               modify_fx.ackq_valid = 1'b1;
-              modify_fx.ackq_tag = row.ack_tag;
+              modify_fx.ackq_stamp = 1'b1;
               modify_row_new.ack_queued = 1'b1;
             end
           end else begin
@@ -540,7 +540,7 @@ module rcz_resp_modify
             modify_write = 1'b0;
           end else if (!(row.ack_pending || row.nak != PEND_NONE) || reads_busy) begin
             modify_row_new.ack_queued = 1'b0;
-          end else if (op.tag == row.ack_tag) begin
+          end else if (!row.ack_fresh && !row.nak_fresh) begin
             // The drain has passed every frame the response covers
             modify_row_new.ack_pending = 1'b0;
             modify_row_new.nak = PEND_NONE;
@@ -552,9 +552,12 @@ module rcz_resp_modify
               modify_fx.ack_msn   = row.msn;
             end
           end else begin
-            // Send the state recorded with the drained frame and queue the newer frames again
+            // Send the state recorded with the drained frame and queue the newer frames again.
+            // The newest mark came after the entry was queued, so its tag is young unless the
+            // entry aged in the queue.
             modify_fx.ackq_valid = 1'b1;
             modify_fx.ackq_tag   = row.ack_tag;
+            modify_fx.ackq_stamp = op.aged;
             // Keep pending only what came after the snapshot
             if (!row.nak_fresh) begin
               modify_row_new.nak = PEND_NONE;

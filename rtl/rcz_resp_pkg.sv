@@ -136,6 +136,7 @@ package rcz_resp_pkg;
     addr_t                   wqe_addr;
     len_t                    wqe_length;
     logic                    error;
+    logic                    aged;
   } resp_op_t;
 
   // Fetch command for one or two consecutive receive WQEs
@@ -174,6 +175,7 @@ package rcz_resp_pkg;
     wqe_idx_t   job_rq_free;
     logic       ackq_valid;
     tag_t       ackq_tag;
+    logic       ackq_stamp;
     logic       ack_valid;
     pend_nak_e  ack_nak;
     psn_t       ack_epsn;

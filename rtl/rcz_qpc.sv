@@ -40,6 +40,7 @@ module rcz_qpc
     input  tag_t                             rx_qpc_drain_next,
     input  logic         [WRITE_COUNT_W-1:0] dma_wr_qpc_issued,
     input  logic         [WRITE_COUNT_W-1:0] dma_wr_qpc_responded,
+    input  logic                             build_qpc_tx_busy,
     input  logic                             build_qpc_hdr_read,
     // The builder reads only QPNs below NUM_QP, so the upper bits go unused
     /* verilator lint_off UNUSEDSIGNAL */
@@ -71,6 +72,7 @@ module rcz_qpc
   tag_t                           drain_next_q;
   logic       [WRITE_COUNT_W-1:0] write_issued_q;
   logic       [WRITE_COUNT_W-1:0] write_responded_q;
+  logic                           tx_busy_q;
   logic                           pend_engine_next_valid;
   logic       [       IndexW-1:0] pend_engine_next_qpn;
   logic       [       IndexW-1:0] engine_pend_probe_qpn;
@@ -103,11 +105,13 @@ module rcz_qpc
       drain_next_q <= '0;
       write_issued_q <= '0;
       write_responded_q <= '0;
+      tx_busy_q <= 1'b0;
     end else begin
       arrival_next_q <= rx_qpc_arrival_next;
       drain_next_q <= rx_qpc_drain_next;
       write_issued_q <= dma_wr_qpc_issued;
       write_responded_q <= dma_wr_qpc_responded;
+      tx_busy_q <= build_qpc_tx_busy;
     end
   end
 
@@ -149,6 +153,7 @@ module rcz_qpc
       .drain_next             (drain_next_q),
       .write_issued           (write_issued_q),
       .write_responded        (write_responded_q),
+      .tx_busy                (tx_busy_q),
       .list_engine_init_done  (list_engine_init_done),
       .list_engine_empty      (list_engine_empty),
       .engine_list_pop        (engine_list_pop),

@@ -42,6 +42,7 @@ module rcz_qpc_engine
     input  tag_t                             drain_next,
     input  logic         [WRITE_COUNT_W-1:0] write_issued,
     input  logic         [WRITE_COUNT_W-1:0] write_responded,
+    input  logic                             tx_busy,
     input  logic                             list_engine_init_done,
     input  logic                             list_engine_empty,
     output logic                             engine_list_pop,
@@ -229,7 +230,7 @@ module rcz_qpc_engine
 
   // A parked command resumes first and keeps new commands out until it has responded
   assign cmd_valid = csr_qpc_cmd_valid && !park_q;
-  assign resume = park_q && park_fence_q && fence_reached;
+  assign resume = park_q && park_fence_q && fence_reached && !tx_busy;
 
   // Check what the idle cycle can decide alone
   assign cmd_qpn_bad = csr_qpc_cmd.qpn < QPN_W'(2) || int'(csr_qpc_cmd.qpn) >= NUM_QP;
@@ -402,8 +403,9 @@ module rcz_qpc_engine
     endcase
   end
 
-  // Wait for the drain to pass the flush tag, then for the write fence. The command waits
-  // parked, off the engine, so pending error events and drained notices are still applied.
+  // Wait for the drain to pass the flush tag, then for the write fence, and for the builder's
+  // report that its earlier frames have left. The command waits parked, off the engine, so
+  // pending error events and drained notices are still applied.
   assign wait_tag = park_q ? park_tag_q : flush_tag_q;
   assign drain_passed = tag_passed(wait_tag, drain_next, arrival_next);
   assign fence_distance = write_responded - fence_target_q;

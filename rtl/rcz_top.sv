@@ -256,6 +256,7 @@ module rcz_top
   logic                                                    build_csr_tx_stale_drop;
   logic                                                    build_init_busy;
   logic                                                    build_cfg_valid;
+  logic                                                    build_qpc_tx_busy;
   logic                                                    resp_build_cfg_busy;
 
   // Receive path
@@ -431,6 +432,7 @@ module rcz_top
       .rx_qpc_drain_next     (rx_all_drain_next),
       .dma_wr_qpc_issued     (dma_wr_fence_issued),
       .dma_wr_qpc_responded  (dma_wr_fence_responded),
+      .build_qpc_tx_busy     (build_qpc_tx_busy),
       .build_qpc_hdr_read    (build_qpc_hdr_read),
       .build_qpc_hdr_qpn     (build_qpc_hdr_qpn),
       .qpc_build_hdr         (qpc_build_hdr),
@@ -543,6 +545,7 @@ module rcz_top
       .qpc_build_cfg_valid    (build_cfg_valid),
       .build_qpc_cfg_ready    (owner_qpc_cfg_ready[CfgBuild]),
       .qpc_build_cfg          (qpc_owner_cfg),
+      .build_qpc_tx_busy      (build_qpc_tx_busy),
       .build_qpc_hdr_read     (build_qpc_hdr_read),
       .build_qpc_hdr_qpn      (build_qpc_hdr_qpn),
       .qpc_build_hdr          (qpc_build_hdr),

@@ -26,6 +26,7 @@ module rcz_tx_build
     input  logic                                               qpc_build_cfg_valid,
     output logic                                               build_qpc_cfg_ready,
     input  qp_cfg_t                                            qpc_build_cfg,
+    output logic                                               build_qpc_tx_busy,
     output logic                                               build_qpc_hdr_read,
     output qpn_t                                               build_qpc_hdr_qpn,
     input  tx_hdr_t                                            qpc_build_hdr,
@@ -138,19 +139,24 @@ module rcz_tx_build
 
   assign build_csr_tx_stale_drop = epoch_stale;
 
-  // Hold a command that stops a QP until the frames already started have left
+  // Take every broadcast as it is offered, and report when the frames started before a
+  // command's change that stops a QP have left
+  // Ready follows the offer, because the command engine sees this ready but not the gate that
+  // holds the offer until the scheduler and the responder have taken the broadcast.
+  assign build_qpc_cfg_ready = qpc_build_cfg_valid && !epoch_busy;
+
   rcz_tx_fence u_fence (
       .clk                (clk),
       .rst_n              (rst_n),
-      .qpc_build_cfg_valid(qpc_build_cfg_valid),
-      .build_qpc_cfg_ready(build_qpc_cfg_ready),
+      .qpc_build_cfg_valid(build_qpc_cfg_ready),
       .qpc_build_cfg      (qpc_build_cfg),
       .arb_fence_start    (arb_seq_valid && !arb_seq_job.check_epoch),
       .ack_fence_take     (resp_build_ack_valid && build_resp_ack_ready),
       .ack_fence_start    (arb_seq_valid && arb_seq_job.port == PORT_ACK),
       .epoch_fence_start  (epoch_fresh),
       .out_fence_end      (mac_tx_tvalid && mac_tx_tready && mac_tx_tlast),
-      .fence_stop         (fence_stop)
+      .fence_stop         (fence_stop),
+      .fence_busy         (build_qpc_tx_busy)
   );
 
   // Read the header row as a frame starts

@@ -8,9 +8,8 @@ module rcz_tx_fence
     input  logic    clk,
     input  logic    rst_n,
     input  logic    qpc_build_cfg_valid,
-    output logic    build_qpc_cfg_ready,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the kind and the new state decide whether the change waits.
+    // Only the kind, the new state and the source decide whether the change is fenced.
     input  qp_cfg_t qpc_build_cfg,
     // verilator lint_on UNUSEDSIGNAL
     input  logic    arb_fence_start,
@@ -18,7 +17,8 @@ module rcz_tx_fence
     input  logic    ack_fence_start,
     input  logic    epoch_fence_start,
     input  logic    out_fence_end,
-    output logic    fence_stop
+    output logic    fence_stop,
+    output logic    fence_busy
 );
 
   logic [COUNT_W-1:0] started_q;
@@ -26,6 +26,8 @@ module rcz_tx_fence
   logic [COUNT_W-1:0] mark_q;
   logic [COUNT_W-1:0] behind;
   logic               waiting_q;
+  logic               arm;
+  logic               frames_left;
   logic [COUNT_W-1:0] ack_taken_q;
   logic [COUNT_W-1:0] ack_started_q;
   logic [COUNT_W-1:0] ack_mark_q;
@@ -53,7 +55,7 @@ module rcz_tx_fence
 
   // Count the ACK and NAK descriptors taken in and the ones started
   // A response waits in its queue with no epoch to drop it by, so the responses taken before a
-  // change must start, and then leave, before the change is taken.
+  // change must start, and then leave, before the fence reports.
   assign ack_taken_now = ack_taken_q + COUNT_W'(ack_fence_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -66,41 +68,43 @@ module rcz_tx_fence
     end
   end
 
-  // Hold a change that stops the QP until every frame started before it has finished
+  // Arm on a command's change that stops a QP, which is taken at once
   // The broadcast reaches the builder only after the scheduler has taken it and moved the send
   // epoch on, so later frames of the QP are dropped at their start. Frames of any QP are
-  // counted, which costs at most the frames already in the builder.
+  // counted, which costs at most the frames already in the builder. A later command's change
+  // moves both marks on, so the report covers the earlier one too.
   assign fence_stop = qpc_build_cfg.kind == CFG_ROW_RESET ||
       (qpc_build_cfg.kind == CFG_STATE &&
        (qpc_build_cfg.state == QPS_ERR || qpc_build_cfg.state == QPS_RST));
+  assign arm = qpc_build_cfg_valid && fence_stop && qpc_build_cfg.by_command;
   assign behind = mark_q - ended_q;
   assign ack_behind = ack_mark_q - ack_started_q;
   assign acks_placed = ack_behind == '0 || ack_behind[COUNT_W-1];
+  assign frames_left = acks_placed && (behind == '0 || behind[COUNT_W-1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_q <= 1'b0;
-    end else if (build_qpc_cfg_ready) begin
-      waiting_q <= 1'b0;
-    end else if (qpc_build_cfg_valid && fence_stop) begin
+    end else if (arm) begin
       waiting_q <= 1'b1;
+    end else if (frames_left) begin
+      waiting_q <= 1'b0;
     end
   end
 
+  assign fence_busy = waiting_q;
+
   // Move the frame mark on until the last response taken before the change has started
   always_ff @(posedge clk) begin
-    if (qpc_build_cfg_valid && fence_stop && !waiting_q) begin
+    if (arm) begin
       ack_mark_q <= ack_taken_now;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (qpc_build_cfg_valid && fence_stop && (!waiting_q || !acks_placed)) begin
+    if (arm || (waiting_q && !acks_placed)) begin
       mark_q <= started_now;
     end
   end
-
-  assign build_qpc_cfg_ready = qpc_build_cfg_valid &&
-      (!fence_stop || (waiting_q && acks_placed && (behind == '0 || behind[COUNT_W-1])));
 
 endmodule

@@ -23,6 +23,7 @@ bind rcz_tx_build rcz_tx_build_chk u_tx_build_chk (
     .cfg_valid           (qpc_build_cfg_valid),
     .cfg_ready           (build_qpc_cfg_ready),
     .cfg                 (qpc_build_cfg),
+    .tx_busy             (build_qpc_tx_busy),
     .init_busy           (build_init_busy),
     .beat_valid          (dma_build_beat_valid),
     .beat_ready          (build_dma_beat_ready),

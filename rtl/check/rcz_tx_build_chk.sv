@@ -35,6 +35,7 @@ module rcz_tx_build_chk
     // Only the fields that name the QP and its new state are checked.
     input qp_cfg_t                                           cfg,
     // verilator lint_on UNUSEDSIGNAL
+    input logic                                              tx_busy,
     input logic                                              init_busy,
     input logic         [PAY_CLIENTS-1:0]                    beat_valid,
     input logic         [PAY_CLIENTS-1:0]                    beat_ready,
@@ -94,6 +95,11 @@ module rcz_tx_build_chk
   logic [WIRE_PSN_W-1:0] frame_psn;
   logic [(1<<QPN_W)-1:0] seen;
   logic [(1<<QPN_W)-1:0] stopped;
+  logic [(1<<QPN_W)-1:0] stopped_next;
+  logic [(1<<QPN_W)-1:0] armed;
+  logic [(1<<QPN_W)-1:0] quiet;
+  logic cfg_take;
+  logic cfg_arm;
   logic cfg_stop;
   logic cfg_live;
   logic [WIRE_PSN_W-1:0] last_psn[1<<QPN_W];
@@ -140,24 +146,43 @@ module rcz_tx_build_chk
     end
   end
 
-  // No beat of a request frame of a QP is on the MAC port after the builder took a change that
-  // stops it, until a later change makes the QP live again
+  // No request frame of a stopped QP is on the MAC port once the builder has reported a
+  // command's change taken at or after the stop
   assign cfg_stop = cfg.kind == CFG_ROW_RESET ||
       (cfg.kind == CFG_STATE && (cfg.state == QPS_ERR || cfg.state == QPS_RST));
   assign cfg_live = cfg.kind != CFG_ATTR && (cfg.state == QPS_RTS || cfg.state == QPS_SQD);
+  assign cfg_take = cfg_valid && cfg_ready && (cfg_stop || cfg_live);
+  assign cfg_arm = cfg_valid && cfg_ready && cfg_stop && cfg.by_command;
+
+  always_comb begin
+    stopped_next = stopped;
+    if (cfg_take) stopped_next[cfg.qpn] = cfg_stop;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stopped <= '0;
-    end else if (cfg_valid && cfg_ready && (cfg_stop || cfg_live)) begin
-      stopped[cfg.qpn] <= cfg_stop;
+      armed   <= '0;
+      quiet   <= '0;
+    end else begin
+      stopped <= stopped_next;
+      if (cfg_arm) begin
+        armed <= stopped_next;
+      end else if (cfg_take) begin
+        armed[cfg.qpn] <= 1'b0;
+      end
+      if (cfg_take) begin
+        quiet[cfg.qpn] <= 1'b0;
+      end else if (!tx_busy) begin
+        quiet <= quiet | (armed & stopped);
+      end
     end
   end
 
-  assert_no_frame_after_stop :
+  assert_no_frame_after_report :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   tvalid && head.request |-> !stopped[head.qpn])
-  else $error("request frame of QP %0d on the MAC port after a change that stops it", head.qpn);
+                   tvalid && head.request |-> !quiet[head.qpn])
+  else $error("request frame of QP %0d on the MAC port after the fence reported", head.qpn);
 
   assert_cfg_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -365,7 +390,7 @@ module rcz_tx_build_chk
   cover property (@(posedge clk) disable iff (!rst_n) raised);
 
   cover_fence_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) cfg_valid && cfg_stop && !cfg_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) tx_busy && tvalid && !tready);
 
   cover_stale :
   cover property (@(posedge clk) disable iff (!rst_n) stale);

@@ -100,6 +100,7 @@ module tb;
   tag_t drain_next;
   logic [WriteCountW-1:0] write_issued;
   logic [WriteCountW-1:0] write_responded;
+  logic tx_busy;
   logic build_qpc_hdr_read;
   qpn_t build_qpc_hdr_qpn;
   tx_hdr_t qpc_build_hdr;
@@ -195,6 +196,7 @@ module tb;
       .rx_qpc_drain_next     (drain_next),
       .dma_wr_qpc_issued     (write_issued),
       .dma_wr_qpc_responded  (write_responded),
+      .build_qpc_tx_busy     (tx_busy),
       .build_qpc_hdr_read    (build_qpc_hdr_read),
       .build_qpc_hdr_qpn     (build_qpc_hdr_qpn),
       .qpc_build_hdr         (qpc_build_hdr),
@@ -1543,8 +1545,14 @@ module tb;
       string what;
       what = $sformatf("flush wait into %0d from tag %0d", target, start_tag);
       $display("[%0d] %s", cycle, what);
+
       goto_state(qpn, StateRts);
       drain_events("before the flush wait");
+
+      // The builder still has frames out, which no other command waits for
+      tx_busy = 1'b1;
+      expect_cmd(0, StatusOk, "NOP while the builder has frames out");
+      modify(qpn, StateRts, bit_of(BitState), StatusOk, "RTS to RTS while the builder has frames out");
       @(negedge clk);
       traffic_free_run = 1'b0;
       arrival_next = start_tag;
@@ -1593,6 +1601,12 @@ module tb;
       axil_read(RegCmdStatus, status_value);
       check(status_value[31], "Modify completed one write response early");
       write_responded = fence;
+      repeat (30) @(negedge clk);
+      axil_read(RegCmdStatus, status_value);
+      check(status_value[31], "Modify completed before the builder's frames had left");
+
+      // The builder reports its frames gone
+      tx_busy = 1'b0;
       repeat (8) @(negedge clk);
       axil_read(RegCmdStatus, status_value);
       check(!status_value[31] && status_value[8] && status_value[3:0] == 4'(expected.status),
@@ -2359,6 +2373,7 @@ module tb;
     drain_next = '0;
     write_issued = '0;
     write_responded = '0;
+    tx_busy = 1'b0;
     build_qpc_hdr_read = 1'b0;
     build_qpc_hdr_qpn = '0;
     rx_qpc_state_read = 1'b0;

@@ -661,22 +661,27 @@ class Generator:
         self.phases[-1]["checks"] = {"resent": [desc["id"] for desc in resent], "new": new["id"]}
         self.wait_idle()
 
-    def broadcast(self, qpn, kind, state):
-        self.events.append(("S", qpn, kind, state))
+    def broadcast(self, qpn, kind, state, by_command=1):
+        self.events.append(("S", qpn, kind, state, by_command))
 
     def fence_phase(self):
-        """A change into ERR arrives while a long frame of the QP is on the MAC port, after the
-        scheduler has moved the QP's send epoch on. The builder takes it only once that frame
-        has left and drops the QP's later descriptors. A change that keeps a QP live is taken
-        at once."""
+        """An error event's change into ERR for one QP, and then a command's change into ERR for
+        another, arrive while a long frame of the second QP is on the MAC port, after the
+        scheduler has moved that QP's send epoch on. The builder takes both at once and drops
+        the QP's later descriptors. It reports the command's change only once the long frame
+        has left, and the error event's change not at all. A change that keeps a QP live and a
+        row reset are taken at once too."""
         self.phase("fence", "fence")
         qpn = self.fresh_qpn()
         live_qpn = self.fresh_qpn()
         other = self.fresh_qpn()
+        event_qpn = self.fresh_qpn()
         first = self.request(PORT_REQ, qpn, WRITE_MIDDLE, MAX_PAYLOAD, offset=0, arrive=-1)
         first["expect"] = "complete"
         self.wait_start()
         self.delay(10)
+        self.broadcast(event_qpn, CFG_STATE, QPS_ERR, by_command=0)
+        self.delay(20)
         self.update_epoch(qpn)
         self.request(PORT_REQ, qpn, SEND_ONLY, 100, stale_epoch=True, arrive=-1)
         self.broadcast(qpn, CFG_STATE, QPS_ERR)
@@ -688,8 +693,8 @@ class Generator:
 
     def fence_ack_phase(self):
         """ACKs of a QP wait in the builder's queue behind a long frame of another QP while the
-        MAC stalls, and a change into ERR for the QP arrives. The builder takes it only once
-        every ACK it took before has left."""
+        MAC stalls, and a command's change into ERR for the QP arrives. The builder takes it at
+        once and reports it only once every ACK it took before has left."""
         self.phase("fence_ack", "fence_ack", tready=25)
         qpn = self.fresh_qpn()
         other = self.fresh_qpn()
@@ -768,6 +773,7 @@ def read_capture(path):
     counters = []
     marks = []
     broadcasts = []
+    busy = []
     for line in path.read_text().splitlines():
         fields = line.split()
         if not fields:
@@ -794,6 +800,8 @@ def read_capture(path):
             marks.append((tag, int(fields[1]), int(fields[2])))
         elif tag in ("O", "C"):
             broadcasts.append((tag, int(fields[1]), int(fields[2])))
+        elif tag == "B":
+            busy.append((int(fields[1]), int(fields[2])))
 
     # Assemble frames, dropping one that a reset cut
     resets = [cycle for tag, _, cycle in marks if tag == "Z"]
@@ -812,7 +820,7 @@ def read_capture(path):
             frames.append(current)
             current = None
     return (frames, accepts, releases, reports, error_reports, request_errors, counters, marks,
-            broadcasts, holds)
+            broadcasts, holds, busy)
 
 
 class Checker:
@@ -822,7 +830,8 @@ class Checker:
         self.phases = plan["phases"]
         self.descs = plan["descs"]
         (self.frames, self.accepts, self.releases, self.reports, self.error_reports,
-         self.request_errors, self.counters, self.marks, self.broadcasts, self.holds) = capture
+         self.request_errors, self.counters, self.marks, self.broadcasts, self.holds,
+         self.busy) = capture
         self.errors = []
         self.results = []
 
@@ -1086,6 +1095,14 @@ class Checker:
         takes = [(qpn, cycle) for tag, qpn, cycle in inside if tag == "C"]
         return offers, takes
 
+    def fence_report(self, take):
+        """Cycles at which the fence rose and then fell after a take, or None."""
+        rises = [cycle for cycle, value in self.busy if value == 1 and cycle > take]
+        if not rises:
+            return None, None
+        falls = [cycle for cycle, value in self.busy if value == 0 and cycle > rises[0]]
+        return rises[0], (falls[0] if falls else None)
+
     def check_fence_ack(self, phase, descs, matched):
         checks = phase["checks"]
         offers, takes = self.phase_broadcasts(phase)
@@ -1093,52 +1110,67 @@ class Checker:
             self.error(f"fence_ack phase: {len(offers)} broadcasts offered, {len(takes)} taken")
             return
         (_, offer), (_, take) = offers[0], takes[0]
+        if take - offer > 1:
+            self.error(f"fence_ack phase: change into ERR waited {take - offer} cycles")
         taken_before = [ident for ident in checks["acks"]
                         if ident in self.accepts and self.accepts[ident] < offer]
         if len(taken_before) != len(checks["acks"]):
             self.error(f"fence_ack phase: {len(taken_before)} of {len(checks['acks'])} ACKs "
                        f"taken before the change was offered")
+        rise, fall = self.fence_report(take)
+        if rise is None or rise > take + 1 or fall is None:
+            self.error(f"fence_ack phase: no report of the change taken at {take} "
+                       f"(rise {rise}, fall {fall})")
+            return
         for ident in checks["acks"]:
             if ident not in matched:
                 self.error(f"fence_ack phase lost ACK {ident}")
-            elif matched[ident]["end"] >= take:
+            elif matched[ident]["end"] >= fall:
                 self.error(f"ACK {ident} of the stopped QP ended at cycle {matched[ident]['end']}, "
-                           f"after the change into ERR was taken at {take}")
+                           f"after the change into ERR was reported at {fall}")
         self.results.append(f"fence_ack: {len(taken_before)} ACKs queued before the change, "
-                            f"which waited {take - offer} cycles")
+                            f"which was reported {fall - take} cycles after its take")
 
     def check_fence(self, phase, descs, matched):
         checks = phase["checks"]
         offers, takes = self.phase_broadcasts(phase)
-        if len(offers) != 3 or len(takes) != 3:
+        if len(offers) != 4 or len(takes) != 4:
             self.error(f"fence phase: {len(offers)} broadcasts offered, {len(takes)} taken")
             return
-        (_, stop_offer), (_, live_offer), (_, reset_offer) = offers
-        (_, stop_take), (_, live_take), (_, reset_take) = takes
+        for (qpn, offer), (_, take) in zip(offers, takes):
+            if take - offer > 1:
+                self.error(f"fence phase: change of QP {qpn} waited {take - offer} cycles")
+        (_, event_take), (_, stop_offer), (_, stop_take) = takes[0], offers[1], takes[1]
         first = checks["first"]
         if first not in matched:
             self.error("fence phase lost the long frame")
             return
-        # Every frame started before the stop was offered has left before it is taken
-        started = [frame for frame in self.frames if frame["start"] < stop_offer]
-        open_frames = [frame["start"] for frame in started if frame["end"] >= stop_take]
-        if open_frames:
-            self.error(f"change into ERR taken at cycle {stop_take} before frames starting at "
-                       f"{open_frames} had left")
         if matched[first]["start"] >= stop_offer:
             self.error("the long frame did not start before the change into ERR")
+        if matched[first]["end"] <= stop_take:
+            self.error("the long frame left before the change into ERR was taken")
+        # An error event's change raises no report
+        early = [cycle for cycle, value in self.busy if event_take <= cycle < stop_offer]
+        if early:
+            self.error(f"the fence moved at cycles {early} after an error event's change")
+        # Every frame started before the command's change has left before it is reported
+        rise, fall = self.fence_report(stop_take)
+        if rise is None or rise > stop_take + 1 or fall is None:
+            self.error(f"fence phase: no report of the change taken at {stop_take} "
+                       f"(rise {rise}, fall {fall})")
+            return
+        started = [frame for frame in self.frames if frame["start"] < stop_offer]
+        open_frames = [frame["start"] for frame in started if frame["end"] >= fall]
+        if open_frames:
+            self.error(f"change into ERR reported at cycle {fall} before frames starting at "
+                       f"{open_frames} had left")
         own = [desc for desc in descs if desc["qpn"] == checks["qpn"] and desc["id"] in matched
                and matched[desc["id"]]["start"] > stop_take]
         if own:
             self.error(f"frames of the stopped QP left after the change was taken: "
                        f"{[desc['id'] for desc in own]}")
-        if live_take - live_offer > 1:
-            self.error(f"change to RTS waited {live_take - live_offer} cycles")
-        if reset_take < reset_offer:
-            self.error("row reset taken before it was offered")
-        wait = stop_take - stop_offer
-        self.results.append(f"fence: change into ERR waited {wait} cycles for the QP's frame on "
-                            f"the MAC port, a change to RTS {live_take - live_offer}")
+        self.results.append(f"fence: change into ERR taken at once and reported {fall - stop_take} "
+                            f"cycles later, after the QP's frame on the MAC port")
 
     def check_round_robin(self, descs, matched):
         sent = sorted((desc for desc in descs if desc["id"] in matched),

@@ -72,6 +72,8 @@ module tb
   logic                                           cfg_valid;
   logic                                           cfg_ready;
   qp_cfg_t                                        cfg_data;
+  logic                                           tx_busy;
+  logic                                           busy_seen;
   logic                                           hdr_read;
   qpn_t                                           hdr_qpn;
   tx_hdr_t                                        hdr_data;
@@ -126,6 +128,7 @@ module tb
       .qpc_build_cfg_valid    (cfg_valid),
       .build_qpc_cfg_ready    (cfg_ready),
       .qpc_build_cfg          (cfg_data),
+      .build_qpc_tx_busy      (tx_busy),
       .build_qpc_hdr_read     (hdr_read),
       .build_qpc_hdr_qpn      (hdr_qpn),
       .qpc_build_hdr          (hdr_data),
@@ -419,6 +422,10 @@ module tb
       $fwrite(capture, "H %0d %0d\n", cycle, error_hold);
     end
     hold_seen <= rst_n ? error_hold : 1'b0;
+    if (rst_n && tx_busy !== busy_seen) begin
+      $fwrite(capture, "B %0d %0d\n", cycle, tx_busy);
+    end
+    busy_seen <= rst_n ? tx_busy : 1'b0;
     if (rst_n && req_error_valid) begin
       $fwrite(capture, "R %0d %0d %0d %0d\n", cycle, req_error.qpn, req_error.gen, req_error.psn);
     end
@@ -668,12 +675,14 @@ module tb
           int qpn;
           int kind;
           int state;
-          void'($sscanf(line, "S %d %d %d", qpn, kind, state));
-          cfg_data.kind  <= cfg_kind_e'(kind);
-          cfg_data.qpn   <= qpn_t'(qpn);
-          cfg_data.state <= qp_state_e'(state);
-          cfg_data.gen   <= gen_t'($urandom);
-          cfg_valid      <= 1'b1;
+          int by_command;
+          void'($sscanf(line, "S %d %d %d %d", qpn, kind, state, by_command));
+          cfg_data.kind       <= cfg_kind_e'(kind);
+          cfg_data.qpn        <= qpn_t'(qpn);
+          cfg_data.state      <= qp_state_e'(state);
+          cfg_data.gen        <= gen_t'($urandom);
+          cfg_data.by_command <= by_command != 0;
+          cfg_valid           <= 1'b1;
           @(posedge clk);
           $fwrite(capture, "O %0d %0d\n", qpn, cycle);
           while (!cfg_ready) @(posedge clk);

@@ -205,10 +205,6 @@ TOP_KNOWN_FAIL := \
   review_pool_two_stuck.2 \
   review_two_read_errors.1 \
   review_two_read_errors.2 \
-  errq_command_tx_hold.1 \
-  errq_command_tx_hold.2 \
-  errq_modify_tx_hold.1 \
-  errq_modify_tx_hold.2 \
   errq_generation_wrap.1 \
   errq_generation_wrap.2 \
   unit/rresp_review_retire/default.1 \

@@ -353,10 +353,11 @@ that command.
 On a change into ERR or RST the command engine records a flush tag, arrival_next - 1 sampled
 after the RX state table write, so it names the last frame that can still have been classified
 in the old state. The state broadcast carries it, also when an error event caused the change.
-The command's own completion waits for two things:
+The command's own completion waits for three things:
 
-* the receive drain has passed the recorded tag, and
-* every host write queued up to then has received its write response.
+* the receive drain has passed the recorded tag,
+* every host write queued up to then has received its write response, and
+* the builder has reported that its frames started before the change have left.
 
 The second condition uses the same write-fence counters as the read-response engine. Together
 they make sure that no payload write lands in a buffer that software already got back with a
@@ -365,10 +366,13 @@ their own, and the engine goes on applying pending error events and SQ drained r
 meanwhile. It takes no new command until the parked one has pushed CMD_DONE and responded.
 The builder also receives the broadcast, once the scheduler has taken it and moved
 the QP's send epoch on, and once the responder has applied it and handed over every ACK and NAK
-built before it. The builder takes a row reset or a change into ERR or RST only once every frame
-it started before has left on mac_tx. ACK and NAK descriptors it has queued count too, because
-they carry no epoch to drop them by. It waits until the last of them has started and then until
-that frame has left, so no frame of the QP follows the completion.
+built before it. The builder takes every broadcast at once. After a command's row reset or change
+into ERR or RST it reports when every frame it started before the change has left on mac_tx.
+ACK and NAK descriptors it has queued count too, because they carry no epoch to drop them by, so
+it waits until the last of them has started and then until that frame has left. The parked
+command waits for that report, so no frame of the QP follows the completion, and the engine's
+job never waits on mac_tx. A change made by an error event needs no completion and waits for
+no frame.
 The owners of the flush completions (rcz_retx and rcz_resp) start a QP's flush only once they
 have taken every frame of their own up to the broadcast's tag. Each flush completion carries a
 tag at or after it, and rcz_cq holds it until the drain has passed that tag (see
@@ -727,11 +731,12 @@ before it starts, so a retry cannot abort again. Otherwise re-sent packets use t
 threshold. After 64 frames without an underrun the threshold steps back toward TX_START. A host
 slower than one beat per cycle therefore costs latency but still lets large frames through.
 
-A change into ERR or RST waits at the builder for the frames already started. The builder
-counts the frames that will reach mac_tx, a request frame once its epoch check has passed, and
-the frames that have left. It takes a row reset or a change into ERR or RST once the frames
-counted when the change arrived have all left, which costs at most the frames already in the
-builder. Other changes are taken at once. The QP's later request frames are dropped by epoch.
+The builder takes every context broadcast at once. It counts the frames that will reach mac_tx,
+a request frame once its epoch check has passed, and the frames that have left. When it takes a
+command's row reset or change into ERR or RST, it raises its report to the command engine
+(build_qpc_tx_busy) until the frames counted then have all left, which costs at most the frames
+already in the builder. A later such change moves the count on, so one report covers both. The
+QP's later request frames are dropped by epoch.
 
 A payload beat marked with a host read error also aborts the frame and counts in CNT_TX_ABORTS,
 but leaves the threshold alone, because a read error says nothing about the host's speed. For a

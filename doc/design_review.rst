@@ -1360,13 +1360,13 @@ of the documents, and rows 5 to 8 are cases that hold.
        after its end, behind P's ``DONE``. Alternating commands with pending QPs bounds neither
        wait.
      - medium
-     - Open. The engine's job must not wait on mac_tx. The builder could take a change into
-       ERR or RST at once and report when the last of its earlier frames has left, and a
-       command's completion would wait for that report beside the drain tag and the write
-       fence while parked. Otherwise the specification has to say that every command and every
-       error waits while a change into ERR or RST waits for frames on mac_tx. Listed in the
-       README's known issues.
-     - errq_command_tx_hold and errq_modify_tx_hold, fail at seeds 1 and 2
+     - Fixed. The builder takes every broadcast at once and reports when the last of its
+       frames started before a command's change into ERR or RST, and of the ACK and NAK
+       descriptors queued before it, has left. The command's completion waits for that report
+       while parked, beside the drain tag and the write fence. A change made by an error event
+       waits for no frame.
+     - errq_command_tx_hold and errq_modify_tx_hold, the fence phases of the builder's unit
+       test, the flush waits of the command engine's unit test
    * - 2
      - B's QP X serves an 8 KiB Read at PMTU 4,096. The host holds the data of the second
        response frame after 2 KiB for 100,000 cycles, so the frame aborts, and the held rest,

@@ -1419,7 +1419,8 @@ of the documents, and rows 5 to 8 are cases that hold.
      - none
      - No fault. The Query takes X's row first and finds X in ERR. X raises ``SQ_DRAINED``
        and then ``QP_ACCESS_ERR``, as the drained report came before the error.
-     - errq_drained_error_query, passes
+     - errq_drained_error_query, fails at seeds 1 and 2 at its setup check, because a change
+       into ERR no longer holds the engine behind mac_tx (row 1). The Query still returns ERR
    * - 6
      - Every QP errs at once. All 1,022 QPNs of both engines are connected, and A posts one
        inline Write with a bad rkey on each, held on the link until every doorbell is rung.

@@ -148,8 +148,9 @@ output.
    * - rcz_tx_build (dv/unit/tx_build)
      - descriptors of every queue and opcode, queue order, underruns, stale epochs, read errors,
        read errors on discarded and stale payload, random traffic with backpressure,
-       reset, a new packet passing re-sent ones of another QP, a change into ERR while a frame
-       of the QP is on the MAC port
+       reset, a new packet passing re-sent ones of another QP, a command's change into ERR while
+       a frame of the QP is on the MAC port and while ACKs of the QP wait behind a stalled MAC,
+       an error event's change, which raises no report
      - frames predicted with scapy by the testbench's model and checked in the capture, latency,
        frame rates, queue order, abort reports with the PSN and the underrun mark
      - one seed
@@ -198,7 +199,8 @@ output.
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_qpc, rcz_csr (dv/unit/qpc)
      - every register, doorbells, every command and transition, SQD drain, flush wait on the
-       drain and the write fence, an error event taken while a flush waits, Destroy and QPN
+       drain, the write fence and the builder's report, an error event taken while a flush
+       waits, a NOP and a Modify that do not wait for the builder's report, Destroy and QPN
        reuse, every refusal followed by a Query,
        error causes, a Modify into ERR behind an error event of the same QP, error events and
        drained notices on every port in every cycle of a held broadcast (two errors of one QP
@@ -578,19 +580,19 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - B holds ``mac_tx_tready`` low under a 4 KiB Write frame of QP P, with ACK timeouts off. A
        NOP and a Query of P complete at once. A Write with a bad rkey from A then moves B's QP E
        to ERR, and a NOP on B must complete within 5,000 cycles while the hold lasts
-     - fails at seeds 1 and 2, known issue: the NOP completes only after the hold ends
+     - passes
    * - errq_modify_tx_hold
      - as errq_command_tx_hold, but software moves P into ERR under the hold and the Modify
        waits for P's frame. The bad Write to E comes while it waits, and E's ``QP_ACCESS_ERR``
        must be in the event FIFO within 5,000 cycles, before the hold ends
-     - fails at seeds 1 and 2, known issue: the event comes after the hold and after P's
-       ``DONE``
+     - passes
    * - errq_drained_error_query
      - B's QP X is in SQD with one Write whose ACK the link holds, and an error of QP Y holds B's
        command engine behind a held ``mac_tx``. X's ACK is released, so X drains, and a Write
        with a bad rkey then finds a responder error on X. A Query of X written meanwhile returns
        ERR once ``mac_tx`` is released, and X raises ``SQ_DRAINED`` and ``QP_ACCESS_ERR``
-     - passes
+     - fails at seeds 1 and 2 at its setup check, as a change into ERR no longer holds the
+       engine behind ``mac_tx``. The Query returns ERR
    * - errq_modify_rst_race
      - as modify_err_nak_race, with B's QP moved into RST, in 48 rounds swept one cycle apart
        around the bad Write's arrival. The error NAK leaves before ``DONE`` or never, both

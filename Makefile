@@ -203,10 +203,6 @@ TOP_KNOWN_FAIL := \
   random_faults.NUM_QP-64.1 \
   review_two_read_errors.1 \
   review_two_read_errors.2 \
-  errq_command_tx_hold.1 \
-  errq_command_tx_hold.2 \
-  errq_modify_tx_hold.1 \
-  errq_modify_tx_hold.2 \
   errq_generation_wrap.1 \
   errq_generation_wrap.2 \
   review_abort_command_wait.1 \

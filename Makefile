@@ -209,6 +209,8 @@ TOP_KNOWN_FAIL := \
   errq_modify_tx_hold.2 \
   errq_generation_wrap.1 \
   errq_generation_wrap.2 \
+  give_back_silent_fill.1 \
+  give_back_silent_fill.2 \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
   unit/rresp_review_retire/default.3

@@ -83,7 +83,14 @@ TOP_TESTS := \
   errq_drained_error_query \
   errq_every_qp \
   errq_modify_rst_race \
-  errq_generation_wrap
+  errq_generation_wrap \
+  give_back_silent_fill \
+  give_back_reread_parked \
+  give_back_fetch_error \
+  give_back_busy_qp \
+  give_back_release_race \
+  give_back_window_walk \
+  give_back_stress
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \
@@ -141,6 +148,10 @@ TOP_RESULTS += $(BUILD_DIR)/test/top/$1.$(subst =,-,$2).$3/result
 endef
 
 $(foreach test,$(TOP_PARAM_TESTS),$(foreach set,$(TOP_PARAM_ENDS),$(foreach seed,$(TOP_SEEDS),$(eval $(call top_param_rule,$(test),$(set),$(seed))))))
+
+# The give-back list test needs more rounds than the list has entries, so it runs where the
+# list is smallest
+$(foreach seed,$(TOP_SEEDS),$(eval $(call top_param_rule,give_back_reset_list,NUM_QP=64,$(seed))))
 
 # Every top-level run; make test depends on this list
 .PHONY: test-top

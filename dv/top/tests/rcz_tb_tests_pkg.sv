@@ -19,6 +19,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_hold_pkg::*;
   import rcz_tb_tests_wrap_pkg::*;
   import rcz_tb_tests_rev_errq_pkg::*;
+  import rcz_tb_tests_rev_pool_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -321,6 +322,38 @@ package rcz_tb_tests_pkg;
       end
       "errq_generation_wrap": begin
         test_errq_generation_wrap test = new();
+        return test;
+      end
+      "give_back_silent_fill": begin
+        test_give_back_silent_fill test = new();
+        return test;
+      end
+      "give_back_reread_parked": begin
+        test_give_back_reread_parked test = new();
+        return test;
+      end
+      "give_back_reset_list": begin
+        test_give_back_reset_list test = new();
+        return test;
+      end
+      "give_back_fetch_error": begin
+        test_give_back_fetch_error test = new();
+        return test;
+      end
+      "give_back_stress": begin
+        test_give_back_stress test = new();
+        return test;
+      end
+      "give_back_busy_qp": begin
+        test_give_back_busy_qp test = new();
+        return test;
+      end
+      "give_back_release_race": begin
+        test_give_back_release_race test = new();
+        return test;
+      end
+      "give_back_window_walk": begin
+        test_give_back_window_walk test = new();
         return test;
       end
       default: return null;

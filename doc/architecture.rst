@@ -444,8 +444,8 @@ only WQEs it could start under its current limits, and its chain of slots (compl
 freed yet, started and unstarted WQEs) never grows past POOL_SLOTS less one batch (240 slots).
 One QP thus never takes the last batch of the pool, even while the segmenter holds it at a full
 ring and its peer has stopped answering. While any QP waits on the slot-wait list, every QP
-fetches at most one batch ahead of its started WQEs, and a QP parked for its peer gives back
-what it fetched beyond that (see `WQE pool`_). The visit enters the visit FIFO only if the QP's next WQE is in the pool or on
+fetches at most one batch ahead of its started WQEs, and a QP parked for its peer that holds
+more gives all of its unstarted WQEs back (see `WQE pool`_). The visit enters the visit FIFO only if the QP's next WQE is in the pool or on
 its way. Otherwise the QP leaves the list and waits for a free slot. A QP whose next WQE is
 still being fetched when the segmenter reaches it parks, and the landing of the fetch batch
 wakes it.
@@ -522,8 +522,9 @@ stopped at a new WQE, and at the send slot's link when the window stopped it ins
 started WQE. A QP stopped elsewhere, in a re-send after a rewind, keeps its slots. The fetch
 index rolls back to the first WQE given back, the QP's fetches in flight are marked as given
 back as for every release, and the WQEs are fetched again once progress lifts the limit and
-wakes the QP. A QP whose peer has stopped answering thus holds its started WQEs and at most one
-batch more while another QP waits.
+wakes the QP. A slot wake can fetch the first batch of them again at once, while the QP is still
+parked, because every QP may keep one batch fetched ahead. A QP whose peer has stopped
+answering thus holds its started WQEs and at most one batch more while another QP waits.
 
 The batch that a parked QP keeps is the one that every QP may fetch ahead of its started WQEs
 while others wait (see `Active list and deficit round robin`_), so a QP that parks at its ring

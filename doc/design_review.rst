@@ -1468,3 +1468,147 @@ of the documents, and rows 5 to 8 are cases that hold.
        RX state write, so the tag covers every frame classified in the old state however long
        the error waited, and the row keeps the first error's cause for the event.
      - none, shown by reading. modify_err_nak_race passes
+
+Review of the WQE pool give-back
+--------------------------------
+
+This review covers the give-back of fetched WQEs with only the requirements and the plan. A QP
+parked at its ring, window or Read limit goes on a give-back list, and while another QP waits
+for a pool slot it gives back the WQEs it has fetched and not started, if they are more than one
+batch. A segmenter hold at a full ring ends for such a QP. Every case was run as a top-level
+test. Row 1 is a fault, rows 2 and 3 are faults of the documents, and rows 4 to 9 are cases
+that hold.
+
+The figures were run again on the merged design. perf_64b_1qp sends 1.08 Write frames per 4
+cycles in each direction with a round trip of 59.0 cycles mean and 64 worst, perf_64b_256qp
+sends 1.11 frames per 4 cycles, and perf_4k_64qp carries 239.21 payload bits per cycle, so all
+three targets are met. In none of the three does a QP stop at a limit while another waits. On
+256 QPs each QP sends a packet about every 1,000 cycles and on 64 QPs a 4 KiB Write about every
+8,800 cycles, while a WQE stays started for less than one host read latency and a round trip,
+so no ring fills, and the one-QP figure has no second QP. The one-QP round trip budget
+therefore stays at 54 cycles, and its worst measured round trip is still at the limit, as row
+5 of the review of the fetch hold and the segmenter review's fixes says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QPs whose peers stop answering, with their ACK timeouts off, each post WQE_INFLIGHT + 16
+       inline Writes. Each fetches them while no QP waits, starts WQE_INFLIGHT of them, parks
+       at its full ring and keeps the other 16, which the give-back leaves alone because they
+       are one batch. ceil(256 / (WQE_INFLIGHT + 16)) such QPs hold the whole pool, 8 at the
+       default WQE_INFLIGHT of 16, 4 at 64 and 13 at 4. QP C, whose peer answers, then posts
+       8 Writes and completes none of them in 5,000 cycles. With one stopped QP fewer, C
+       completes in 160 cycles. A stopped QP that had fetched further ahead gives back every
+       WQE not started and then reads one batch again (row 2), so it ends with the same
+       slots. The give-back has raised the number of stopped QPs that starve every other QP
+       from two (row 1 of the review of the fetch hold and the segmenter review's fixes) to
+       eight, but cannot bound their sum. "Ordering" in the interface specification says that
+       every posted WQE completes exactly once, and its "WQE pool" states what one stopped QP
+       holds but not what that leaves the others.
+     - high
+     - Open. A bound per stopped QP cannot bound their sum. A sound mend lets a QP that is
+       stopped while another waits give back its started WQEs too. The bind epoch already lets
+       the tracker unbind them, as after a timeout, but a Read's responses need its local
+       address and length, which the tracker reads from the slot, so these would have to move
+       into the tracker's ring entry. Otherwise the specification has to state how many QPs
+       with their ACK timeouts off can stop every other QP. Listed in the README's known
+       issues.
+     - give_back_silent_fill, fails at seeds 1 and 2. Run by hand with +silent_qps, it fails
+       with 4 QPs at WQE_INFLIGHT 64 and 13 at WQE_INFLIGHT 4, and passes with 7 at the
+       default and 3 at WQE_INFLIGHT 64
+   * - 2
+     - QP A, whose peer is silent and whose ACK timeout is off, fetches 240 of 250 Writes
+       with no QP waiting and starts 16 of them. QP C posts 48 Writes and waits for slots, so
+       A gives back its 224 WQEs not started. Between 105 and 135 cycles after C's doorbell,
+       while C still waits and A's ring is still full, A reads WQEs 16 to 31 again. Three
+       later waits of C read nothing more of A. The interface specification's "WQE pool" says
+       that A gives back all of them and reads them again once the limit lifts, and so does
+       the architecture's "WQE pool", while its "Active list and deficit round robin" says
+       that A gives back what it fetched beyond one batch. A ends with its started WQEs and
+       one batch, as all three also say, but reads that batch twice and takes it from the
+       slots that C waits for.
+     - low
+     - Fixed in the documents, which now say that one batch can be read again at once while
+       the limit holds. A walk that kept the first batch would save those 16 reads of 128
+       bytes per give-back, which is left to the design.
+     - give_back_reread_parked (at most 16 of A's SQ entries read again over four waits of
+       C), passes at seeds 1 and 2
+   * - 3
+     - The verification plan lists review_pool_two_stuck, the test of the fault that the
+       give-back fixed, as failing at seeds 1 and 2 and at every parameter end, while row 1
+       of the review of the fetch hold and the segmenter review's fixes gives it as passing.
+     - low
+     - Fixed in the verification plan. The test passes at seeds 1 and 2 and at all six
+       parameter ends.
+     - review_pool_two_stuck, passes
+   * - 4
+     - QP A, with its ACK timeout off and its requests held on the link, parks at its ring
+       after fetching WQEs 0 to 239. The host holds the read of the batch that holds WQE 226
+       for 3,000 cycles and answers SLVERR on that WQE. QP C waits for slots, so A gives back
+       its WQEs not started with that read in flight, and the link then lets A's requests
+       through.
+     - none
+     - No fault. As the architecture's "WQE pool" describes, the read lands in cancelled slots
+       and its wake records WQE 226 before A reads it again. The second read succeeds, yet 226
+       completes with HOST_ERR when it would start, every later WQE flushes, and the earlier
+       ones succeed except those still in flight (7 at seed 1), which flush, as "Host errors"
+       and "QP states" in the interface specification require.
+     - give_back_fetch_error, passes at seeds 1 and 2
+   * - 5
+     - A release of a stopped QP's chain meets its give-back walk of 224 slots. At a delay
+       swept from 0 to 280 cycles after the doorbell of the waiting QP C, A is modified into
+       ERR, RST, or SQD and back to RTS, or rings its doorbell for four more Writes. A's ACK
+       timeout (code 1) expires while C's doorbell is swept over 2,240 cycles around it. QP E,
+       whose first request the link drops and whose others it holds, gets them released at the
+       swept delay, so a sequence NAK rewinds E into its started WQEs during its give-back.
+     - none
+     - No fault. Each slot is freed once. After every round C and a QP D, whose 64 Writes the
+       reference model checks to the byte, complete, A flushes in order, and E completes all
+       250 of its Writes, reading the given-back ones again after the NAK.
+     - give_back_release_race (48 rounds), passes at seeds 1 and 2
+   * - 6
+     - QP A parks at its full ring and goes on the give-back list while no QP waits, so it is
+       never popped, and is then moved into RST and connected again, 72 times at NUM_QP 64.
+       The list, which holds each QP at most once, has 64 entries.
+     - none
+     - No fault. No checker fires, and after the rounds two stopped QPs that fill the pool
+       still give back to a third within 5,000 cycles.
+     - give_back_reset_list at NUM_QP 64, passes at seeds 1 and 2
+   * - 7
+     - Twelve QPs send random Sends, Writes and Reads at PMTU 256, 480 WQEs per round against
+       256 slots, with max_rd_atomic 2, ACK timeout code 2 and a few dropped frames, and every
+       1,000 to 2,000 cycles the link holds every frame to one of them for 500 to 3,000 cycles.
+       QPs stop at their ring, window and Read limits and give back while ACKs, NAKs,
+       duplicate Reads and timeouts reach them.
+     - none
+     - No fault. Every completion and all memory match the reference model over three
+       rounds.
+     - give_back_stress, passes at seeds 1 and 2
+   * - 8
+     - QP A sends 64-byte inline Writes at the one-QP rate with a 400-cycle host read latency
+       and has fetched 240 WQEs ahead with no QP waiting, and QP C then posts 48 Writes and
+       waits for slots.
+     - none
+     - No fault. A gives nothing back and reads none of its 1,200 WQEs twice, as the
+       architecture's "WQE pool" says for a QP that parks at its ring in normal traffic. It
+       keeps sending about one Write frame per 4 cycles, and C completes in about 1,200 cycles.
+     - give_back_busy_qp, passes at seeds 1 and 2
+   * - 9
+     - QP A, with its ACK timeout off and its requests held on the link, posts 40 Writes of P
+       packets at PMTU 256, so the 64-PSN window stops it inside its newest started WQE 6 for
+       P = 10 and right after the last packet of WQE 7 for P = 8. Two QPs with silent peers
+       post 120 and 240 Writes, so the second waits for slots, A and the first give back, and
+       the waiting QP's fetches take the slots given back. The link then lets A's requests
+       through.
+     - none
+     - No fault. The walk starts behind A's newest started WQE in both cases, so A reads
+       WQEs 7 (or 8) to 39 again, sends the rest of that WQE from its own slot, and all 40
+       Writes land with their data.
+     - give_back_window_walk, passes at seeds 1 and 2

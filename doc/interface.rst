@@ -2616,9 +2616,10 @@ The requester reads WQEs from the host SQ ahead of their start into a pool of 25
 all QPs share, and one QP holds at most 240 of them. While another QP waits for a pool slot, a
 QP that the ring, window or Reads limit stops, and that holds more than 16 WQEs read and not
 started, gives all of those back, unless it stopped while sending a WQE again after a rewind.
-They are read again from the host SQ once the limit lifts. A QP whose peer no longer answers,
-with its ACK timeout off, therefore holds its started WQEs and at most 16 more while another
-QP waits. While no other QP waits, a QP may keep up to 240, which the one-QP figure of
+Up to 16 of them can be read again from the host SQ at once, while the limit still stops the
+QP, and the rest are read again once the limit lifts. A QP whose peer no longer answers, with
+its ACK timeout off, therefore holds its started WQEs and at most 16 more while another QP
+waits. While no other QP waits, a QP may keep up to 240, which the one-QP figure of
 "Performance" needs.
 
 Acknowledgement and completion

@@ -490,7 +490,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        cycles QP C, with timeout code 3, posts 8 such Writes, and they must complete within
        5,000 cycles. A and B then go to ERR and every one of their WQEs completes with
        ``WR_FLUSH_ERR``
-     - fails at seeds 1 and 2 and at every parameter end, known issue
+     - passes at seeds 1 and 2 and at every parameter end
    * - review_reread_error
      - Writes 0 to 7 of 16 packets at PMTU 256, timeout code 1 and a 100-cycle host read
        latency. The link holds every frame to A, so 0 to 3 fill the window and the ACK timeout
@@ -614,6 +614,60 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        ``QP_FATAL``, and new Writes in both directions succeed
      - fails at seeds 1 and 2, known issue: B's QP goes to ERR with ``QP_FATAL``. With 255
        Modifies it passes
+   * - give_back_silent_fill
+     - ceil(256 / (``WQE_INFLIGHT`` + 16)) QPs at PMTU 256, 8 at the default, with their ACK
+       timeouts off and their peers in ERR, each post ``WQE_INFLIGHT`` + 16 inline Writes of 64
+       bytes at a 10-cycle host read latency. QP C, with timeout code 3, then posts 8 such
+       Writes, and they must complete within 5,000 cycles. The stopped QPs then go to ERR and
+       flush. +silent_qps=N sets the number of stopped QPs
+     - fails at seeds 1 and 2, known issue: C completes none of its Writes. Passes with 7
+       stopped QPs
+   * - give_back_reread_parked
+     - QP A at PMTU 256, with its ACK timeout off and its peer in ERR, posts 250 inline Writes
+       and fetches 240 with no QP waiting. QP C then posts 48 Writes, four times, each after the
+       last has completed, and waits for slots each time. At most 16 of A's SQ entries are read
+       a second time, and every Write of C succeeds
+     - passes: WQEs 16 to 31 of A are read again in the first wait, nothing in the others
+   * - give_back_fetch_error
+     - QP A at PMTU 256, with its ACK timeout off and its requests held on the link, posts 250
+       inline Writes. The read of the batch that holds WQE 226 is held for 3,000 cycles and
+       answers SLVERR on that WQE, and QP C waits for slots meanwhile, so A gives that batch
+       back in flight. After the read has landed, the link lets A's requests through. 226
+       completes with ``HOST_ERR``, the later WQEs with ``WR_FLUSH_ERR``, and the earlier ones
+       with ``SUCCESS`` or, for the at most ``WQE_INFLIGHT`` still in flight, ``WR_FLUSH_ERR``
+     - passes
+   * - give_back_busy_qp
+     - QP A at PMTU 256 sends 1,200 inline Writes of 64 bytes with a 400-cycle host read
+       latency, and once 150 have completed QP C posts 48 Writes and waits for slots. None of
+       A's SQ entries is read twice. The test reports A's Write frames per 1,000 cycles
+     - passes: about one frame per 4 cycles throughout, C done in about 1,200 cycles
+   * - give_back_release_race
+     - QP A at PMTU 256, with its peer in ERR, posts 250 inline Writes and fetches 240, and QP
+       C then posts 32 and waits for slots, so A gives back. In 48 rounds A is moved into ERR,
+       RST, or SQD and back, or posts four more Writes, at 0 to 280 cycles after C's doorbell,
+       A's timeout (code 1) expires across the give-back, or a QP E whose first request was
+       lost and whose others the link held gets them at that delay and is rewound by a
+       sequence NAK. After each round C and a QP D with 64 Writes complete, and E's 250 Writes
+       all succeed
+     - passes
+   * - give_back_window_walk
+     - QP A at PMTU 256, with its ACK timeout off and its requests held on the link, posts 40
+       Writes of 10 packets, so the window stops it inside WQE 6, and in a second round of 8
+       packets, so it stops right after WQE 7. Two QPs with silent peers then post 120 and 240
+       Writes, the second waits for slots and takes the slots that A gives back, and the link
+       lets A's requests through. All 40 Writes of A succeed with their data
+     - passes
+   * - give_back_stress
+     - twelve QPs at PMTU 256, timeout code 2 and max_rd_atomic 2 send random Sends, Writes
+       and Reads, 40 per QP in each of three rounds, with random host latency, a few dropped,
+       duplicated, delayed and corrupted frames, and every frame to one QP held for 500 to
+       3,000 cycles every 1,000 to 2,000 cycles
+     - passes
+   * - give_back_reset_list
+     - QP A at PMTU 256, with its peer in ERR, parks at its full ring and goes on the give-back
+       list while no QP waits, then goes into RST and back to RTS, NUM_QP + 8 times. Two
+       stopped QPs then fill the pool, and a third QP's 8 Writes complete within 5,000 cycles
+     - passes at NUM_QP 64, the only size it runs at
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -87,9 +87,10 @@ writes, the posted work and the frames each engine sends and receives.
    * - wire
      - headers and payload of every request, Read response and acknowledgement sent, aborted
        frames, rewinds seen on the wire, no error NAK before a read job that has started has
-       sent its last response and sent each of its aborted responses again whole, no Read
-       response, NAK or ACK at or past the NAK's PSN from a QP after its error NAK, and no frame
-       of a QP, aborted or whole, ending after its Modify into ERR or RST has completed
+       sent its last response and sent again whole each response aborted for a missing beat (a
+       response cut by a host read error counts as sent), no Read response, NAK or ACK at or
+       past the NAK's PSN from a QP after its error NAK, and no frame of a QP, aborted or whole,
+       ending after its Modify into ERR or RST has completed
      - exists, used by every top-level test
    * - receive classification
      - the fate of every received frame, exception frames with their reason codes
@@ -104,6 +105,12 @@ writes, the posted work and the frames each engine sends and receives.
 
 The model predicts outcomes, not cycle timing. Where the specification leaves an order free (for
 example between completions of different QPs), the model compares per QP.
+
+The wire does not show why a frame was aborted, so the host memory model reports every read
+beat that returns an error to the model. The model takes an aborted Read response frame as cut
+by a read error when an error beat in the frame's data returned before the frame ended, from a
+read made after the previous frame of that PSN ended. An error in the discarded rest of a frame
+cut for a missing beat returns after that frame, so that frame stays owed.
 
 Unit testbenches
 ----------------

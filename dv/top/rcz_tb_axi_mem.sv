@@ -142,6 +142,7 @@ module rcz_tb_axi_mem #(
   int unsigned write_sequence;
 
   error_arm_t error_arms[$];
+  read_error_t read_errors[$];
   read_hold_t read_holds[$];
   int unsigned read_watches[bit [57:0]][$];
   int unsigned read_rate_credit;
@@ -538,6 +539,7 @@ module rcz_tb_axi_mem #(
     burst.len = s_axi_arlen;
     burst.size = s_axi_arsize > 3'd6 ? 3'd6 : s_axi_arsize;
     burst.burst = s_axi_arburst;
+    burst.accept_cycle = cycle;
     burst.resp = take_error(1'b0, burst);
     take_beat_errors(burst);
     burst.ready_cycle = cycle +
@@ -556,7 +558,18 @@ module rcz_tb_axi_mem #(
   function automatic void retire_read_beat();
     rcz_tb_axi_burst burst = read_presented;
     bit [57:0] line;
+    bit [1:0] resp;
+    read_error_t returned;
     read_beats++;
+
+    // Record each error beat for the reference model
+    resp = burst.beat_resp.size() > 0 ? burst.beat_resp[burst.beat] : burst.resp;
+    if (resp != AXI_RESP_OKAY) begin
+      returned.address = axi_beat_address(burst.address, burst.size, burst.beat) & ~64'd63;
+      returned.accept_cycle = burst.accept_cycle;
+      returned.return_cycle = cycle;
+      read_errors.push_back(returned);
+    end
     if (read_watches.num() > 0) begin
       line = 58'(axi_beat_address(burst.address, burst.size, burst.beat) >> 6);
       if (read_watches.exists(line)) read_watches[line].push_back(cycle);
@@ -758,6 +771,7 @@ module rcz_tb_axi_mem #(
       if (!(i == 0 && write_response_landed)) land_write(write_response_queue[i]);
     end
     for (int id = 0; id < NUM_IDS; id++) read_queue[id].delete();
+    read_errors.delete();
     write_address_queue.delete();
     write_response_queue.delete();
     write_data_queue.delete();

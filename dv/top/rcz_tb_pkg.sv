@@ -213,6 +213,13 @@ package rcz_tb_pkg;
     return aligned + (longint'(len) + 1) * bytes - 1;
   endfunction
 
+  // Read beat that returned an error response, with the cycles of its AR and of its R beat
+  typedef struct {
+    longint unsigned address;
+    int unsigned accept_cycle;
+    int unsigned return_cycle;
+  } read_error_t;
+
   class rcz_tb_axi_burst;
     int unsigned sequence_number;
     bit [3:0] id;
@@ -222,6 +229,7 @@ package rcz_tb_pkg;
     bit [1:0] burst;
     bit [1:0] resp;
     bit [1:0] beat_resp[$];
+    int unsigned accept_cycle;
     int unsigned ready_cycle;
     int unsigned beat;
     bit [511:0] data[$];

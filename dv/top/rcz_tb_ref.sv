@@ -81,6 +81,7 @@ package rcz_tb_ref_pkg;
     bit response_job_open;
     bit response_last_sent;
     bit response_missing[int];
+    int unsigned response_wire_cycle[int];
     bit must_succeed;
 
     function bit [7:0] completion_opcode();
@@ -263,6 +264,7 @@ package rcz_tb_ref_pkg;
     int unsigned wire_payload_bytes;
     int unsigned sq_db_refused;
     string error_naks[$];
+    read_error_t read_errors[$];
 
     // Receive side as the classification rules predict it
     int unsigned rx_outcomes[RX_OUTCOMES];
@@ -1320,7 +1322,7 @@ package rcz_tb_ref_pkg;
       offset = psn_distance(wqe.first_psn, info.psn);
       requester.wire_read_responses++;
       wqe.responses_seen++;
-      note_read_job(wqe, info, 1'b0);
+      note_read_job(wqe, info, 1'b0, frame.last_cycle);
 
       // A replay from a rewound request starts with First or Only at its own offset
       if (wqe.packets == 1) opcode_ok = info.opcode == OPC_READ_RESPONSE_ONLY;
@@ -1349,10 +1351,13 @@ package rcz_tb_ref_pkg;
     endfunction
 
     // A read job sends First or Only first and is outstanding until its last response frame
-    // has been sent and every frame of it that was aborted has been sent again whole
-    // (interface, "Responder errors")
-    function void note_read_job(rcz_ref_wqe wqe, frame_info_t info, bit aborted);
+    // has been sent and every frame of it that was aborted for a missing beat has been sent
+    // again whole. A frame cut by a host read error counts as sent (interface, "Responder
+    // errors").
+    function void note_read_job(rcz_ref_wqe wqe, frame_info_t info, bit aborted,
+                                int unsigned cycle);
       int offset = int'(psn_distance(wqe.first_psn, info.psn));
+      wqe.response_wire_cycle[offset] = cycle;
       if (info.opcode inside {OPC_READ_RESPONSE_FIRST, OPC_READ_RESPONSE_ONLY}) begin
         if (!wqe.response_job_open) wqe.response_last_sent = 1'b0;
         wqe.response_job_open = 1'b1;
@@ -1390,7 +1395,53 @@ package rcz_tb_ref_pkg;
              ));
       if (entry.peer == null) return;
       wqe = entry.peer.wqe_of_psn(info.psn);
-      if (wqe != null && wqe.opcode == WQE_OP_READ) note_read_job(wqe, info, 1'b1);
+      if (wqe != null && wqe.opcode == WQE_OP_READ)
+        note_read_job(wqe, info, !read_error_cut(engine, wqe, frame), frame.last_cycle);
+    endfunction
+
+    // Host read errors of one side, for the Read response frames they cut
+    function void host_read_error(int side, read_error_t returned);
+      engines[side].read_errors.push_back(returned);
+      note($sformatf(
+           "%s: host read error on line 0x%0h, read at cycle %0d, returned at cycle %0d",
+           engines[side].name,
+           returned.address,
+           returned.accept_cycle,
+           returned.return_cycle
+           ));
+    endfunction
+
+    // The wire does not show why a frame was aborted. A host read error cut the frame if an
+    // error beat of its data returned by the frame's end, from a read made after the packet's
+    // previous frame ended. An error in the discarded rest of a frame cut for a missing beat
+    // returns after that frame, and its read is older than the frame sent again, so neither
+    // frame counts as cut by it. Each error cuts one frame.
+    function bit read_error_cut(rcz_ref_engine engine, rcz_ref_wqe wqe, rcz_tb_frame frame);
+      int offset = int'(psn_distance(wqe.first_psn, frame.info.psn));
+      longint unsigned first = wqe.target_host + longint'(offset) * longint'(wqe.qp.pmtu);
+      longint unsigned length = longint'(wqe.length) - longint'(offset) * longint'(wqe.qp.pmtu);
+      int unsigned previous = 0;
+      if (wqe.response_wire_cycle.exists(offset)) previous = wqe.response_wire_cycle[offset];
+      if (wqe.length == 0 || wqe.target_host == 0) return 1'b0;
+      if (length > longint'(wqe.qp.pmtu)) length = longint'(wqe.qp.pmtu);
+      foreach (engine.read_errors[i]) begin
+        if (engine.read_errors[i].address >= first + length ||
+            engine.read_errors[i].address + 64 <= first)
+          continue;
+        if (engine.read_errors[i].return_cycle > frame.last_cycle ||
+            engine.read_errors[i].accept_cycle <= previous)
+          continue;
+        note($sformatf(
+             "%s: Read response PSN 0x%06x of %s cut by the host read error on line 0x%0h",
+             engine.name,
+             frame.info.psn,
+             wqe.text(),
+             engine.read_errors[i].address
+             ));
+        engine.read_errors.delete(i);
+        return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function void check_acknowledge(rcz_ref_engine engine, rcz_ref_qp entry, rcz_tb_frame frame,
@@ -2198,6 +2249,7 @@ package rcz_tb_ref_pkg;
       engine.exc_reasons.delete();
       engine.exc_matched = 0;
       engine.exc_missing = 0;
+      engine.read_errors.delete();
     endfunction
 
     // Host ranges of one side that a QP's incomplete work could still write

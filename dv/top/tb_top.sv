@@ -855,11 +855,17 @@ module tb_top #(
   tb_env env;
   rcz_tb_test test;
 
-  // Feed every frame at the engine ports to the model; logs keep only the decoded headers
+  // Feed every frame at the engine ports and every host read error to the model; logs keep
+  // only the decoded headers
   rcz_tb_frame fed;
 
   always @(posedge clk) begin
     if (env != null) begin
+      // Read errors first, so that a frame they cut finds them
+      while (g_side[0].u_mem.read_errors.size() > 0)
+      env.model.host_read_error(0, g_side[0].u_mem.read_errors.pop_front());
+      while (g_side[1].u_mem.read_errors.size() > 0)
+      env.model.host_read_error(1, g_side[1].u_mem.read_errors.pop_front());
       while (g_side[0].u_tx_monitor.pending.size() > 0) begin
         fed = g_side[0].u_tx_monitor.pending.pop_front();
         env.model.observe_tx(0, fed);

@@ -211,8 +211,6 @@ TOP_KNOWN_FAIL := \
   errq_generation_wrap.2 \
   review_abort_command_wait.1 \
   review_abort_command_wait.2 \
-  review_abort_error_nak.1 \
-  review_abort_error_nak.2 \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
   unit/rresp_review_retire/default.3

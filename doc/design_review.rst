@@ -1512,17 +1512,16 @@ their wording is fixed in the documents. Rows 5 to 14 are cases that hold.
        read error and is not sent again, and B sends the invalid request NAK after the other
        three responses, as "Read-response engine" gives. "Responder errors" in the interface
        specification said that a read job stays outstanding until each of its responses has
-       left in a whole frame, which would hold the NAK for good. The reference model keeps that
-       rule and fails the run, with every completion as the specification gives (the Read with
+       left in a whole frame, which would hold the NAK for good. The reference model kept that
+       rule and failed the run, with every completion as the specification gives (the Read with
        REM_INV_REQ_ERR from the NAK past its expected response PSN, the second Read with
        WR_FLUSH_ERR).
      - low
      - Documents. "Responder errors" now says that a response frame aborted for a host read
-       error counts as sent. The reference model still counts every aborted response frame as
-       owed, because the wire does not show why a frame was aborted, so the test has to tell it
-       of each read error.
-     - top-level review_abort_error_nak, fails at seeds 1 and 2 in the model's NAK order check
-       only, known issue
+       error counts as sent. The wire does not show why a frame was aborted, so the testbench's
+       host memory model reports each read error to the reference model, which counts a
+       response frame that the error cut as sent.
+     - top-level review_abort_error_nak, passes at seeds 1 and 2
    * - 3
      - A four-packet Read's second response is cut by an underrun, and its third, handed out
        before the rewind, ends on SLVERR. The replay reads the third packet again and sends it

@@ -658,8 +658,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        a second Read behind it that draws an invalid request NAK. The NAK follows the other
        three responses, the Read completes with REM_INV_REQ_ERR and the second Read with
        WR_FLUSH_ERR
-     - fails at seeds 1 and 2, known issue: the reference model holds the NAK for the response
-       cut by the read error
+     - passes at seeds 1 and 2
    * - review_abort_command_wait
      - a Create, or a Modify from RST into INIT, on B while another QP's Read response frame
        waits for held host data, after a cut or not, or for mac_tx_tready held low. Each

@@ -1623,3 +1623,60 @@ their wording is fixed in the documents. Rows 5 to 14 are cases that hold.
      - No fault. 7 to 9 frames are cut on each side, and every completion and all memory are as
        the model predicts.
      - top-level review_abort_stress, passes at seeds 1 to 4
+
+Review of the tags marked passed by age
+---------------------------------------
+
+This review covers the marking of held items as passed by their age, with only the requirements
+and the plan. Rows 1 and 2 were run at the top level in dv/top, and rows 3 to 5 were worked
+through on the plan. No row is a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A's drain waits at a Send of QP S whose receive WQE read the host holds for 30,000
+       cycles. QP R's 256-byte Read response lands behind the Send, and 600 one-beat frames with
+       a bad IPv4 checksum follow. If more than 256 tags could be given while the Send waits, R's
+       completion would be marked passed and its CQE written before the Read's data.
+     - none
+     - No fault. A takes 249 of the frames, the buffer then holds mac_rx_tready low, and R's CQE
+       is read only after S's receive WQE has returned.
+     - top-level tagage_fill_drops, passes at seeds 1 and 2
+   * - 2
+     - As row 1, with 600 one-beat frames for an unallocated QPN, which go to the exception
+       stream as they are classified. A frame copied out early could free its beat before the
+       drain passes it.
+     - none
+     - No fault. A again takes 249 of the frames, so an exception frame keeps its beat until
+       the drain passes it.
+     - top-level tagage_fill_exceptions, passes at seeds 1 and 2
+   * - 3
+     - The margin of the two crossings. An entry has seen two crossings only after at least 257
+       tags were given since it was queued, and its own tag was given before that, so at least
+       258 tags follow it. With at most 256 frames in the buffer, the drain has passed it with
+       one tag to spare for the drain's pipeline.
+     - none
+     - No fault.
+     - none, shown by reading
+   * - 4
+     - Items that move between queues (a completion from the tracker's or the responder's output
+       into rcz_cq, a job into rcz_rresp's job FIFO and tag stage). The next queue keeps the
+       aged flag and counts its crossings afresh, so an item can only wait longer than its age.
+     - none
+     - No fault.
+     - none, shown by reading
+   * - 5
+     - Items that take a tag long after their frame: drain ops, flush completions, an ACK queued
+       again after it aged or after its QP's last read job. Each takes the tag just before its
+       unit's frontier. An ACK queued again without aging takes the newest mark in the row,
+       which a frame set after the entry was queued, so that mark is fewer than 512 frames old.
+     - none
+     - No fault.
+     - none, shown by reading

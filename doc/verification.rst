@@ -580,6 +580,16 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        before S's receive WQE returns, and after B's re-send every WQE completes with
        ``SUCCESS``
      - passes at seeds 1 and 2, and at seed 1 at NUM_QP 64
+   * - tagage_fill_drops
+     - A's drain waits at a Send of QP S whose receive WQE read the host holds for 30,000
+       cycles, QP R's 256-byte Read response lands behind it, and 600 one-beat frames with a
+       bad IPv4 checksum follow. R's Read completes with ``SUCCESS`` and its CQE is read only
+       after S's receive WQE has returned
+     - passes at seeds 1 and 2
+   * - tagage_fill_exceptions
+     - as tagage_fill_drops, with frames for an unallocated QPN, which go to the exception
+       stream
+     - passes at seeds 1 and 2
    * - errq_command_tx_hold
      - B holds ``mac_tx_tready`` low under a 4 KiB Write frame of QP P, with ACK timeouts off. A
        NOP and a Query of P complete at once. A Write with a bad rkey from A then moves B's QP E

@@ -97,7 +97,9 @@ TOP_TESTS := \
   review_abort_read_error \
   review_abort_queue_full \
   review_abort_slots_full \
-  review_abort_slow_host
+  review_abort_slow_host \
+  tagage_fill_drops \
+  tagage_fill_exceptions
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

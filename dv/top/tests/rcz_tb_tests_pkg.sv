@@ -20,6 +20,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_wrap_pkg::*;
   import rcz_tb_tests_rev_errq_pkg::*;
   import rcz_tb_tests_rev_abort_pkg::*;
+  import rcz_tb_tests_rev_tagage_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -298,6 +299,14 @@ package rcz_tb_tests_pkg;
       end
       "tag_wrap_ack_hold": begin
         test_tag_wrap_ack_hold test = new();
+        return test;
+      end
+      "tagage_fill_drops": begin
+        test_tagage_fill test = new("tagage_fill_drops", 1'b0);
+        return test;
+      end
+      "tagage_fill_exceptions": begin
+        test_tagage_fill test = new("tagage_fill_exceptions", 1'b1);
         return test;
       end
       "errq_command_tx_hold": begin

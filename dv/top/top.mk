@@ -104,7 +104,9 @@ TOP_TESTS := \
   give_back_busy_qp \
   give_back_release_race \
   give_back_window_walk \
-  give_back_stress
+  give_back_stress \
+  tagage_fill_drops \
+  tagage_fill_exceptions
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

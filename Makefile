@@ -209,6 +209,8 @@ TOP_KNOWN_FAIL := \
   review_abort_command_wait.2 \
   review_abort_error_nak.1 \
   review_abort_error_nak.2 \
+  txhold_modify_response_hold.1 \
+  txhold_modify_response_hold.2 \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
   unit/rresp_review_retire/default.3

@@ -21,6 +21,7 @@ tests/rcz_tb_tests_hold_pkg.sv
 tests/rcz_tb_tests_wrap_pkg.sv
 tests/rcz_tb_tests_rev_errq_pkg.sv
 tests/rcz_tb_tests_rev_abort_pkg.sv
+tests/rcz_tb_tests_rev_txhold_pkg.sv
 tests/rcz_tb_tests_pkg.sv
 rcz_tb_frame_monitor.sv
 rcz_tb_rx_mux.sv

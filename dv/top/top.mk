@@ -97,7 +97,9 @@ TOP_TESTS := \
   review_abort_read_error \
   review_abort_queue_full \
   review_abort_slots_full \
-  review_abort_slow_host
+  review_abort_slow_host \
+  txhold_modify_response_hold \
+  txhold_create_tx_hold
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -20,6 +20,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_wrap_pkg::*;
   import rcz_tb_tests_rev_errq_pkg::*;
   import rcz_tb_tests_rev_abort_pkg::*;
+  import rcz_tb_tests_rev_txhold_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -322,6 +323,14 @@ package rcz_tb_tests_pkg;
       end
       "errq_generation_wrap": begin
         test_errq_generation_wrap test = new();
+        return test;
+      end
+      "txhold_modify_response_hold": begin
+        test_txhold_modify_response_hold test = new();
+        return test;
+      end
+      "txhold_create_tx_hold": begin
+        test_txhold_create_tx_hold test = new();
         return test;
       end
       "review_abort_last_frame": begin

@@ -410,7 +410,7 @@ Transitions follow "RDMA: Queue Pair", section "QP state machine".
        until then
    * - any state
      - RST, ERR
-     - completes after the drain tag and write fence above
+     - completes after the drain tag, the write fence and the builder's report above
    * - any state
      - SQEr
      - refused, because an RC send error moves the QP to ERR

@@ -1623,3 +1623,51 @@ their wording is fixed in the documents. Rows 5 to 14 are cases that hold.
      - No fault. 7 to 9 frames are cut on each side, and every completion and all memory are as
        the model predicts.
      - top-level review_abort_stress, passes at seeds 1 to 4
+
+Review of the builder's report of a change
+------------------------------------------
+
+This review covers the builder's report to the command engine, with only the requirements and
+the plan. The builder takes every context broadcast at once, and a command's change into ERR or
+RST waits parked for the report that its earlier frames have left. Each row was run at the top
+level in dv/top. Row 1 is a fault, and rows 2 and 3 are document errors whose wording is fixed in
+the documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The case of row 1 of the review of the pending error table, with a Read response in place
+       of the request frame. B's ``mac_tx_tready`` is held low while B serves A's 16 KiB Read on
+       QP R, and software moves B's R into ERR, so the Modify waits for R's response frame. A
+       Write with a bad rkey then reaches B's QP E. E's ``QP_ACCESS_ERR`` is not raised in the
+       5,000 cycles that follow. It comes 309 cycles after the release, behind R's ``DONE``
+       (seed 1). rcz_rresp accepts the stop only once its response frames have left, and the
+       command engine's job waits for that, where "Modify" in the interface specification has
+       the engine move other QPs to ERR while a Modify waits.
+     - medium
+     - Open. rcz_rresp could take the stop at once and report when the response frames handed
+       out before it have left, and the parked command would wait for that report beside the
+       builder's. Listed in the README's known issues.
+     - top-level txhold_modify_response_hold, fails at seeds 1 and 2
+   * - 2
+     - The transition table of "Command engine" in the architecture said that a change into RST
+       or ERR completes after the drain tag and the write fence, without the builder's report
+       that the text above it adds.
+     - low
+     - Fixed in the wording. The row names the builder's report too.
+     - document
+   * - 3
+     - The README's known issue of ``review_abort_command_wait`` said that a Create also waits
+       for every frame the builder has started, of any QP. With ``mac_tx_tready`` held low under
+       a 16 KiB Write frame, a Create on B completes in 74 cycles. The builder's report of its
+       row reset does not hold it, and only the read-response engine's wait remains.
+     - low
+     - Fixed in the wording of the known issue.
+     - top-level txhold_create_tx_hold, passes at seeds 1 and 2

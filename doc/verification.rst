@@ -687,6 +687,16 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        gaps of 30 to 60%, ``TX_START`` 1 and random mac_tx ready gaps. Both engines cut frames,
        and every completion and all memory are as predicted
      - passes at seeds 1 to 4
+   * - txhold_modify_response_hold
+     - as errq_modify_tx_hold, but the frame held on B's ``mac_tx`` is a Read response of QP R
+       and software moves R into ERR. E's ``QP_ACCESS_ERR`` must be in the event FIFO within
+       5,000 cycles, before the hold ends
+     - fails at seeds 1 and 2, known issue: the event comes after the hold and after R's
+       ``DONE``
+   * - txhold_create_tx_hold
+     - B holds ``mac_tx_tready`` low under a 16 KiB Write frame of QP P, and a Create on B must
+       complete within 5,000 cycles while the hold lasts
+     - passes
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

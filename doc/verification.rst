@@ -756,6 +756,16 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        list while no QP waits, then goes into RST and back to RTS, NUM_QP + 8 times. Two
        stopped QPs then fill the pool, and a third QP's 8 Writes complete within 5,000 cycles
      - passes at NUM_QP 64, the only size it runs at
+   * - txhold_modify_response_hold
+     - as errq_modify_tx_hold, but the frame held on B's ``mac_tx`` is a Read response of QP R
+       and software moves R into ERR. E's ``QP_ACCESS_ERR`` must be in the event FIFO within
+       5,000 cycles, before the hold ends
+     - fails at seeds 1 and 2, known issue: the event comes after the hold and after R's
+       ``DONE``
+   * - txhold_create_tx_hold
+     - B holds ``mac_tx_tready`` low under a 16 KiB Write frame of QP P, and a Create on B must
+       complete within 5,000 cycles while the hold lasts
+     - passes
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -106,7 +106,9 @@ TOP_TESTS := \
   give_back_window_walk \
   give_back_stress \
   tagage_fill_drops \
-  tagage_fill_exceptions
+  tagage_fill_exceptions \
+  txhold_modify_response_hold \
+  txhold_create_tx_hold
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -1439,7 +1439,12 @@ of the documents, and rows 5 to 8 are cases that hold.
      - No fault. The Query takes X's row first and finds X in ERR. X raises ``SQ_DRAINED``
        and then ``QP_ACCESS_ERR``, as the drained report came before the error.
      - errq_drained_error_query, fails at seeds 1 and 2 at its setup check, because a change
-       into ERR no longer holds the engine behind mac_tx (row 1). The Query still returns ERR
+       into ERR no longer holds the engine behind mac_tx (row 1). The Query still returns ERR.
+       The documents give no other hold in which X can drain. Of the owners, only the tracker
+       holds a change made by an error event for long, for room in its output queues, and X's
+       drained report comes from the tracker's op on X's ACK, which completes X's Write and
+       needs the same room. A command cannot be the hold, because the Query's write to
+       ``CMD_CTRL`` would get SLVERR, and a parked command lets the engine take X's row
    * - 6
      - Every QP errs at once. All 1,022 QPNs of both engines are connected, and A posts one
        inline Write with a bad rkey on each, held on the link until every doorbell is rung.

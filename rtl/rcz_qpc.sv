@@ -41,6 +41,7 @@ module rcz_qpc
     input  logic         [WRITE_COUNT_W-1:0] dma_wr_qpc_issued,
     input  logic         [WRITE_COUNT_W-1:0] dma_wr_qpc_responded,
     input  logic                             build_qpc_tx_busy,
+    input  logic                             rresp_qpc_tx_busy,
     input  logic                             build_qpc_hdr_read,
     // The builder reads only QPNs below NUM_QP, so the upper bits go unused
     /* verilator lint_off UNUSEDSIGNAL */
@@ -111,7 +112,7 @@ module rcz_qpc
       drain_next_q <= rx_qpc_drain_next;
       write_issued_q <= dma_wr_qpc_issued;
       write_responded_q <= dma_wr_qpc_responded;
-      tx_busy_q <= build_qpc_tx_busy;
+      tx_busy_q <= build_qpc_tx_busy || rresp_qpc_tx_busy;
     end
   end
 

@@ -405,9 +405,9 @@ module rcz_qpc_engine
     endcase
   end
 
-  // Wait for the drain to pass the flush tag, then for the write fence, and for the builder's
-  // report that its earlier frames have left. The command waits parked, off the engine, so
-  // pending error events and drained notices are still applied.
+  // Wait for the drain to pass the flush tag, then for the write fence, and for the reports of
+  // the builder and the read-response engine that their earlier frames have left. The command
+  // waits parked, off the engine, so pending error events and drained notices are still applied.
   assign wait_tag = park_q ? park_tag_q : flush_tag_q;
   assign drain_passed = tag_passed(wait_tag, drain_next, arrival_next);
 

@@ -21,7 +21,9 @@ module rcz_rresp
     input  logic           [WRITE_COUNT_W-1:0] dma_wr_fence_responded,
     input  logic                               qpc_rresp_cfg_valid,
     output logic                               rresp_qpc_cfg_ready,
-    // Jobs stop on the generation, the state and whether a command made the change
+    output logic                               rresp_qpc_tx_busy,
+    // Jobs stop on the generation, the state and whether a command made the change; the kind
+    // decides whether the change is reported
     /* verilator lint_off UNUSEDSIGNAL */
     input  qp_cfg_t                            qpc_rresp_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -116,11 +118,9 @@ module rcz_rresp
   // Context view table and stops
   logic                                   cfg_open;
   logic                                   cfg_seen;
-  logic                                   cfg_fire;
+  logic                                   stop_arm;
   logic                                   stop_wait_q;
-  frame_count_t                           stop_target_q;
-  frame_count_t                           stop_target;
-  logic                                   stop_clear;
+  frame_count_t                           stop_mark_q;
   qp_view_t                               cfg_view;
   logic                                   view_wr_en;
   qp_addr_t                               view_wr_addr;
@@ -368,7 +368,7 @@ module rcz_rresp
   // first cycle, and writing the view again while it waits changes nothing.
   assign cfg_open = accept_en_q && init_done_q;
   assign cfg_seen = qpc_rresp_cfg_valid && cfg_open;
-  assign cfg_fire = cfg_seen && rresp_qpc_cfg_ready;
+  assign rresp_qpc_cfg_ready = cfg_open;
   assign cfg_view = '{
           gen: qpc_rresp_cfg.gen,
           live: state_live(qpc_rresp_cfg.state, qpc_rresp_cfg.by_command)
@@ -377,27 +377,30 @@ module rcz_rresp
   assign view_wr_addr = init_done_q ? qp_addr_t'(qpc_rresp_cfg.qpn) : init_addr_q;
   assign view_wr_data = init_done_q ? cfg_view : '0;
 
-  // Take a stop only once the builder has reported every response frame handed out before it,
-  // so no frame of the QP leaves after the command engine completes the change
-  assign stop_target = stop_wait_q ? stop_target_q : emit_count_q;
-  assign stop_clear = count_reached(report_count_q, stop_target);
-  assign rresp_qpc_cfg_ready = cfg_open && (cfg_view.live || stop_clear);
+  // Report a command's stop until the builder has reported every response frame handed out
+  // before it. The parked command waits for the report, so no frame of the QP leaves after the
+  // command completes. A later stop moves the mark on, so one report covers both.
+  assign stop_arm = cfg_seen && qpc_rresp_cfg.by_command &&
+      (qpc_rresp_cfg.kind == CFG_ROW_RESET || (qpc_rresp_cfg.kind == CFG_STATE &&
+       (qpc_rresp_cfg.state == QPS_ERR || qpc_rresp_cfg.state == QPS_RST)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stop_wait_q <= 1'b0;
-    end else if (cfg_fire) begin
-      stop_wait_q <= 1'b0;
-    end else if (cfg_seen) begin
+    end else if (stop_arm) begin
       stop_wait_q <= 1'b1;
+    end else if (count_reached(report_count_q, stop_mark_q)) begin
+      stop_wait_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cfg_seen && !stop_wait_q) begin
-      stop_target_q <= emit_count_q;
+    if (stop_arm) begin
+      stop_mark_q <= emit_count_q;
     end
   end
+
+  assign rresp_qpc_tx_busy = stop_wait_q;
 
   assign view_rd_addr = qp_addr_t'(tag_advance ? tag_job_q.qpn : fence_job_q.qpn);
 

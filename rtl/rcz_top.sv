@@ -257,6 +257,7 @@ module rcz_top
   logic                                                    build_init_busy;
   logic                                                    build_cfg_valid;
   logic                                                    build_qpc_tx_busy;
+  logic                                                    rresp_qpc_tx_busy;
   logic                                                    resp_build_cfg_busy;
 
   // Receive path
@@ -436,6 +437,7 @@ module rcz_top
       .dma_wr_qpc_issued     (dma_wr_fence_issued),
       .dma_wr_qpc_responded  (dma_wr_fence_responded),
       .build_qpc_tx_busy     (build_qpc_tx_busy),
+      .rresp_qpc_tx_busy     (rresp_qpc_tx_busy),
       .build_qpc_hdr_read    (build_qpc_hdr_read),
       .build_qpc_hdr_qpn     (build_qpc_hdr_qpn),
       .qpc_build_hdr         (qpc_build_hdr),
@@ -723,6 +725,7 @@ module rcz_top
       .dma_wr_fence_responded (dma_wr_fence_responded),
       .qpc_rresp_cfg_valid    (qpc_owner_cfg_valid[CfgRresp]),
       .rresp_qpc_cfg_ready    (owner_qpc_cfg_ready[CfgRresp]),
+      .rresp_qpc_tx_busy      (rresp_qpc_tx_busy),
       .qpc_rresp_cfg          (qpc_owner_cfg),
       .rresp_dma_rd_req_valid (client_dma_rd_req_valid[RD_CLIENT_RSP_PAY]),
       .dma_rd_rresp_req_ready (dma_rd_client_req_ready[RD_CLIENT_RSP_PAY]),

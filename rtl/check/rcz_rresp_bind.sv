@@ -12,6 +12,7 @@ bind rcz_rresp rcz_rresp_chk #(
     .qpc_rresp_cfg_valid    (qpc_rresp_cfg_valid),
     .rresp_qpc_cfg_ready    (rresp_qpc_cfg_ready),
     .qpc_rresp_cfg          (qpc_rresp_cfg),
+    .rresp_qpc_tx_busy      (rresp_qpc_tx_busy),
     .rresp_dma_rd_req_valid (rresp_dma_rd_req_valid),
     .dma_rd_rresp_req_ready (dma_rd_rresp_req_ready),
     .rresp_dma_rd_req       (rresp_dma_rd_req),

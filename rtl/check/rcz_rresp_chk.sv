@@ -14,6 +14,7 @@ module rcz_rresp_chk
     input logic                               qpc_rresp_cfg_valid,
     input logic                               rresp_qpc_cfg_ready,
     input qp_cfg_t                            qpc_rresp_cfg,
+    input logic                               rresp_qpc_tx_busy,
     input logic                               rresp_dma_rd_req_valid,
     input logic                               dma_rd_rresp_req_ready,
     input dma_rd_req_t                        rresp_dma_rd_req,
@@ -76,7 +77,9 @@ module rcz_rresp_chk
   frame_t                     report_expected;
   logic                       cfg_fire;
   logic                       cfg_stop;
-  logic                       stop_qp_outstanding;
+  logic                       cfg_report;
+  logic   [         Frames-1:0] stop_watch;
+  logic   [         Frames-1:0] stop_watch_q;
   logic   [   (1<<QPN_W)-1:0] quiet_q;
 
   assign used = alloc_ptr - retire_ptr;
@@ -86,6 +89,9 @@ module rcz_rresp_chk
   assign cfg_stop = !(qpc_rresp_cfg.state == QPS_RTR || qpc_rresp_cfg.state == QPS_RTS ||
       qpc_rresp_cfg.state == QPS_SQD || (qpc_rresp_cfg.state == QPS_ERR &&
       !qpc_rresp_cfg.by_command));
+  assign cfg_report = qpc_rresp_cfg.by_command && (qpc_rresp_cfg.kind == CFG_ROW_RESET ||
+      (qpc_rresp_cfg.kind == CFG_STATE &&
+       (qpc_rresp_cfg.state == QPS_ERR || qpc_rresp_cfg.state == QPS_RST)));
 
   // Record each response frame handed out, by its place in the frame count
   always_ff @(posedge clk) begin
@@ -96,14 +102,25 @@ module rcz_rresp_chk
 
   assign report_expected = frames_q[report_count];
 
-  // Find a frame of the stopping QP that the builder has not reported yet
+  // Watch the unreported frames of a QP that a command stops, until each is reported
   always_comb begin
-    stop_qp_outstanding = 1'b0;
     for (int index = 0; index < Frames; index++) begin
-      if (FRAME_COUNT_W'(index) - report_count < outstanding &&
+      stop_watch[index] = stop_watch_q[index];
+      if (cfg_fire && cfg_report && FRAME_COUNT_W'(index) - report_count < outstanding &&
           frames_q[index].qpn == qpc_rresp_cfg.qpn) begin
-        stop_qp_outstanding = 1'b1;
+        stop_watch[index] = 1'b1;
       end
+      if (build_rresp_done_valid && FRAME_COUNT_W'(index) == report_count) begin
+        stop_watch[index] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_watch_q <= '0;
+    end else begin
+      stop_watch_q <= stop_watch;
     end
   end
 
@@ -200,11 +217,16 @@ module rcz_rresp_chk
     rresp_resp_done_valid |-> slot_finished[retire_ptr[JOB_W-1:0]] &&
         !(outstanding != '0 && frames_q[report_count].job == retire_ptr[JOB_W-1:0]));
 
-  // A stop is taken only with no frame of the QP handed out and unreported; no frame of the QP
-  // is handed out from the stop's first cycle until the QP is live again
-  stop_drained_a :
+  // Every broadcast is taken at once. A command's stop is reported from the next cycle until
+  // every frame of the QP handed out before it has been reported, and no frame of the QP is
+  // handed out from the stop's first cycle until the QP is live again.
+  cfg_take_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cfg_fire && cfg_stop |-> !stop_qp_outstanding);
+    qpc_rresp_cfg_valid |-> rresp_qpc_cfg_ready);
+
+  stop_report_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stop_watch_q != '0 |-> rresp_qpc_tx_busy);
 
   stop_emit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -238,6 +260,7 @@ module rcz_rresp_chk
       {
         rresp_resp_job_ready,
         rresp_qpc_cfg_ready,
+        rresp_qpc_tx_busy,
         rresp_dma_rd_req_valid,
         rresp_build_rsp_valid,
         rresp_resp_done_valid,

@@ -101,6 +101,7 @@ module tb;
   logic [WriteCountW-1:0] write_issued;
   logic [WriteCountW-1:0] write_responded;
   logic tx_busy;
+  logic rresp_busy;
   logic build_qpc_hdr_read;
   qpn_t build_qpc_hdr_qpn;
   tx_hdr_t qpc_build_hdr;
@@ -197,6 +198,7 @@ module tb;
       .dma_wr_qpc_issued     (write_issued),
       .dma_wr_qpc_responded  (write_responded),
       .build_qpc_tx_busy     (tx_busy),
+      .rresp_qpc_tx_busy     (rresp_busy),
       .build_qpc_hdr_read    (build_qpc_hdr_read),
       .build_qpc_hdr_qpn     (build_qpc_hdr_qpn),
       .qpc_build_hdr         (qpc_build_hdr),
@@ -1549,8 +1551,10 @@ module tb;
       goto_state(qpn, StateRts);
       drain_events("before the flush wait");
 
-      // The builder still has frames out, which no other command waits for
+      // The builder and the read-response engine still have frames out, which no other
+      // command waits for
       tx_busy = 1'b1;
+      rresp_busy = 1'b1;
       expect_cmd(0, StatusOk, "NOP while the builder has frames out");
       modify(qpn, StateRts, bit_of(BitState), StatusOk, "RTS to RTS while the builder has frames out");
       @(negedge clk);
@@ -1605,8 +1609,12 @@ module tb;
       axil_read(RegCmdStatus, status_value);
       check(status_value[31], "Modify completed before the builder's frames had left");
 
-      // The builder reports its frames gone
+      // The builder reports its frames gone, then the read-response engine
       tx_busy = 1'b0;
+      repeat (30) @(negedge clk);
+      axil_read(RegCmdStatus, status_value);
+      check(status_value[31], "Modify completed before the read-response frames had left");
+      rresp_busy = 1'b0;
       repeat (8) @(negedge clk);
       axil_read(RegCmdStatus, status_value);
       check(!status_value[31] && status_value[8] && status_value[3:0] == 4'(expected.status),
@@ -2374,6 +2382,7 @@ module tb;
     write_issued = '0;
     write_responded = '0;
     tx_busy = 1'b0;
+    rresp_busy = 1'b0;
     build_qpc_hdr_read = 1'b0;
     build_qpc_hdr_qpn = '0;
     rx_qpc_state_read = 1'b0;

@@ -47,6 +47,7 @@ module tb
     wire_psn_t psn;
     bit        payload;
     bit        error;
+    bit        watched;
   } report_t;
 
   logic                        clk;
@@ -62,6 +63,7 @@ module tb
   logic           [CountW-1:0] dma_wr_fence_responded;
   logic                        qpc_rresp_cfg_valid;
   logic                        rresp_qpc_cfg_ready;
+  logic                        rresp_qpc_tx_busy;
   qp_cfg_t                     qpc_rresp_cfg;
   logic                        rresp_dma_rd_req_valid;
   logic                        dma_rd_rresp_req_ready;
@@ -103,6 +105,7 @@ module tb
       .dma_wr_fence_responded (dma_wr_fence_responded),
       .qpc_rresp_cfg_valid    (qpc_rresp_cfg_valid),
       .rresp_qpc_cfg_ready    (rresp_qpc_cfg_ready),
+      .rresp_qpc_tx_busy      (rresp_qpc_tx_busy),
       .qpc_rresp_cfg          (qpc_rresp_cfg),
       .rresp_dma_rd_req_valid (rresp_dma_rd_req_valid),
       .dma_rd_rresp_req_ready (dma_rd_rresp_req_ready),
@@ -169,8 +172,12 @@ module tb
   int             stops_seen;
   bit             qp_quiet          [Qps];
   int             cfg_wait;
-  int             last_cfg_wait;
-  int             stops_waited;
+  // A command's stop is watched from its take until the engine's report falls
+  bit             stop_watch        [Qps];
+  longint         stop_taken;
+  longint         stop_busy_cycles;
+  int             stops_reported;
+  int             idle_busy;
   int             other_descs;
   int             outstanding_max;
 
@@ -202,6 +209,8 @@ module tb
   qp_err_t        s_err;
   bit             s_cfg_fire;
   bit             s_cfg_wait;
+  bit             s_busy;
+  bit             s_rsp_valid;
 
   initial begin
     clk = 1'b0;
@@ -440,14 +449,15 @@ module tb
                             pass: pass_now,
                             psn: s_rsp.psn,
                             payload: s_rsp.payload_length != '0,
-                            error: $urandom_range(0, 99) < error_percent
+                            error: $urandom_range(0, 99) < error_percent,
+                            watched: stop_watch[int'(s_rsp.qpn)-FirstQpn]
                         });
     end
     if (reports.size() > outstanding_max) outstanding_max = reports.size();
     if (reports.size() > OutstandingMax) begin
       fail($sformatf("%0d response frames outstanding", reports.size()));
     end
-    if (qpc_rresp_cfg_valid && s_rsp.qpn != qpc_rresp_cfg.qpn) other_descs++;
+    if (s_busy && s_rsp.qpn != qpc_rresp_cfg.qpn) other_descs++;
     if (window_descs == 0) window_first = cycle;
     window_last = cycle;
     window_descs++;
@@ -573,6 +583,8 @@ module tb
     s_err = rresp_qpc_err;
     s_cfg_fire = qpc_rresp_cfg_valid && rresp_qpc_cfg_ready;
     s_cfg_wait = qpc_rresp_cfg_valid && !rresp_qpc_cfg_ready;
+    s_busy = rresp_qpc_tx_busy;
+    s_rsp_valid = rresp_build_rsp_valid;
   end
 
   // Responses go on in RTR, RTS and SQD, and in ERR unless a command made the change
@@ -581,39 +593,69 @@ module tb
         (cfg.state == QPS_ERR && !cfg.by_command);
   endfunction
 
-  // A stop is taken only once every frame of the QP handed out has been reported; a change that
-  // keeps the QP live is taken at once
+  // A command's change into ERR or RST, a row reset included, is reported
+  function automatic bit cfg_reported(input qp_cfg_t cfg);
+    return cfg.by_command && (cfg.kind == CFG_ROW_RESET ||
+        (cfg.kind == CFG_STATE && (cfg.state == QPS_ERR || cfg.state == QPS_RST)));
+  endfunction
+
+  // Every change is taken at once. A command's stop watches the QP's frames handed out before
+  // it, those still queued in the engine included, which the builder takes later.
   task automatic check_cfg_taken();
     int index;
-    int pending;
     index = int'(qpc_rresp_cfg.qpn) - FirstQpn;
+    if (cfg_wait != 0) begin
+      fail($sformatf("change of qpn %0d waited %0d cycles", qpc_rresp_cfg.qpn, cfg_wait));
+    end
     if (cfg_live(qpc_rresp_cfg)) begin
-      if (cfg_wait != 0) begin
-        fail($sformatf(
-             "change of qpn %0d to a live state waited %0d cycles", qpc_rresp_cfg.qpn, cfg_wait));
-      end
-      qp_quiet[index] = 1'b0;
-    end else begin
-      pending = 0;
+      qp_quiet[index]   = 1'b0;
+      stop_watch[index] = 1'b0;
+    end else if (cfg_reported(qpc_rresp_cfg)) begin
       foreach (reports[position]) begin
-        if (reports[position].qpn == qpc_rresp_cfg.qpn) pending++;
+        if (reports[position].qpn == qpc_rresp_cfg.qpn) reports[position].watched = 1'b1;
       end
-      if (pending != 0) begin
-        fail($sformatf(
-             "stop of qpn %0d taken with %0d of its frames unreported", qpc_rresp_cfg.qpn, pending
-             ));
-      end
-      if (cfg_wait != 0) stops_waited++;
+      stop_watch[index] = 1'b1;
+      stop_taken = cycle;
+    end else if (!stop_watch[index]) begin
       qp_quiet[index] = 1'b1;
     end
-    last_cfg_wait = cfg_wait;
     cfg_wait = 0;
+  endtask
+
+  // The report stays up while a watched frame is unreported, and falls once nothing is
+  // outstanding. Once it falls, the stopped QPs send nothing until they are live again.
+  task automatic check_report();
+    int pending;
+    if (s_busy) begin
+      if (reports.size() == 0 && !s_rsp_valid) idle_busy++;
+      else idle_busy = 0;
+      if (idle_busy > 4) begin
+        fail("stop reported with no frame outstanding");
+        idle_busy = 0;
+      end
+      return;
+    end
+    idle_busy = 0;
+    pending   = 0;
+    foreach (reports[position]) begin
+      if (reports[position].watched) pending++;
+    end
+    if (pending != 0) fail($sformatf("stop report fell with %0d watched frames unreported", pending));
+    foreach (stop_watch[index]) begin
+      if (stop_watch[index]) begin
+        stop_watch[index] = 1'b0;
+        qp_quiet[index] = 1'b1;
+        stops_reported++;
+        stop_busy_cycles = cycle - stop_taken;
+      end
+    end
   endtask
 
   always @(negedge clk) begin
     cycle++;
     if (rst_n) begin
       if (s_cfg_wait) cfg_wait++;
+      check_report();
       if (s_cfg_fire) begin
         check_cfg_taken();
         qpc_rresp_cfg_valid = 1'b0;
@@ -851,6 +893,8 @@ module tb
   initial begin
     int stop_job;
     int cut_target;
+    int reported_before;
+    int taken_before;
     string only;
     errors = 0;
     cycle = 0;
@@ -862,6 +906,11 @@ module tb
     report_last_due = 0;
     window_descs = 0;
     stops_seen = 0;
+    stops_reported = 0;
+    stop_taken = 0;
+    stop_busy_cycles = 0;
+    idle_busy = 0;
+    foreach (stop_watch[index]) stop_watch[index] = 1'b0;
     jobs_left = 0;
     qps_used = Qps;
     max_length = 20000;
@@ -999,8 +1048,8 @@ module tb
       fail("the first response of the Read was not sent again");
     end
 
-    // A command's stop of a QP waits for its frames, and one of them is cut. The replay sends
-    // nothing more of the stopped QP but the other QP's job again.
+    // A command's stop of a QP is reported until its frames are, and one of them is cut. The
+    // replay sends nothing more of the stopped QP but the other QP's job again.
     cuts_made = 0;
     replays_seen = 0;
     stops_seen = 0;
@@ -1020,8 +1069,8 @@ module tb
     build_percent = 70;
     wait_idle("cut while a stop waits");
     $display(
-        "cut while a stop waits: taken after %0d cycles, %0d of %0d packets of the stopped job out, %0d frames for the other job's %0d",
-        last_cfg_wait, jobs[stop_job].handed, jobs[stop_job].descs.size(), jobs[stop_job+1].handed,
+        "cut while a stop waits: reported for %0d cycles, %0d of %0d packets of the stopped job out, %0d frames for the other job's %0d",
+        stop_busy_cycles, jobs[stop_job].handed, jobs[stop_job].descs.size(), jobs[stop_job+1].handed,
         jobs[stop_job+1].descs.size());
     if (cuts_made != 1 || replays_seen != 1) fail("the cut while a stop waited was not replayed");
     if (stops_seen != 1) fail("the job of the QP in ERR was not stopped");
@@ -1151,8 +1200,8 @@ module tb
     wait (jobs[stop_job].error_frames > 0);
     send_cfg(CFG_STATE, 2, QPS_ERR);
     $display(
-        "another QP's change with an error held: taken after %0d cycles, %0d of %0d packets out",
-        last_cfg_wait, jobs[stop_job].desc_next, jobs[stop_job].descs.size());
+        "another QP's change with an error held: taken with %0d of %0d packets out",
+        jobs[stop_job].desc_next, jobs[stop_job].descs.size());
     if (jobs[stop_job].desc_next >= jobs[stop_job].descs.size()) begin
       fail("another QP's change waited for the job with an error held");
     end
@@ -1181,10 +1230,9 @@ module tb
     if (stops_seen != 2) fail("a command's change into ERR did not stop both jobs");
     open_qp(1);
 
-    // A change into ERR waits for the reports of the QP's frames already in the builder, while
-    // another QP's job goes on
+    // A change into ERR is taken at once and reported until the QP's frames already in the
+    // builder are, while another QP's job goes on
     stops_seen = 0;
-    stops_waited = 0;
     report_min = 150;
     report_max = 150;
     build_percent = 100;
@@ -1194,45 +1242,42 @@ module tb
     offer_one(2, 24 * 256, PMTU_256, 1'b0);
     wait (jobs[stop_job].desc_next >= 4);
     other_descs = 0;
+    reported_before = stops_reported;
     send_cfg(CFG_STATE, 1, QPS_ERR);
+    wait (stops_reported != reported_before);
     $display(
-        "stop in the builder: taken after %0d cycles, %0d packets of the QP out, %0d of another QP meanwhile",
-        last_cfg_wait, jobs[stop_job].desc_next, other_descs);
-    if (stops_waited != 1) fail("the change into ERR did not wait for the builder's reports");
-    if (other_descs == 0) fail("no other QP's response went out while the stop waited");
+        "stop in the builder: reported for %0d cycles, %0d packets of the QP out, %0d of another QP meanwhile",
+        stop_busy_cycles, jobs[stop_job].desc_next, other_descs);
+    if (stop_busy_cycles < 100) fail("the change into ERR was not reported until the builder's reports");
+    if (other_descs == 0) fail("no other QP's response went out while the stop was reported");
     report_min = 2;
     report_max = 40;
     wait_idle("stop in the builder");
     if (stops_seen != 1) fail("the job of the QP in ERR was not stopped");
     open_qp(1);
 
-    // A row reset waits for the QP's descriptors still queued in the engine, which the builder
-    // takes only after the stop arrives
-    stops_seen   = 0;
-    stops_waited = 0;
+    // A row reset is reported until the QP's descriptors still queued in the engine, which the
+    // builder takes only after the stop arrives, are reported
+    stops_seen = 0;
     offer_one(3, 20 * 256, PMTU_256, 1'b0);
     stop_job = jobs_offered - 1;
     jobs[stop_job].stop_allowed = 1'b1;
     wait (jobs[stop_job].desc_next >= 2);
     build_percent = 0;
     repeat (20) @(negedge clk);
+    taken_before = jobs[stop_job].desc_next;
+    reported_before = stops_reported;
     qp_gen[3] = qp_gen[3] + 8'd1;
-    qpc_rresp_cfg = '{
-        kind: CFG_ROW_RESET,
-        qpn: qpn_t'(FirstQpn + 3),
-        gen: qp_gen[3],
-        state: QPS_RST,
-        by_command: 1'b1,
-        default: '0
-    };
-    qpc_rresp_cfg_valid = 1'b1;
+    send_cfg(CFG_ROW_RESET, 3, QPS_RST);
     repeat (100) @(negedge clk);
-    if (!qpc_rresp_cfg_valid) fail("row reset taken with descriptors of the QP still queued");
+    if (stops_reported != reported_before || !rresp_qpc_tx_busy) begin
+      fail("row reset report fell with descriptors of the QP still queued");
+    end
     build_percent = 100;
-    wait (!qpc_rresp_cfg_valid);
-    $display("stop in the queue: taken after %0d cycles, %0d packets of the QP out", last_cfg_wait,
-             jobs[stop_job].desc_next);
-    if (stops_waited != 1) fail("the row reset did not wait for the queued descriptors");
+    wait (stops_reported != reported_before);
+    $display("stop in the queue: reported for %0d cycles, %0d packets of the QP taken after it",
+             stop_busy_cycles, jobs[stop_job].desc_next - taken_before);
+    if (jobs[stop_job].desc_next == taken_before) fail("test setup: no descriptor was queued");
     wait_idle("stop in the queue");
     if (stops_seen != 1) fail("the job of the reset QP was not stopped");
     send_cfg(CFG_STATE, 3, QPS_INIT);

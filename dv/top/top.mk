@@ -106,7 +106,8 @@ TOP_TESTS := \
   give_back_window_walk \
   give_back_stress \
   tagage_fill_drops \
-  tagage_fill_exceptions
+  tagage_fill_exceptions \
+  rresp_mac_hold_command
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -22,6 +22,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_rev_abort_pkg::*;
   import rcz_tb_tests_rev_pool_pkg::*;
   import rcz_tb_tests_rev_tagage_pkg::*;
+  import rcz_tb_tests_rresp_wait_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -308,6 +309,10 @@ package rcz_tb_tests_pkg;
       end
       "tagage_fill_exceptions": begin
         test_tagage_fill test = new("tagage_fill_exceptions", 1'b1);
+        return test;
+      end
+      "rresp_mac_hold_command": begin
+        test_rresp_mac_hold_command test = new();
         return test;
       end
       "errq_command_tx_hold": begin

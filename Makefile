@@ -205,8 +205,6 @@ TOP_KNOWN_FAIL := \
   review_two_read_errors.2 \
   errq_generation_wrap.1 \
   errq_generation_wrap.2 \
-  review_abort_command_wait.1 \
-  review_abort_command_wait.2 \
   give_back_silent_fill.1 \
   give_back_silent_fill.2 \
   unit/rresp_review_retire/default.1 \

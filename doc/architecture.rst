@@ -354,11 +354,13 @@ that command.
 On a change into ERR or RST the command engine records a flush tag, arrival_next - 1 sampled
 after the RX state table write, so it names the last frame that can still have been classified
 in the old state. The state broadcast carries it, also when an error event caused the change.
-The command's own completion waits for three things:
+The command's own completion waits for four things:
 
 * the receive drain has passed the recorded tag,
-* every host write queued up to then has received its write response, and
-* the builder has reported that its frames started before the change have left.
+* every host write queued up to then has received its write response,
+* the builder has reported that its frames started before the change have left, and
+* the read-response engine has reported that its Read response frames handed out before the
+  change have left (see `Read-response engine`_).
 
 The second condition uses the same write-fence counters as the read-response engine. Together
 they make sure that no payload write lands in a buffer that software already got back with a
@@ -371,8 +373,8 @@ built before it. The builder takes every broadcast at once. After a command's ro
 into ERR or RST it reports when every frame it started before the change has left on mac_tx.
 ACK and NAK descriptors it has queued count too, because they carry no epoch to drop them by, so
 it waits until the last of them has started and then until that frame has left. The parked
-command waits for that report, so no frame of the QP follows the completion, and the engine's
-job never waits on mac_tx. A change made by an error event needs no completion and waits for
+command waits for that report and for the read-response engine's, so no frame of the QP follows
+the completion, and the engine's job never waits on mac_tx. A change made by an error event needs no completion and waits for
 no frame.
 The owners of the flush completions (rcz_retx and rcz_resp) start a QP's flush only once they
 have taken every frame of their own up to the broadcast's tag. Each flush completion carries a
@@ -1172,14 +1174,18 @@ mark on a frame cut by an underrun. Once a job has emitted its last descriptor a
 its frames is reported, the engine reports the job done to the responder, which then releases
 the held ACKs of that QP.
 
-rcz_rresp also receives the context broadcast. Every broadcast that a command makes with a state
-other than RTR, RTS or SQD stops the QP's jobs at the next packet boundary. For a QP that can have
-jobs, that is a row reset or a Modify into ERR, also one from ERR into ERR. rcz_rresp accepts such a
-broadcast only once every response frame handed to the builder before it has been reported. The
-command therefore completes only after the QP's last response frame has left, and no Read response
-of the QP follows the completion. A change into ERR made by an error event stops no job and is
-accepted at once, because the responder holds its error NAK until the jobs that the error found have
-sent every response. When the builder reports a response frame aborted by a host read error,
+rcz_rresp also receives the context broadcast and takes every broadcast at once. Every broadcast
+that a command makes with a state other than RTR, RTS or SQD stops the QP's jobs from its first
+cycle, at the next packet boundary. For a QP that can have jobs, that is a row reset or a Modify
+into ERR, also one from ERR into ERR. After a command's row reset or change into ERR or RST,
+rcz_rresp raises its report to the command engine (rresp_qpc_tx_busy) until the builder has
+reported every response frame handed out before the change, of any QP, which costs at most the 127
+frames that may be outstanding. A later such change moves the count on, so one report covers both.
+The parked command waits for the report (see `Command engine`_), so it completes only after the
+QP's last response frame has left, and no Read response of the QP follows the completion. A Create
+raises the report too but does not wait for it, and a change out of RST or INIT raises none. A
+change into ERR made by an error event stops no job and raises no report, because the responder
+holds its error NAK until the jobs that the error found have sent every response. When the builder reports a response frame aborted by a host read error,
 rcz_rresp marks the frame's job slot, and the mark becomes a QP error with cause HOST_READ to the
 command engine. The builder cannot be held, so the mark is kept in the slot, and the slot is not
 retired until the error has been queued. An error on discarded payload of a response frame comes
@@ -1204,9 +1210,9 @@ at most the 127 that may be outstanding, thus leave twice, and the peers drop th
 as duplicates.
 
 The frame count runs on across a rewind. Frames handed out before it are stale. Their reports
-still count, which keeps the end counts of the jobs and of a waiting stop valid, but a cut among
-them starts no rewind, because the replay covers it. rcz_rresp keeps the count at the rewind and
-treats reports as stale until the report count reaches it. The slots from the cut frame's job up
+still count, which keeps the end counts of the jobs and the mark of a reported stop valid, but a
+cut among them starts no rewind, because the replay covers it. rcz_rresp keeps the count at the
+rewind and treats reports as stale until the report count reaches it. The slots from the cut frame's job up
 to the newest lose their finished mark, so none of them is done before its frames of the replay
 have been reported, and the responder's held ACKs and error NAK wait for them. Each slot keeps
 whether its job may still send, cleared by the same rule that stops the segmenter, and a replay

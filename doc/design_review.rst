@@ -1508,12 +1508,13 @@ their wording is fixed in the documents. Rows 5 to 14 are cases that hold.
        pauses transmission thus holds every Create and every change into INIT, and the command
        engine takes no other command meanwhile.
      - medium
-     - Not fixed. rcz_rresp and the builder can take at once the broadcast of a QP that has no
-       job or frame to stop, which holds for a Create and for a change out of RST or INIT, for
-       example by a flag in qp_cfg_t that the command engine sets from the old state. Otherwise
-       "Create" and "Modify" in the interface specification must state the wait.
-     - top-level review_abort_command_wait, fails at seeds 1 and 2 in all four cases, known
-       issue
+     - Fixed. rcz_rresp takes every broadcast at once, as the builder does. After a command's
+       row reset or change into ERR or RST it reports to the command engine until every
+       response frame handed out before the change has been reported, and a parked Modify
+       completes only once that report and the builder's have fallen. A Create and a change
+       out of RST or INIT are not parked, so they wait for neither.
+     - top-level review_abort_command_wait and rresp_mac_hold_command, the stop phases of the
+       read-response engine's unit test, the flush waits of the command engine's unit test
    * - 2
      - A four-packet Read at PMTU 1,024, behind which a second Read exceeds max_dest_rd_atomic 1.
        B's data for the second response returns SLVERR in mid-frame, so that frame ends on the

@@ -212,8 +212,9 @@ output.
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_qpc, rcz_csr (dv/unit/qpc)
      - every register, doorbells, every command and transition, SQD drain, flush wait on the
-       drain, the write fence and the builder's report, an error event taken while a flush
-       waits, a NOP and a Modify that do not wait for the builder's report, Destroy and QPN
+       drain, the write fence and the reports of the builder and the read-response engine, an
+       error event taken while a flush waits, a NOP and a Modify that do not wait for those
+       reports, Destroy and QPN
        reuse, every refusal followed by a Query,
        error causes, a Modify into ERR behind an error event of the same QP, error events and
        drained notices on every port in every cycle of a held broadcast (two errors of one QP
@@ -246,11 +247,14 @@ output.
        is held, back-to-back one-packet Reads, the builder's hold on job retirement raised at
        random, frames cut by an underrun at random (also cuts of frames queued before a
        replay, and with reports far behind), the first response of a four-packet Read cut, a
-       cut while a command's stop waits. With ``+phase=retire_held``
+       cut while a command's stop is reported, every change taken at once, and the stop report
+       held while the QP's earlier frames are in the builder or queued in the engine. With
+       ``+phase=retire_held``
        (dv/unit/rresp_review_retire) it runs only eight jobs with read errors, each of which
        must retire while the error port is held
      - expected packets of each job, the replay from a cut frame on before any job it covers
-       is done, fence order, done order, QP errors, rate
+       is done, fence order, done order, QP errors, the stop report against the frames
+       outstanding, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)
      - the memory, register, link and stream models of dv/top driven against each other, bad
@@ -607,6 +611,13 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        waits for P's frame. The bad Write to E comes while it waits, and E's ``QP_ACCESS_ERR``
        must be in the event FIFO within 5,000 cycles, before the hold ends
      - passes
+   * - rresp_mac_hold_command
+     - as errq_modify_tx_hold, but the frame under the hold is B's Read response to a Read of QP
+       C from A, and software moves another QP P into ERR. The Modify waits for C's frame, and
+       E's ``QP_ACCESS_ERR`` must be in the event FIFO within 5,000 cycles, before the hold ends.
+       A NOP completes within 5,000 cycles before the Modify and after its completion, and C's
+       Read completes with SUCCESS
+     - passes at seeds 1 and 2
    * - errq_drained_error_query
      - B's QP X is in SQD with one Write whose ACK the link holds, and an error of QP Y holds B's
        command engine behind a held ``mac_tx``. X's ACK is released, so X drains, and a Write
@@ -676,7 +687,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - a Create, or a Modify from RST into INIT, on B while another QP's Read response frame
        waits for held host data, after a cut or not, or for mac_tx_tready held low. Each
        command completes before the hold ends, and every Read completes with SUCCESS
-     - fails at seeds 1 and 2, known issue: each command waits for the frame
+     - passes at seeds 1 and 2
    * - review_abort_read_error
      - a four-packet Read at PMTU 1,024 whose second response is cut and whose third ends on a
        host read error. The third is sent whole again, the Read completes with SUCCESS, and B's

@@ -108,7 +108,8 @@ TOP_TESTS := \
   tagage_fill_drops \
   tagage_fill_exceptions \
   txhold_modify_response_hold \
-  txhold_create_tx_hold
+  txhold_create_tx_hold \
+  rresp_mac_hold_command
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

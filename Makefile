@@ -207,8 +207,6 @@ TOP_KNOWN_FAIL := \
   errq_generation_wrap.2 \
   give_back_silent_fill.1 \
   give_back_silent_fill.2 \
-  txhold_modify_response_hold.1 \
-  txhold_modify_response_hold.2 \
   errq_drained_error_query.1 \
   errq_drained_error_query.2 \
   unit/rresp_review_retire/default.1 \

@@ -1401,9 +1401,12 @@ of the documents, and rows 5 to 8 are cases that hold.
        from completing while an error of the QP can still come from the host, for example
        until the builder's discard of the QP's aborted response frame has ended. Other events
        that wait on the host across row resets (a WQE fetch, stale request payload) were not
-       tried. Listed in the README's known issues.
-     - errq_generation_wrap, fails at seeds 1 and 2, and passes when run by hand with 255
-       Modifies
+       tried. Listed in the README's known issues. Since the builder and rcz_rresp report the
+       frames started before a command's change, the first Modify into RST waits until the held
+       data has returned and the frame's discard has ended, so this case can no longer be set
+       up. The other routes remain untried.
+     - errq_generation_wrap, fails at seeds 1 and 2 at its setup check (the 256 Modifies end
+       only after the hold). It failed with ``QP_FATAL`` before the builder's report
    * - 3
      - "Event registers" in the interface specification says that when several errors of one
        QP are found before it is in ERR, the event is that of the first. The table keeps the
@@ -1858,10 +1861,12 @@ the documents.
        command engine's job waits for that, where "Modify" in the interface specification has
        the engine move other QPs to ERR while a Modify waits.
      - medium
-     - Open. rcz_rresp could take the stop at once and report when the response frames handed
-       out before it have left, and the parked command would wait for that report beside the
-       builder's. Listed in the README's known issues.
-     - top-level txhold_modify_response_hold, fails at seeds 1 and 2
+     - Fixed. rcz_rresp takes every broadcast at once and reports, until the response frames
+       handed out before a command's change have been reported, and the parked command waits
+       for that report beside the builder's ("Read-response engine" and "Command engine" in the
+       architecture).
+     - top-level txhold_modify_response_hold and rresp_mac_hold_command, pass at seeds 1 and 2,
+       and failed on the design before the fix
    * - 2
      - The transition table of "Command engine" in the architecture said that a change into RST
        or ERR completes after the drain tag and the write fence, without the builder's report

@@ -644,8 +644,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        A's QP is flushed and reset, B's QP goes through 256 Modifies into RST, and the pair is
        connected again. When the held data returns, B's QP is still in RTS, raises no
        ``QP_FATAL``, and new Writes in both directions succeed
-     - fails at seeds 1 and 2, known issue: B's QP goes to ERR with ``QP_FATAL``. With 255
-       Modifies it passes
+     - fails at seeds 1 and 2, known issue: at its setup check, because the first Modify into
+       RST now waits until the held data has returned, so the 256 Modifies end after the hold
    * - review_abort_last_frame
      - as read_abort_after_error at the largest PMTU, with the Only frame of a one-packet Read
        and then the Last frame of a four-packet Read cut by a 3,000-cycle hold. Every response
@@ -771,8 +771,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - as errq_modify_tx_hold, but the frame held on B's ``mac_tx`` is a Read response of QP R
        and software moves R into ERR. E's ``QP_ACCESS_ERR`` must be in the event FIFO within
        5,000 cycles, before the hold ends
-     - fails at seeds 1 and 2, known issue: the event comes after the hold and after R's
-       ``DONE``
+     - passes at seeds 1 and 2
    * - txhold_create_tx_hold
      - B holds ``mac_tx_tready`` low under a 16 KiB Write frame of QP P, and a Create on B must
        complete within 5,000 cycles while the hold lasts

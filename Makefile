@@ -200,7 +200,6 @@ include dv/top/top.mk
 # run, and their failures are reported but do not fail the target; every other run of the same
 # test must pass.
 TOP_KNOWN_FAIL := \
-  random_faults.NUM_QP-64.1 \
   review_two_read_errors.1 \
   review_two_read_errors.2 \
   errq_generation_wrap.1 \

@@ -1713,12 +1713,14 @@ package rcz_tb_ref_pkg;
       entry.rewound_valid = 1'b1;
       entry.rewound_psn   = psn;
       // A response that acknowledges PSNs while the rewind is under way moves its landing point
-      // up to the oldest unacknowledged PSN (interface, "Go-back-N")
+      // up to the oldest unacknowledged PSN (interface, "Segmentation and PSNs"). The packet can
+      // be built before the newest of them is processed, so PSNs below u stay allowed when u
+      // has reached the next PSN.
       una_psn = psn_add(entry.acked_psn, 1);
       foreach (entry.rewind_lo[i]) begin
         reach_psn = entry.rewind_hi[i];
         if (entry.rewind_open[i] && entry.acked_valid && psn_before(reach_psn, una_psn) &&
-            psn_before(una_psn, entry.wire_next))
+            !psn_before(entry.wire_next, una_psn))
           reach_psn = una_psn;
         if (psn_distance(entry.rewind_lo[i], psn) <= psn_distance(
                 entry.rewind_lo[i], reach_psn

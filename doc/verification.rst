@@ -242,16 +242,15 @@ output.
    * - rcz_rresp (dv/unit/rresp)
      - random jobs, frozen drain and fence, a command's change into ERR in mid-job, an error
        event's change into ERR in mid-job and in the cycle a job is judged, which stops no job,
-       read errors on such a job while another QP's change is taken, a command's change from
-       ERR into ERR, row reset, read errors from the builder on four QPs while the error port
-       is held, back-to-back one-packet Reads, the builder's hold on job retirement raised at
-       random, frames cut by an underrun at random (also cuts of frames queued before a
-       replay, and with reports far behind), the first response of a four-packet Read cut, a
-       cut while a command's stop is reported, every change taken at once, and the stop report
-       held while the QP's earlier frames are in the builder or queued in the engine. With
-       ``+phase=retire_held``
-       (dv/unit/rresp_review_retire) it runs only eight jobs with read errors, each of which
-       must retire while the error port is held
+       read errors on such a job while another QP's change is taken, a command's change from ERR
+       into ERR, row reset, read errors from the builder on four QPs while the error port is held,
+       back-to-back one-packet Reads with nothing held, the builder's hold on job retirement
+       raised at random, frames cut by an underrun at random (also cuts of frames queued before a
+       replay, and with reports far behind), the first response of a four-packet Read cut, a cut
+       while a command's stop is reported, every change taken at once, and the stop report held
+       while the QP's earlier frames are in the builder or queued in the engine. With
+       ``+phase=retire_held`` (dv/unit/rresp_review_retire) it runs only eight jobs with read
+       errors, each of which must retire while the error port is held
      - expected packets of each job, the replay from a cut frame on before any job it covers
        is done, fence order, done order, QP errors, the stop report against the frames
        outstanding, rate

@@ -139,6 +139,7 @@ module tb
   int             drain_percent;
   int             write_percent;
   int             respond_percent;
+  int             hold_percent;
   int             report_min;
   int             report_max;
   int             jobs_left;
@@ -698,7 +699,7 @@ module tb
       build_rresp_rsp_ready = $urandom_range(0, 99) < build_percent;
       dma_rd_rresp_req_ready = $urandom_range(0, 99) < read_percent;
       resp_rresp_done_ready = $urandom_range(0, 99) < done_percent;
-      build_rresp_error_hold = $urandom_range(0, 99) < 10;
+      build_rresp_error_hold = $urandom_range(0, 99) < hold_percent;
       qpc_rresp_err_ready = !error_hold && $urandom_range(0, 1);
 
       // Drain and write fence
@@ -960,6 +961,7 @@ module tb
     drain_percent = 50;
     write_percent = 30;
     respond_percent = 40;
+    hold_percent = 10;
     report_min = 2;
     report_max = 40;
     foreach (qp_gen[index]) qp_gen[index] = 8'(index * 40);
@@ -1320,7 +1322,9 @@ module tb
     wait_idle("read errors");
     error_percent = 0;
 
-    // Back-to-back one-packet Reads with nothing holding them
+    // Back-to-back one-packet Reads with nothing holding them. The builder raises its hold only
+    // after a cut, and a hold at random would cap retirement, and with it the rate, near 0.9.
+    hold_percent = 0;
     build_percent = 100;
     read_percent = 100;
     done_percent = 100;

@@ -11,6 +11,7 @@ module tb #(
 
   localparam longint CycleLimit = 4_000_000;
   localparam int QuietCycles = 40;
+  localparam int RefillCycles = 32;
 
   typedef struct {
     gen_t       gen;
@@ -112,6 +113,11 @@ module tb #(
   bit                              drain_disposed   [int];
   longint                          cq_last_move;
   bit                              flush_wait_seen;
+
+  // Pool slots of a QP given a row reset under traffic, freed once the reset has been offered
+  int                              reset_slots_q    [           $];
+  int                              reset_slots_qpn;
+  longint                          reset_slots_due;
 
   // Flush hand-overs of one QP kept back from the tracker
   int                              hold_flush_qpn;
@@ -340,6 +346,10 @@ module tb #(
       void'(start_q.pop_front());
     end
     if (host_error_valid) model.on_host_error(host_error);
+    if (cfg_valid && cfg.kind == CFG_ROW_RESET && int'(cfg.qpn) == reset_slots_qpn &&
+        reset_slots_due < 0) begin
+      reset_slots_due = cycle + RefillCycles;
+    end
     if (hdr_valid && hdr_ready) begin
       rsp_cycle[int'(rsp_q[0].tag)] = cycle;
       model.on_response(rsp_q[0], cycle, seq_of_tag[int'(rsp_q[0].tag)]);
@@ -423,6 +433,11 @@ module tb #(
 
   // Move the peer's traffic into the driver queues and act as the command engine
   function automatic void step();
+    if (reset_slots_due >= 0 && cycle >= reset_slots_due) begin
+      while (reset_slots_q.size() != 0) engine.free_slot(reset_slots_q.pop_front());
+      reset_slots_qpn = -1;
+      reset_slots_due = -1;
+    end
     if (engine_on) engine.step(cycle, 4);
     while (engine.slot_writes.size() != 0) begin
       int s;
@@ -607,8 +622,13 @@ module tb #(
     push_state(qpn, QPS_RTR);
     push_cfg(qpn, CFG_ATTR);
     push_state(qpn, QPS_RTS);
+    // Hold the old slots for a while after the reset is offered. The scheduler frees them when it
+    // takes the broadcast and a refetch changes a slot's address only a host read later, while
+    // the tracker still reads them for the responses it took before the reset.
     if (engine.qps.exists(qpn)) begin
-      foreach (engine.qps[qpn].ring[i]) engine.free_slot(engine.qps[qpn].ring[i].slot);
+      foreach (engine.qps[qpn].ring[i]) reset_slots_q.push_back(engine.qps[qpn].ring[i].slot);
+      reset_slots_qpn = qpn;
+      reset_slots_due = -1;
     end
     // Software never has more WQEs outstanding than its SQ holds
     p = engine.add_qp(
@@ -627,7 +647,7 @@ module tb #(
     return !(cfg_valid || start_valid || hdr_valid || disp_valid || progress_valid ||
              rewind_valid || flushed_valid || cpl_valid || err_valid || drained_valid) &&
         cfg_q.size() == 0 && start_q.size() == 0 && rsp_q.size() == 0 && engine.idle() &&
-        host_error_q.size() == 0 && !host_error_valid &&
+        host_error_q.size() == 0 && !host_error_valid && reset_slots_q.size() == 0 &&
         dut.inflight_q == '0 && !dut.drain_front_valid && !dut.flush_front_valid &&
         err_due.size() == 0;
   endfunction
@@ -2384,6 +2404,8 @@ module tb #(
     tags_given = 0;
     cq_aged_taken = 0;
     hold_flush_qpn = -1;
+    reset_slots_qpn = -1;
+    reset_slots_due = -1;
     measure = 0;
     state_stalls = 0;
     psn_stalls = 0;

@@ -2693,7 +2693,8 @@ While a Read is outstanding, only its own responses acknowledge its PSNs and tho
 x be the expected response PSN of the oldest incomplete Read. An ACK whose PSN is at or after x,
 or a NAK whose PSN is after x, acknowledges only the PSNs before x, and the rest of its effect
 applies at x. A sequence NAK then rewinds to x, an RNR NAK starts the RNR wait at x, and an
-error NAK completes the Read with its error status. An ACK at or after the Read's last PSN also
+error NAK completes the Read with its error status. The WQEs after the Read, the one holding p
+included, then complete with ``WR_FLUSH_ERR`` as the QP goes to ERR. An ACK at or after the Read's last PSN also
 rewinds to x, which counts as a sequence error. An ACK inside the Read's range does not rewind.
 
 Both retry counters are reloaded from ``retry_cnt`` and ``rnr_retry`` whenever a new PSN is

@@ -680,7 +680,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
    * - review_abort_error_nak
      - a four-packet Read at PMTU 1,024 whose second response ends on a host read error, with
        a second Read behind it that draws an invalid request NAK. The NAK follows the other
-       three responses, and both Reads complete with REM_INV_REQ_ERR
+       three responses. The first Read completes with REM_INV_REQ_ERR, because the NAK acts at its
+       expected response PSN, and the second flushes
      - passes at seeds 1 and 2
    * - review_abort_command_wait
      - a Create, or a Modify from RST into INIT, on B while another QP's Read response frame

@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/gate.mk
 
 BUILD_DIR ?= build
 TEST_SEEDS ?= 1
@@ -15,7 +16,7 @@ SLANG_LINT := slang --quiet -Werror
 
 comma := ,
 
-.PHONY: ci lint test elab formal model synth clean FORCE
+.PHONY: ci lint test elab formal model synth gate clean FORCE
 .DELETE_ON_ERROR:
 
 # Lint, elaboration, the tests, the proofs and coverage share one make's job slots, so the serial
@@ -128,7 +129,14 @@ endef
 $(foreach top,$(ELAB_TOPS),$(eval $(call elab_rule,$(top))))
 
 # Synthesize the whole default build at the slow corner, with the RAM macros, and time it
+SYNTH_NETLIST := $(BUILD_DIR)/synth/rcz_top.v
+
 synth:
+	@echo "synth: rcz_top"
+	@$(call SYNTH_CMD,$(BUILD_DIR)/synth,syn/rcz_top.sdc,rtl/rcz.f,rcz_top,RCZ_ASAP7_MACROS)
+
+# Synthesize again for a later step only when the design or its synthesis has changed
+$(SYNTH_NETLIST): $(wildcard rtl/*.sv rtl/*.f) syn/rcz_top.sdc tools/synth.mk tools/synth.tcl
 	@echo "synth: rcz_top"
 	@$(call SYNTH_CMD,$(BUILD_DIR)/synth,syn/rcz_top.sdc,rtl/rcz.f,rcz_top,RCZ_ASAP7_MACROS)
 
@@ -194,6 +202,9 @@ $(foreach test,$(TESTS),$(foreach set,$($(test).params),$(foreach seed,$($(test)
 
 # Top-level tests of the two-engine testbench
 include dv/top/top.mk
+
+# The top-level test and the reset check on the synthesized netlist (outside CI)
+include dv/gate/gate.mk
 
 # Runs that fail today, each in the README's known issues with its reason. A top-level run is
 # named TEST.SEED and a unit run unit/NAME/SET.SEED (SET as in its result file name). They still
@@ -263,7 +274,7 @@ model-%: model/%.m FORCE
 	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,test formal model synth coverage)
+	rm -rf $(addprefix $(BUILD_DIR)/,test formal model synth gate coverage)
 
 FORCE:
 

@@ -1,0 +1,3 @@
+../../rtl/rcz_pkg.sv
+rcz_top.sv
+-F ../asap7/macros.f

@@ -1,0 +1,2 @@
+-F netlist.f
+tb_reset.sv

@@ -1,0 +1,2 @@
+-F netlist.f
+-F ../top/testbench.f

@@ -58,6 +58,9 @@ The table says what has been run and what has not.
    * - synthesis and layout
      - make synth synthesizes the whole default build at the slow corner with the RAM macros and
        times it against syn/rcz_top.sdc. make pnr is not written and has not been run.
+   * - gate-level checks
+     - make gate runs one top-level test and the reset check on the synthesized netlist, and
+       both pass. No routed netlist has been simulated.
 
 Reference model
 ---------------
@@ -1160,6 +1163,51 @@ draws only add rows. A survivor gets a new test or is proved equivalent with eqy
 runs every active row, because all 13 RTL unit testbenches are listed. The results of the runs are
 not kept in the repository.
 
+Gate-level checks
+-----------------
+
+make gate runs the netlist that make synth writes, synthesizing it again first if the RTL, the
+constraints or the synthesis script has changed since. The netlist runs under the simulator in
+four states with the ASAP7 cell models and the RAM macro models of dv/asap7, without timing, so
+every flop and RAM row starts at X. Its top module is renamed rcz_top_netlist, and
+dv/gate/rcz_top.sv stands in for rcz_top with the RTL top's parameters. It refuses any values
+but the defaults, at which the netlist is synthesized, and passes every port through.
+
+The top-level test send_write_read_basic runs unchanged in the two-engine testbench
+(dv/gate/top.f) with both engines as the netlist, at seeds 1 and 2. It passes under the rules of
+make test, with every completion, the host memory and the capture checked.
+
+The reset check (dv/gate/tb_reset.sv) holds the environment idle, with no valid input, every
+ready input high and every data input at X. It runs four cycles with ``rst_n`` high and requires
+at least one control output to be unknown, so a run that does not start from X fails. It then
+applies reset as "Reset and the init sweep" in the interface specification gives. ``rst_n`` falls
+between edges, and every control output must be 0 before the next edge and in each of the 8
+cycles of reset. After ``rst_n`` rises, every control output must be 0 or 1 in each cycle up to
+the sweep bound of max(NUM_QP, 1024) + 64 = 1,088 cycles. The outputs that an idle engine keeps
+low must stay 0, ``mac_rx_tready`` must stay 0 until the synchronized reset is released, and it
+must rise before the bound. The check prints each output at the release and at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Outputs
+     - Checked as
+   * - ``mac_tx_tvalid``, ``exc_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``,
+       ``m_axi_arvalid``, ``s_axil_bvalid``, ``s_axil_rvalid``, ``irq``
+     - control, 0 in reset and known and 0 after it
+   * - ``mac_rx_tready``, ``m_axi_bready``, ``m_axi_rready``, ``s_axil_awready``,
+       ``s_axil_wready``, ``s_axil_arready``
+     - control, 0 in reset and known after it
+   * - ``tdata``, ``tkeep``, ``tlast`` and ``tuser`` of MAC transmit and the exception stream,
+       the AW, W and AR fields of the AXI4 master, ``s_axil_bresp``, ``s_axil_rdata`` and
+       ``s_axil_rresp``
+     - data, which may be unknown while its valid is low. The check prints how many bits are
+       unknown.
+
+Neither check simulates timing, and both take the netlist before placement, so buffers and the
+clock tree that layout adds are not simulated.
+
 Make targets
 ------------
 
@@ -1210,6 +1258,10 @@ Make targets
      - synthesis and timing of the full-size design
      - release
      - exists
+   * - gate
+     - a top-level test on the synthesized netlist, and its reset check from X
+     - release
+     - exists. Both pass
    * - pnr
      - synthesis, place and route, equivalence of the routed netlist, a gate-level test from an
        unknown state

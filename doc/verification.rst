@@ -775,6 +775,24 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - B holds ``mac_tx_tready`` low under a 16 KiB Write frame of QP P, and a Create on B must
        complete within 5,000 cycles while the hold lasts
      - passes
+   * - send_epoch_wrap
+     - the host holds the first payload read of A's 256-byte Write for 250,000 cycles behind an
+       inline Send to an empty RQ, with the ACK timeout off and unlimited RNR retries, so the QP
+       goes through 16 RNR waits and rewinds before a receive is posted. The first reads of two
+       more Writes are held for 30,000 cycles while their QPs go through 16 and 15 Modifies into
+       RST. When the held data returns, no stale frame may leave: the QP's PSNs stay in order,
+       no frame of a reset QP follows its Modify's ``DONE``, and ``TX_STALE_DROPS`` is at least 1
+     - fails at seeds 1 and 2: the stale Write leaves when its data returns, at its old PSN
+       after the QP sent it again, and after 16 Modifies into RST but not after 15
+   * - tracker_err_hold_query
+     - A's write responses are held until inline Writes of 8 QPs stop for want of completion
+       room, and a NOP and a Query complete at once. A Write with a bad rkey from B then finds a
+       responder error on A's QP X, which has four Writes in flight. A Query of another QP
+       returns RTS and a Query of X returns ERR, each within 5,000 cycles while the hold lasts,
+       in both orders over two rounds
+     - fails at seeds 1 and 2: the first Query after the error completes 32 cycles after the
+       write responses are released, 5,032 cycles after its ``CMD_CTRL`` write. Both answers are
+       right
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

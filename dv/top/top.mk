@@ -109,7 +109,9 @@ TOP_TESTS := \
   tagage_fill_exceptions \
   txhold_modify_response_hold \
   txhold_create_tx_hold \
-  rresp_mac_hold_command
+  rresp_mac_hold_command \
+  send_epoch_wrap \
+  tracker_err_hold_query
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -896,8 +896,8 @@ their number can come round, and never holds mac_rx_tready back for them:
   can rise while the entry waits at the port, and the entry itself stays as it was offered.
 * A single register that holds a waiting tag compares it in every cycle and keeps the first
   pass: the read job at rcz_rresp's tag stage, the newest flush tag in the tracker and the
-  responder, a broadcast's flush tag while it waits at the responder's input, and the command
-  engine's flush tag from the moment it is recorded.
+  responder, a broadcast's flush tag while it waits at their inputs, and the command engine's
+  flush tag from the moment it is recorded.
 * No item takes a tag that may already be old. A drain op takes the tag just before the
   tracker's frontier when it issues. An ACK queued again after its entry aged in the queue, or
   queued when its QP's last read job is done, takes the tag just before the responder's frontier
@@ -1151,26 +1151,27 @@ changes nothing.
 Flush
 ~~~~~
 
-In ERR the tracker completes every ring entry with WC_WR_FLUSH_ERR in SSN order. A change into ERR
-from another state moves the QP to ERR, marks its flush as waiting and queues its QPN, and pushes
-nothing into an output queue, so the front takes it whatever room its outputs have. The front
-takes a broadcast ahead of every other op, and waits only for room in the queue of SQ drained
-reports, which a change into SQD can push and which the command engine empties at any time. The
-front starts the waiting flushes, each with an op of its own that needs room at the outputs like
-any other op, once the newest flush tag it has taken lies before its frontier (see
-`Receive path`_), that of a change from ERR to ERR included. A QP is queued at most once, also
-across a row reset, so the queue of NUM_QP entries never fills. The ring is reported flushed only
-once the flush has started, so the scheduler's hand-over comes after it. The scheduler then hands
-each remaining fetched or posted WQE to the tracker in flush events, and those complete at once.
-All send flush completions thus leave from one source in SSN order, each with the tag just before
-the front's frontier when its op issued. A change from ERR to ERR leaves the tracker's row as it
-is, so a flush under way, with its hand-over, goes on and does not wait.
+In ERR the tracker completes every ring entry with WC_WR_FLUSH_ERR in SSN order. The front takes a
+broadcast ahead of every other op and waits only for room in the queue of SQ drained reports,
+which a change into SQD can push and which the command engine empties at any time. A change into
+ERR from another state flushes at once if its flush tag lay before the front's frontier when the
+front took it (see `Receive path`_) and its op issued with room at every output for the ops in
+flight. Otherwise the change moves the QP to ERR, marks its flush as waiting and queues its QPN,
+which needs no room at the outputs. The front starts the waiting flushes, each with an op of its
+own that issues only with that room, once the newest flush tag it has taken lies before its
+frontier, that of a change from ERR to ERR included. A QP is queued at most once, also across a
+row reset, so the queue of NUM_QP entries never fills. The ring is reported flushed only once the
+flush has started, so the scheduler's hand-over comes after it. The scheduler then hands each
+remaining fetched or posted WQE to the tracker in flush events, and those complete at once. All
+send flush completions thus leave from one source in SSN order, each with the tag just before the
+front's frontier when its op issued. A change from ERR to ERR leaves the tracker's row as it is,
+so a flush under way, with its hand-over, goes on and does not wait.
 
-The change into ERR stops the QP's ACK and RNR timers at once, before its flush starts. The
-tracker acts on a response or a timer event only while the QP is in RTS or SQD. In ERR a response,
-also one taken while the flush waits, gets DISP_DROP and reads no pool slot, so it never looks up
-a slot that the scheduler freed at the change and another QP has filled again. A timer event only
-stops the timer, so no rewind, release or retry count follows the change.
+The change into ERR stops the QP's ACK and RNR timers, whether its flush starts at once or
+waits. The tracker acts on a response or a timer event only while the QP is in RTS or SQD. In ERR
+a response, also one taken while the flush waits, gets DISP_DROP and reads no pool slot, so it
+never looks up a slot that the scheduler freed at the change and another QP has filled again. A
+timer event only stops the timer, so no rewind, release or retry count follows the change.
 
 Read-response engine
 --------------------

@@ -66,8 +66,10 @@ module rcz_retx_compl_proof
   logic                              init_done;
   logic                              issue_open;
   logic                              drain_issue_open;
+  logic                              cfg_issue_open;
   logic                              emit_front_open;
   logic                              emit_front_drain_open;
+  logic                              emit_front_cfg_open;
   logic                              group_open;
   logic                              cfg_ready;
   logic                              start_ready;
@@ -276,12 +278,14 @@ module rcz_retx_compl_proof
 
   assign issue_open = init_done && emit_front_open;
   assign drain_issue_open = init_done && emit_front_drain_open;
+  assign cfg_issue_open = init_done && emit_front_cfg_open;
 
   rcz_retx_front u_front (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .issue_open            (issue_open),
       .drain_issue_open      (drain_issue_open),
+      .cfg_issue_open        (cfg_issue_open),
       .qpc_retx_cfg_valid    (cfg_valid),
       .retx_qpc_cfg_ready    (cfg_ready),
       .qpc_retx_cfg          (cfg_in),
@@ -396,6 +400,7 @@ module rcz_retx_compl_proof
       .inflight                 (inflight_q),
       .emit_front_open          (emit_front_open),
       .emit_front_drain_open    (emit_front_drain_open),
+      .emit_front_cfg_open      (emit_front_cfg_open),
       .timer_emit_tick          ('0),
       .emit_timer_write         (emit_timer_write),
       .emit_timer_qpn           (emit_timer_qpn),

@@ -73,8 +73,10 @@ module rcz_retx
   logic                          timer_init_done;
   logic                          issue_open;
   logic                          drain_issue_open;
+  logic                          cfg_issue_open;
   logic                          emit_front_open;
   logic                          emit_front_drain_open;
+  logic                          emit_front_cfg_open;
   logic                          group_open;
 
   // Front to the slices
@@ -165,6 +167,7 @@ module rcz_retx
   assign retx_qpc_init_done = psn_init_done && state_init_done && timer_init_done;
   assign issue_open = retx_qpc_init_done && emit_front_open;
   assign drain_issue_open = retx_qpc_init_done && emit_front_drain_open;
+  assign cfg_issue_open = retx_qpc_init_done && emit_front_cfg_open;
 
   // The front takes these ahead of everything but commands and drains, so a few entries cover
   // the rate at which frames can end
@@ -188,6 +191,7 @@ module rcz_retx
       .rst_n                 (rst_n),
       .issue_open            (issue_open),
       .drain_issue_open      (drain_issue_open),
+      .cfg_issue_open        (cfg_issue_open),
       .qpc_retx_cfg_valid    (qpc_retx_cfg_valid),
       .retx_qpc_cfg_ready    (retx_qpc_cfg_ready),
       .qpc_retx_cfg          (qpc_retx_cfg),
@@ -349,6 +353,7 @@ module rcz_retx
       .inflight                 (inflight_q),
       .emit_front_open          (emit_front_open),
       .emit_front_drain_open    (emit_front_drain_open),
+      .emit_front_cfg_open      (emit_front_cfg_open),
       .timer_emit_tick          (timer_emit_tick),
       .emit_timer_write         (emit_timer_write),
       .emit_timer_qpn           (emit_timer_qpn),

@@ -16,6 +16,7 @@ module rcz_retx_emit
     input  logic          [  INFLIGHT_W-1:0] inflight,
     output logic                             emit_front_open,
     output logic                             emit_front_drain_open,
+    output logic                             emit_front_cfg_open,
     input  deadline_t                        timer_emit_tick,
     output logic                             emit_timer_write,
     output qpn_t                             emit_timer_qpn,
@@ -109,6 +110,9 @@ module rcz_retx_emit
 
   // A drain op frees its own queue entry as it issues
   assign emit_front_drain_open = queues_open && 32'(drain_count) + 32'(inflight) <= EVENT_DEPTH;
+
+  // A broadcast can push only a drained report, besides the flush queue that never fills
+  assign emit_front_cfg_open = 32'(drained_count) + 32'(inflight) < EVENT_DEPTH;
 
   // Progress
   assign progress_s4 = '{

@@ -8,6 +8,7 @@ module rcz_retx_front
     input  logic         rst_n,
     input  logic         issue_open,
     input  logic         drain_issue_open,
+    input  logic         cfg_issue_open,
     input  logic         qpc_retx_cfg_valid,
     output logic         retx_qpc_cfg_ready,
     // The tracker handles a change into ERR alike, whatever made it
@@ -67,6 +68,7 @@ module rcz_retx_front
   // Stages s1 and s2
   logic op_valid_s1;
   op_t  op_s1;
+  logic open_s1;
   op_t  decoded_s1;
 
   // Oldest header not taken, or the next tag to arrive, and the newest flush tag taken
@@ -83,9 +85,11 @@ module rcz_retx_front
 
   // Choose a source: commands first, then drains, flush starts, host errors and timers,
   // responses and starts in turn. Only a drain may issue while the drain queue is full, so
-  // admission is part of the choice.
+  // admission is part of the choice. The command engine waits for every owner, so a command
+  // needs room only for a drained report. One that issues without room for the rest leaves its
+  // flush to a flush op.
   always_comb begin
-    pick_cfg = qpc_retx_cfg_valid && issue_open;
+    pick_cfg = qpc_retx_cfg_valid && cfg_issue_open;
     pick_drain = !pick_cfg && drain_front_valid && drain_issue_open;
     pick_flush = !pick_cfg && !pick_drain && flush_front_valid && flush_gate_q && issue_open;
     pick_host_error = !pick_cfg && !pick_drain && !pick_flush && host_error_valid && issue_open;
@@ -123,10 +127,10 @@ module rcz_retx_front
   assign cfg_err_take = retx_qpc_cfg_ready && qpc_retx_cfg.kind == CFG_STATE &&
       qpc_retx_cfg.state == QPS_ERR;
 
-  // A broadcast can wait at the input, and a flush tag in the register, while any number of
-  // frames arrive, and after 65,536 of them the number names a new frame. Each is therefore
-  // compared in every cycle and marked once it lies before the frontier. A broadcast is compared
-  // from its second cycle, when the registered arrival tag is known to follow its flush tag.
+  // A flush tag can wait in the register while any number of frames arrive, and after 65,536 of
+  // them the number names a new frame. It is therefore compared in every cycle and marked once it
+  // lies before the frontier. A broadcast held at the input is compared the same way from its
+  // second cycle, when the registered arrival tag is known to follow its flush tag.
   assign cfg_tag_passed = cfg_tag_passed_q || (cfg_held_q && tag_passed(
       qpc_retx_cfg.flush_tag, frontier_q, arrival_q
   ));
@@ -271,7 +275,8 @@ module rcz_retx_front
 
   always_ff @(posedge clk) begin
     if (front_accept) begin
-      op_s1 <= pick_op;
+      op_s1   <= pick_op;
+      open_s1 <= issue_open;
     end
   end
 
@@ -321,8 +326,10 @@ module rcz_retx_front
       decoded_s1.rsp = RSP_READ;
     end
 
-    // A change into ERR flushes at once if every header up to its tag was taken before it
-    decoded_s1.flush_open  = op_s1.flush_open || tag_passed(op_s1.tag, frontier_q, arrival_q);
+    // A change into ERR flushes at once if every header up to its tag was taken before it and
+    // its op issued with room for what a flush pushes
+    decoded_s1.flush_open = open_s1 &&
+        (op_s1.flush_open || tag_passed(op_s1.tag, frontier_q, arrival_q));
 
     // Last tag before the oldest header not taken, for flush completions
     decoded_s1.flush_stamp = frontier_q - 1'b1;

@@ -310,6 +310,17 @@ module rcz_retx_chk
   inflight_a :
   assert property (@(posedge clk) disable iff (!rst_n) inflight <= 4'd8);
 
+  // A broadcast issues with room for a drained report alone, so unless it flushes at once it
+  // pushes only that report or a waiting flush
+  cfg_pushes_a :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid_s4 && $past(
+      op_s3.kind, 1
+  ) == OP_CFG && !$past(
+      op_s3.flush_open, 1
+  ) |-> !result_s4.group_valid && !result_s4.progress_valid && !result_s4.rewind_valid &&
+      !result_s4.err_valid && !result_s4.drain_valid && !result_s4.flushed_valid &&
+      !result_s4.disp_valid);
+
   // Host error reports have no backpressure, so their queue never overflows
   host_error_room_a :
   assert property (@(posedge clk) disable iff (!rst_n) host_error_valid |-> host_error_room);

@@ -1334,6 +1334,58 @@ module tb #(
     retire_all();
   endtask
 
+  // Modify of X to ERR, and of the idle QP Z to SQD, while the host holds the completion writes
+  // and the tracker's outputs are full. "Command engine" in the architecture has every owner take
+  // a change into ERR at once, whatever room its outputs have, so both broadcasts must be taken
+  // within the few cycles that two broadcasts need, long before the hold ends. X's flush then
+  // waits for room and flushes every WQE once the host writes again, and Z reports its SQ drained.
+  task automatic scenario_err_held();
+    localparam int BroadcastLimit = 100;
+    peer_qp p;
+    int x = qp(230);
+    int z = qp(240);
+    int ys[8] = '{qp(231), qp(232), qp(233), qp(234), qp(235), qp(236), qp(237), qp(238)};
+    int in_ring;
+    longint start_cycle;
+    $display("scenario err_held: changes into ERR and SQD taken while the outputs are full");
+    open_qp(x, 3000, 1, 0, 7, 7, 4);
+    p = engine.qps[x];
+    repeat (8) void'(engine.post_one(p, 1, 64));
+    p.drop_all_req = 1;
+    open_qp(z, 4000, 1, 0, 7, 7, 4);
+    foreach (ys[i]) open_qp(ys[i], 9000 + 1000 * i, 1, 0, 7, 7, 5);
+    engine_on = 1;
+    in_ring = (WQE_INFLIGHT < 8) ? WQE_INFLIGHT : 8;
+    start_cycle = cycle;
+    while (p.ring.size() < in_ring && cycle - start_cycle < 10000) @(posedge clk);
+    wait_quiet(20000);
+
+    // Fill the outputs, then offer both changes
+    hold_behind_acks(ys, "err_held");
+    push_state(x, QPS_ERR);
+    push_state(z, QPS_SQD);
+    start_cycle = cycle;
+    while (cfg_q.size() != 0 && cycle - start_cycle < BroadcastLimit) @(posedge clk);
+    expect_true(cfg_q.size() == 0, $sformatf(
+                "err_held: %0d of 2 broadcasts not taken %0d cycles after the offer, with the host holding the completion writes",
+                cfg_q.size(),
+                BroadcastLimit
+                ));
+    repeat (20) @(posedge clk);
+    expect_true(
+        rsp_q.size() > 12 && dut.flush_front_valid, $sformatf(
+        "err_held: the outputs must still be full (%0d ACKs wait) and X's flush wait", rsp_q.size()
+        ));
+
+    // The host writes again: X flushes and everything drains
+    release_held("err_held");
+    expect_true(count_status(x, WC_WR_FLUSH_ERR) == 8, $sformatf(
+                "err_held: qp %0d flushed %0d of 8 WQEs", x, count_status(x, WC_WR_FLUSH_ERR)));
+    expect_acked(ys, "err_held");
+    check_settled("err_held");
+    retire_all();
+  endtask
+
   // Modify of X from ERR to ERR while the scheduler hands over many posted WQEs and the host holds
   // the completion writes, with ACKs of eight other QPs waiting at the input before the fresh
   // flush tag. The change leaves X's flush going, so every hand-over completes with a tag the
@@ -2426,6 +2478,7 @@ module tb #(
     if (only == "all" || only == "flush_held") scenario_flush_held();
     if (only == "all" || only == "flush_wait_read") scenario_flush_wait_read();
     if (only == "all" || only == "flush_again") scenario_flush_again();
+    if (only == "all" || only == "err_held") scenario_err_held();
     if (only == "all" || only == "flush_wait_timer") scenario_flush_wait_timer();
     if (only == "all" || only == "flush_tag_age") scenario_flush_tag_age();
     if (only == "all" || only == "cpl_tag_age") scenario_cpl_tag_age();

@@ -726,6 +726,26 @@ reviews above, and are kept here with the unit case that now covers each one.
      - dv/unit/sq_sched (phase visit_turns, 60 QPs, no QP sends twice between two packets of
        another), passes at every seed and parameter set. Top-level drr_round_fairness passes at
        seeds 1 and 2 and at every parameter end, and drr_rewind_fairness at seeds 1 to 4
+   * - 6
+     - A's host holds BVALID until the Writes of 8 QPs stop, so CQE writes back up into the
+       tracker. A Write with a bad rkey from B then finds a responder error on A's QP X, which
+       has 4 Writes in flight. The tracker took a broadcast only with room at every output for
+       the flush it might start, so X's change into ERR waited in the command engine's
+       broadcast until the host wrote again. The next Query, of X or of another QP, completed
+       32 cycles after the write responses were released, 5,032 cycles after its ``CMD_CTRL``
+       write, where it took 14 to 30 cycles before the error. "Modify" in the interface
+       specification lets only a Modify into ERR or RST wait for traffic.
+     - medium
+     - Fixed. The tracker takes a broadcast with room for an SQ drained report alone. A change
+       into ERR that issued without room at every output queues its flush, which starts with
+       an op of its own once the outputs have room. "Command engine" in the architecture
+       states that no owner may hold a change into ERR for room at its outputs. The rcz_retx
+       checker asserts that a broadcast that does not flush at once pushes nothing but a
+       drained report or a waiting flush.
+     - dv/unit/retx (scenario err_held, changes into ERR and SQD taken within 100 cycles while
+       the completion writer's model holds completions and the outputs are full), passes at
+       every seed and parameter set and fails on the design before the fix. Top-level
+       tracker_err_hold_query passes at seeds 1 and 2
 
 Review of the read jobs kept in ERR and the visit list place taken at pop
 -------------------------------------------------------------------------
@@ -1443,11 +1463,11 @@ of the documents, and rows 5 to 8 are cases that hold.
        and then ``QP_ACCESS_ERR``, as the drained report came before the error.
      - errq_drained_error_query, fails at seeds 1 and 2 at its setup check, because a change
        into ERR no longer holds the engine behind mac_tx (row 1). The Query still returns ERR.
-       The documents give no other hold in which X can drain. Of the owners, only the tracker
-       holds a change made by an error event for long, for room in its output queues, and X's
-       drained report comes from the tracker's op on X's ACK, which completes X's Write and
-       needs the same room. A command cannot be the hold, because the Query's write to
-       ``CMD_CTRL`` would get SLVERR, and a parked command lets the engine take X's row
+       The documents give no other hold in which X can drain. The tracker, which held a change
+       made by an error event for room at its outputs, now takes it with room for a drained
+       report alone (row 6 of "Faults found by the top-level tests"). A command cannot be the
+       hold, because the Query's write to ``CMD_CTRL`` would get SLVERR, and a parked command
+       lets the engine take X's row
    * - 6
      - Every QP errs at once. All 1,022 QPNs of both engines are connected, and A posts one
        inline Write with a bad rkey on each, held on the link until every doorbell is rung.

@@ -193,9 +193,10 @@ output.
        timer bounds against a completion drain, request payload read errors, an 8-entry SQ
        through three passes, a change into ERR while a model of the completion writer holds
        completions and ACKs of other QPs wait, Read responses and an ACK timer deadline while
-       such a flush waits, a change from ERR to ERR during a long hand-over, a hand-over run
-       once the tags have wrapped, completions held by that model while 65,534 frames pass one
-       per cycle
+       such a flush waits, a change from ERR to ERR during a long hand-over, changes into ERR
+       and SQD taken within 100 cycles while that model holds completions and the outputs are
+       full, a hand-over run once the tags have wrapped, completions held by that model while
+       65,534 frames pass one per cycle
      - go-back-N model of the ring, window, counters and timers
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_sq_sched (dv/unit/sq_sched)
@@ -794,9 +795,10 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        responder error on A's QP X, which has four Writes in flight. A Query of another QP
        returns RTS and a Query of X returns ERR, each within 5,000 cycles while the hold lasts,
        in both orders over two rounds
-     - fails at seeds 1 and 2: the first Query after the error completes 32 cycles after the
-       write responses are released, 5,032 cycles after its ``CMD_CTRL`` write. Both answers are
-       right
+     - passes at seeds 1 and 2, each Query within 32 cycles. It failed before the tracker took
+       a change into ERR without room at its outputs: the first Query after the error completed
+       32 cycles after the write responses were released, 5,032 cycles after its ``CMD_CTRL``
+       write
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected
@@ -928,7 +930,8 @@ the whole design.
        record aligned with both slices, exactly one disposition per response, ring invariants,
        a waiting start fewer than 8 releases behind its QP's bind epoch, completions naming
        only headers taken unless marked aged, and marked aged only after more than 256 arrivals
-       in the completion queue
+       in the completion queue, a broadcast that does not flush at once pushing nothing but a
+       drained report or a waiting flush
      - exists
    * - rcz_rresp_chk
      - handshakes, reads within what the read DMA takes, no job past the fence before its

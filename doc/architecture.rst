@@ -382,7 +382,9 @@ depend on host writes or frames that are held for as long as the host or the lin
 the engine's job, with every command and error behind it, would wait as long. Each owner takes
 the change at once and does the work that needs room later, in ops of its own. The builder and
 rcz_rresp report their frames, and the tracker and the responder start the QP's flush when
-their outputs have room (see `Flush`_).
+their outputs have room (see `Flush`_). The builder's wait for the responder's hand-over of the
+ACKs and NAKs built before a change does not follow this rule yet, because the hand-over needs
+room in the builder's ACK queue, which a held mac_tx fills.
 
 The owners of the flush completions (rcz_retx and rcz_resp) start a QP's flush only once they
 have taken every frame of their own up to the broadcast's tag. Each flush completion carries a

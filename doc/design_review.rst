@@ -1463,11 +1463,13 @@ of the documents, and rows 5 to 8 are cases that hold.
        and then ``QP_ACCESS_ERR``, as the drained report came before the error.
      - errq_drained_error_query, fails at seeds 1 and 2 at its setup check, because a change
        into ERR no longer holds the engine behind mac_tx (row 1). The Query still returns ERR.
-       The documents give no other hold in which X can drain. The tracker, which held a change
-       made by an error event for room at its outputs, now takes it with room for a drained
-       report alone (row 6 of "Faults found by the top-level tests"). A command cannot be the
-       hold, because the Query's write to ``CMD_CTRL`` would get SLVERR, and a parked command
-       lets the engine take X's row
+       The tracker, which held a change made by an error event for room at its outputs, now
+       takes it with room for a drained report alone (row 6 of "Faults found by the top-level
+       tests"). The responder's hand-over of waiting ACKs to a full builder queue
+       (resp_ack_hold_command, a known issue) is still a hold in which X can drain, but the
+       test's traffic leaves too few ACKs waiting for it. A command cannot be the hold, because the
+       Query's write to ``CMD_CTRL`` would get SLVERR, and a parked command lets the engine take
+       X's row
    * - 6
      - Every QP errs at once. All 1,022 QPNs of both engines are connected, and A posts one
        inline Write with a bad rkey on each, held on the link until every doorbell is rung.

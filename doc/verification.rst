@@ -799,6 +799,13 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        a change into ERR without room at its outputs: the first Query after the error completed
        32 cycles after the write responses were released, 5,032 cycles after its ``CMD_CTRL``
        write
+   * - resp_ack_hold_command
+     - as errq_command_tx_hold, with inline Writes from A to eight more QPs of B under the hold,
+       whose ACKs wait in B's responder. A Write with a bad rkey then finds a responder error on
+       B's QP E, and a NOP on B must complete within 5,000 cycles while the hold lasts
+     - fails at seeds 1 and 2: the NOP completes 80 cycles after ``mac_tx`` is released, 5,080
+       cycles after its ``CMD_CTRL`` write, because the builder takes E's change only once the
+       responder has handed it the waiting ACKs
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

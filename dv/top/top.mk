@@ -111,7 +111,8 @@ TOP_TESTS := \
   txhold_create_tx_hold \
   rresp_mac_hold_command \
   send_epoch_wrap \
-  tracker_err_hold_query
+  tracker_err_hold_query \
+  resp_ack_hold_command
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -445,6 +445,10 @@ package rcz_tb_tests_pkg;
         test_tracker_err_hold_query test = new();
         return test;
       end
+      "resp_ack_hold_command": begin
+        test_resp_ack_hold_command test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

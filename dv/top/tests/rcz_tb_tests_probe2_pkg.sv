@@ -1,4 +1,4 @@
-// Tests of the send epoch wrap and of a Query behind a held change into ERR
+// Tests of the send epoch wrap and of commands behind a held change into ERR
 
 // The package is named for the file and holds several test classes
 /* verilator lint_off DECLFILENAME */
@@ -11,6 +11,7 @@ package rcz_tb_tests_probe2_pkg;
   import rcz_tb_env_pkg::*;
   import rcz_tb_test_pkg::*;
   import rcz_tb_tests_errors_pkg::*;
+  import rcz_tb_tests_rev_errq_pkg::*;
 
   /* verilator lint_off UNUSEDSIGNAL */
 
@@ -512,6 +513,104 @@ package rcz_tb_tests_probe2_pkg;
       super.check_final();
       foreach (query_cycles[what]) tb_note($sformatf("%s: %s took %0d cycles", name, what, query_cycles[what]));
     endfunction
+  endclass
+
+  // B's mac_tx_tready is held low under a Write frame of QP P, as in errq_command_tx_hold, and
+  // inline Writes from A to eight more QPs of B make B's responder queue more ACKs than the
+  // builder's ACK queue takes. A Write with a bad rkey from A then finds a responder error on
+  // B's QP E. "Modify" in the interface specification lets only a Modify into ERR or RST wait
+  // for traffic, so a NOP on B must complete within the 5,000 cycles of the other hold tests
+  // while mac_tx stays held.
+  class test_resp_ack_hold_command extends test_errq_command_tx_hold;
+    localparam int Ackers = 8;
+    localparam int unsigned ArriveLimit = 3000;
+
+    function new();
+      super.new("resp_ack_hold_command");
+    endfunction
+
+    // Wait until B has received a request frame for a QP since a cycle
+    task wait_arrival(int qpn, int unsigned since, string what, output bit ok);
+      frame_q_t frames;
+      int unsigned start = env.cycle();
+      ok = 1'b0;
+      while (!ok && env.cycle() - start < ArriveLimit) begin
+        env.wait_cycles(16);
+        frames = frames_to(1, 1'b0, qpn);
+        foreach (frames[i]) if (frames[i].last_cycle >= since) ok = 1'b1;
+      end
+      if (!ok) tb_fail($sformatf("%s: test setup: %s never reached B", name, what));
+    endtask
+
+    virtual task run();
+      pair_t sender;
+      pair_t victim;
+      pair_t ackers[Ackers];
+      rcz_sw_wqe wqe;
+      int unsigned since;
+      int unsigned sent;
+      bit ok;
+      bit [2:0] code = pmtu_code(env.pmtu_max);
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
+      setup_pair(quiet_attributes(code), quiet_attributes(code), 5, 5, sender);
+      setup_pair(quiet_attributes(code), quiet_attributes(code), 5, 5, victim);
+      foreach (ackers[i]) begin
+        setup_pair(quiet_attributes(code), quiet_attributes(code), 5, 5, ackers[i]);
+      end
+      note_pair(sender);
+      note_pair(victim);
+      foreach (ackers[i]) note_pair(ackers[i]);
+
+      // B starts a Write frame of P into a held mac_tx
+      env.tx_ready_gap(1, 1000);
+      post_op(1, sender, WQE_OP_WRITE, 4 * sender.pmtu);
+      ring(1, sender);
+      env.wait_cycles(StartWait);
+      sent = env.tx_frames(1);
+
+      // Writes to the other QPs, whose ACKs wait behind the hold
+      since = env.cycle();
+      foreach (ackers[i]) begin
+        post_op(0, ackers[i], WQE_OP_WRITE, 64, 1'b1);
+        ring(0, ackers[i]);
+      end
+      foreach (ackers[i]) begin
+        wait_arrival(ackers[i].qpn[1], since, $sformatf("the Write to B qpn %0d", ackers[i].qpn[1]),
+                     ok);
+        if (!ok) begin
+          env.tx_ready_gap(1, 0);
+          return;
+        end
+      end
+      env.wait_cycles(200);
+      tb_check(env.tx_frames(1) == sent, $sformatf(
+               "%s: test setup: B sent %0d frames under the hold", name, env.tx_frames(1) - sent));
+      tb_note($sformatf("%s: %0d Writes reached B under the hold by cycle %0d", name, Ackers,
+                        env.cycle()));
+      bounded_command("NOP before the error", 1'b1, 0);
+
+      // A's Write with a bad rkey reaches B's QP E
+      wqe = make_wqe(0, WQE_OP_WRITE, 256);
+      wqe.rkey = wqe.rkey ^ 32'h0000_0001;
+      since = env.cycle();
+      post(0, victim, wqe);
+      ring(0, victim);
+      wait_arrival(victim.qpn[1], since, "the bad Write", ok);
+      if (!ok) begin
+        env.tx_ready_gap(1, 0);
+        return;
+      end
+      env.wait_cycles(200);
+
+      // A command while E's change into ERR is under way
+      bounded_command("NOP after the error", 1'b1, 0);
+      if (!released) env.tx_ready_gap(1, 0);
+      wait_complete(name, 100000);
+      check_state(1, victim.qpn[1], "bad rkey responder");
+      check_state(0, victim.qpn[0], "bad rkey requester");
+      check_state(1, sender.qpn[1], "held sender");
+      foreach (ackers[i]) check_state(1, ackers[i].qpn[1], "acknowledging responder");
+    endtask
   endclass
 
 endpackage

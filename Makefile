@@ -225,7 +225,17 @@ TOP_KNOWN_FAIL := \
   send_epoch_wrap.1 \
   send_epoch_wrap.2 \
   resp_ack_hold_command.1 \
-  resp_ack_hold_command.2
+  resp_ack_hold_command.2 \
+  rsmall_stale_error_generation.1 \
+  rsmall_stale_error_generation.2 \
+  rsmall_retx_epoch_wrap.1 \
+  rsmall_retx_epoch_wrap.2 \
+  rsmall_epoch_wrap_idle.1 \
+  rsmall_epoch_wrap_idle.2 \
+  rsmall_ack_hold_command.1 \
+  rsmall_ack_hold_command.2 \
+  rsmall_cq_reset_hold.1 \
+  rsmall_cq_reset_hold.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -112,7 +112,14 @@ TOP_TESTS := \
   rresp_mac_hold_command \
   send_epoch_wrap \
   tracker_err_hold_query \
-  resp_ack_hold_command
+  resp_ack_hold_command \
+  rsmall_stale_error_generation \
+  rsmall_ack_hold_command \
+  rsmall_recv_cqe_hold_command \
+  rsmall_flush_waiting_starts \
+  rsmall_cq_reset_hold \
+  rsmall_retx_epoch_wrap \
+  rsmall_epoch_wrap_idle
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

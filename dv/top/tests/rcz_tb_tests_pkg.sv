@@ -25,6 +25,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_rev_txhold_pkg::*;
   import rcz_tb_tests_rresp_wait_pkg::*;
   import rcz_tb_tests_probe2_pkg::*;
+  import rcz_tb_tests_rev_small_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -447,6 +448,34 @@ package rcz_tb_tests_pkg;
       end
       "resp_ack_hold_command": begin
         test_resp_ack_hold_command test = new();
+        return test;
+      end
+      "rsmall_stale_error_generation": begin
+        test_rsmall_stale_error_generation test = new();
+        return test;
+      end
+      "rsmall_ack_hold_command": begin
+        test_rsmall_ack_hold_command test = new();
+        return test;
+      end
+      "rsmall_recv_cqe_hold_command": begin
+        test_rsmall_recv_cqe_hold_command test = new();
+        return test;
+      end
+      "rsmall_flush_waiting_starts": begin
+        test_rsmall_flush_waiting_starts test = new();
+        return test;
+      end
+      "rsmall_cq_reset_hold": begin
+        test_rsmall_cq_reset_hold test = new();
+        return test;
+      end
+      "rsmall_retx_epoch_wrap": begin
+        test_rsmall_retx_epoch_wrap test = new();
+        return test;
+      end
+      "rsmall_epoch_wrap_idle": begin
+        test_rsmall_epoch_wrap_idle test = new();
         return test;
       end
       default: return null;

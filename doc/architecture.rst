@@ -697,6 +697,20 @@ the epoch, and the builder drops those of an older epoch, reading out and discar
 payload beats (CNT_TX_STALE_DROPS). A row reset also moves the epoch on, and descriptors from
 before a reset are dropped in the same way.
 
+The epoch alone cannot find every stale descriptor, because it comes round after 16 moves and a
+descriptor waits for its payload as long as the host takes to return it. Each queue between the
+segmenter and the builder's epoch check therefore keeps a stale mark beside every descriptor.
+These are the segmenter's new-request and retransmit queues and the builder's new-request queue.
+Every epoch update that goes to the builder's table also goes to these queues, and it marks each
+queued descriptor of its QP whose epoch differs from the new one. A mark is never cleared, and
+the builder drops a marked descriptor like one of an older epoch. A descriptor that moves from
+the segmenter's queue into the builder's in the cycle of an update is marked as it enters. The
+retransmit head stays in the segmenter's queue until its frame starts, so the builder reads its
+mark there. A move aborts the QP's visit in the cycle the scheduler makes it, and its update
+reaches the queues one cycle later, so by then every descriptor of the old epoch has either
+started or is marked. No move waits for a descriptor, so neither a rewind nor a Modify into RST
+waits for a request frame that has not started.
+
 A packet goes to the retransmit descriptor queue if its PSN is below the highest PSN the QP has
 ever sent, or if the QP's previous packet went there and the retransmit queue is not empty yet.
 Its stale new-request descriptors are dropped by epoch. Because the builder leaves a retransmit

@@ -2722,7 +2722,9 @@ when o is 0), and its payload starts at ``o * PMTU`` in the message. A Read send
 Request with PSN p whose RETH address is ``remote_addr + o * PMTU`` and length
 ``length - o * PMTU``, and its responses land at ``local_addr + o * PMTU``. Every later WQE is
 sent again from its first packet with its original PSNs. Request packets built before the
-rewind that have not left are discarded and counted in ``TX_STALE_DROPS``.
+rewind that have not left are discarded and counted in ``TX_STALE_DROPS``. This holds however
+long such a packet waits for its payload read and however many rewinds, RNR waits and Modifies
+of its QP come meanwhile, and neither a rewind nor a Modify waits for that read.
 
 After an ACK timeout or an RNR wait, the WQEs from the rewind PSN onward are read again from
 the host SQ, with their SSNs and PSNs unchanged. A Read response that arrives for a Read

@@ -28,6 +28,9 @@ module rcz_sq_emit_proof
     input logic                wb_ready,
     input logic                new_ready,
     input logic                retx_ready,
+    input logic                epoch_valid,
+    input qpn_t                epoch_qpn,
+    input epoch_t              epoch,
     input logic                pay_ready,
     input logic                retx_pay_ready,
     input logic                start_ready
@@ -54,8 +57,10 @@ module rcz_sq_emit_proof
   slot_t        emit_slot;
   logic         build_new_valid;
   tx_req_desc_t build_new_desc;
+  logic         build_new_stale;
   logic         build_retx_valid;
   tx_req_desc_t build_retx_desc;
+  logic         build_retx_stale;
   logic         pay_valid;
   dma_rd_req_t  pay_req;
   logic         retx_pay_valid;
@@ -142,9 +147,14 @@ module rcz_sq_emit_proof
       .sched_build_new_valid       (build_new_valid),
       .build_sched_new_ready       (new_ready),
       .sched_build_new_desc        (build_new_desc),
+      .sched_build_new_stale       (build_new_stale),
       .sched_build_retx_valid      (build_retx_valid),
       .build_sched_retx_ready      (retx_ready),
       .sched_build_retx_desc       (build_retx_desc),
+      .sched_build_retx_stale      (build_retx_stale),
+      .sched_emit_epoch_valid      (epoch_valid),
+      .sched_emit_epoch_qpn        (epoch_qpn),
+      .sched_emit_epoch            (epoch),
       .sched_dma_pay_req_valid     (pay_valid),
       .dma_sched_pay_req_ready     (pay_ready),
       .sched_dma_pay_req           (pay_req),

@@ -11,7 +11,7 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang -D RCZ_PSN_W=5 rcz_pkg.sv rcz_sq_pkg.sv rcz_ram_1r1w.sv rcz_fifo.sv rcz_sq_emit.sv rcz_sq_emit_proof.sv --top rcz_sq_emit_proof
+read_slang -D RCZ_PSN_W=5 rcz_pkg.sv rcz_sq_pkg.sv rcz_ram_1r1w.sv rcz_fifo.sv rcz_tx_mark_fifo.sv rcz_sq_emit.sv rcz_sq_emit_proof.sv --top rcz_sq_emit_proof
 prep -top rcz_sq_emit_proof
 
 [files]
@@ -19,5 +19,6 @@ prep -top rcz_sq_emit_proof
 ../rtl/rcz_sq_pkg.sv
 ../rtl/rcz_ram_1r1w.sv
 ../rtl/rcz_fifo.sv
+../rtl/rcz_tx_mark_fifo.sv
 ../rtl/rcz_sq_emit.sv
 rcz_sq_emit_proof.sv

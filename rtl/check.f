@@ -1,5 +1,7 @@
 check/rcz_fifo_chk.sv
 check/rcz_fifo_bind.sv
+check/rcz_tx_mark_fifo_chk.sv
+check/rcz_tx_mark_fifo_bind.sv
 check/rcz_qpc_slice_chk.sv
 check/rcz_qpc_slice_bind.sv
 check/rcz_icrc_chk.sv

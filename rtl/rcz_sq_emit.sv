@@ -46,9 +46,14 @@ module rcz_sq_emit
     output logic                sched_build_new_valid,
     input  logic                build_sched_new_ready,
     output tx_req_desc_t        sched_build_new_desc,
+    output logic                sched_build_new_stale,
     output logic                sched_build_retx_valid,
     input  logic                build_sched_retx_ready,
     output tx_req_desc_t        sched_build_retx_desc,
+    output logic                sched_build_retx_stale,
+    input  logic                sched_emit_epoch_valid,
+    input  qpn_t                sched_emit_epoch_qpn,
+    input  epoch_t              sched_emit_epoch,
     output logic                sched_dma_pay_req_valid,
     input  logic                dma_sched_pay_req_ready,
     output dma_rd_req_t         sched_dma_pay_req,
@@ -437,34 +442,48 @@ module rcz_sq_emit
   logic [$clog2(PayDepth+1)-1:0] retx_pay_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  rcz_fifo #(
+  // Mark queued descriptors on each epoch update of their QP, because a descriptor can wait
+  // here behind a held payload read until its 4-bit epoch has come round
+  rcz_tx_mark_fifo #(
       .WIDTH(DescWidth),
       .DEPTH(NewDepth)
   ) u_new (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_new),
-      .push_ready(new_push_ready),
-      .push_data (desc),
-      .pop_valid (sched_build_new_valid),
-      .pop_ready (build_sched_new_ready),
-      .pop_data  (sched_build_new_desc),
-      .count     (new_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (push_new),
+      .push_ready  (new_push_ready),
+      .push_data   (desc),
+      .push_qpn    (desc.qpn),
+      .push_epoch  (desc.epoch),
+      .push_stale  (1'b0),
+      .pop_valid   (sched_build_new_valid),
+      .pop_ready   (build_sched_new_ready),
+      .pop_data    (sched_build_new_desc),
+      .pop_stale   (sched_build_new_stale),
+      .count       (new_count),
+      .update_valid(sched_emit_epoch_valid),
+      .update      ('{qpn: sched_emit_epoch_qpn, epoch: sched_emit_epoch})
   );
 
-  rcz_fifo #(
+  rcz_tx_mark_fifo #(
       .WIDTH(DescWidth),
       .DEPTH(RETX_DEPTH)
   ) u_retx (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_retx),
-      .push_ready(retx_push_ready),
-      .push_data (desc),
-      .pop_valid (sched_build_retx_valid),
-      .pop_ready (build_sched_retx_ready),
-      .pop_data  (sched_build_retx_desc),
-      .count     (retx_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (push_retx),
+      .push_ready  (retx_push_ready),
+      .push_data   (desc),
+      .push_qpn    (desc.qpn),
+      .push_epoch  (desc.epoch),
+      .push_stale  (1'b0),
+      .pop_valid   (sched_build_retx_valid),
+      .pop_ready   (build_sched_retx_ready),
+      .pop_data    (sched_build_retx_desc),
+      .pop_stale   (sched_build_retx_stale),
+      .count       (retx_count),
+      .update_valid(sched_emit_epoch_valid),
+      .update      ('{qpn: sched_emit_epoch_qpn, epoch: sched_emit_epoch})
   );
 
   rcz_fifo #(

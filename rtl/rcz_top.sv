@@ -206,9 +206,11 @@ module rcz_top
   logic                                                    sched_build_new_valid;
   logic                                                    build_sched_new_ready;
   tx_req_desc_t                                            sched_build_new_desc;
+  logic                                                    sched_build_new_stale;
   logic                                                    sched_build_retx_valid;
   logic                                                    build_sched_retx_ready;
   tx_req_desc_t                                            sched_build_retx_desc;
+  logic                                                    sched_build_retx_stale;
   logic                                                    sched_build_epoch_valid;
   epoch_update_t                                           sched_build_epoch;
   logic                                                    sched_retx_start_valid;
@@ -484,9 +486,11 @@ module rcz_top
       .sched_build_new_valid       (sched_build_new_valid),
       .build_sched_new_ready       (build_sched_new_ready),
       .sched_build_new_desc        (sched_build_new_desc),
+      .sched_build_new_stale       (sched_build_new_stale),
       .sched_build_retx_valid      (sched_build_retx_valid),
       .build_sched_retx_ready      (build_sched_retx_ready),
       .sched_build_retx_desc       (sched_build_retx_desc),
+      .sched_build_retx_stale      (sched_build_retx_stale),
       .sched_build_epoch_valid     (sched_build_epoch_valid),
       .sched_build_epoch           (sched_build_epoch),
       .sched_retx_start_valid      (sched_retx_start_valid),
@@ -539,9 +543,11 @@ module rcz_top
       .sched_build_retx_valid (sched_build_retx_valid),
       .build_sched_retx_ready (build_sched_retx_ready),
       .sched_build_retx       (sched_build_retx_desc),
+      .sched_build_retx_stale (sched_build_retx_stale),
       .sched_build_req_valid  (sched_build_new_valid),
       .build_sched_req_ready  (build_sched_new_ready),
       .sched_build_req        (sched_build_new_desc),
+      .sched_build_req_stale  (sched_build_new_stale),
       .rresp_build_rsp_valid  (rresp_build_rsp_valid),
       .build_rresp_rsp_ready  (build_rresp_rsp_ready),
       .rresp_build_rsp        (rresp_build_rsp),

@@ -6,34 +6,39 @@ module rcz_tx_arbiter
 #(
     parameter int QUEUE_DEPTH = 2
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              epoch_arb_busy,
-    input  logic                                              resp_build_ack_valid,
-    output logic                                              build_resp_ack_ready,
-    input  tx_ack_desc_t                                      resp_build_ack,
-    input  logic                                              sched_build_retx_valid,
-    output logic                                              build_sched_retx_ready,
-    input  tx_req_desc_t                                      sched_build_retx,
-    input  logic                                              sched_build_req_valid,
-    output logic                                              build_sched_req_ready,
-    input  tx_req_desc_t                                      sched_build_req,
-    input  logic                                              rresp_build_rsp_valid,
-    output logic                                              build_rresp_rsp_ready,
-    input  tx_rsp_desc_t                                      rresp_build_rsp,
-    input  logic         [            6:0]                    csr_arb_start_beats,
-    input  logic         [PAY_CLIENTS-1:0]                    pay_arb_idle,
-    input  logic         [PAY_CLIENTS-1:0][              1:0] pay_arb_held,
-    input  logic                                              pay_arb_draining,
-    input  logic         [PAY_CLIENTS-1:0][READY_BEATS_W-1:0] dma_arb_ready_beats,
-    input  logic                                              seq_arb_free,
-    input  logic                                              out_arb_credit,
-    input  logic                                              seq_arb_underrun,
-    input  logic                                              former_arb_clean,
-    output logic                                              arb_seq_valid,
-    output tx_job_t                                           arb_seq_job,
-    output data_t                                             arb_seq_inline,
-    output logic                                              arb_raised
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               epoch_arb_busy,
+    input  logic                                               resp_build_ack_valid,
+    output logic                                               build_resp_ack_ready,
+    input  tx_ack_desc_t                                       resp_build_ack,
+    input  logic                                               sched_build_retx_valid,
+    output logic                                               build_sched_retx_ready,
+    input  tx_req_desc_t                                       sched_build_retx,
+    input  logic                                               sched_build_retx_stale,
+    input  logic                                               sched_build_req_valid,
+    output logic                                               build_sched_req_ready,
+    input  tx_req_desc_t                                       sched_build_req,
+    input  logic                                               sched_build_req_stale,
+    input  logic                                               rresp_build_rsp_valid,
+    output logic                                               build_rresp_rsp_ready,
+    input  tx_rsp_desc_t                                       rresp_build_rsp,
+    input  logic                                               sched_arb_epoch_valid,
+    input  epoch_update_t                                      sched_arb_epoch,
+    input  logic          [            6:0]                    csr_arb_start_beats,
+    input  logic          [PAY_CLIENTS-1:0]                    pay_arb_idle,
+    input  logic          [PAY_CLIENTS-1:0][              1:0] pay_arb_held,
+    input  logic                                               pay_arb_draining,
+    input  logic          [PAY_CLIENTS-1:0][READY_BEATS_W-1:0] dma_arb_ready_beats,
+    input  logic                                               seq_arb_free,
+    input  logic                                               out_arb_credit,
+    input  logic                                               seq_arb_underrun,
+    input  logic                                               former_arb_clean,
+    output logic                                               arb_seq_valid,
+    output tx_job_t                                            arb_seq_job,
+    output data_t                                              arb_seq_inline,
+    output logic                                               arb_seq_marked,
+    output logic                                               arb_raised
 );
 
   localparam int JobW = $bits(tx_job_t);
@@ -55,6 +60,7 @@ module rcz_tx_arbiter
   tx_job_t [   TX_PORTS-1:0]             head_job;
   logic    [   TX_PORTS-1:0]             pop;
   data_t                                 req_head_inline;
+  logic                                  req_head_stale;
 
   // Retransmit descriptor seen at its port but not taken yet
   logic                                  retx_seen_q;
@@ -163,19 +169,26 @@ module rcz_tx_arbiter
   assign head_valid[PORT_RETX] = retx_seen_q;
   assign head_job[PORT_RETX]   = retx_seen_job_q;
 
-  rcz_fifo #(
+  // Keep the stale marks of new requests, which can wait here for a held payload read
+  rcz_tx_mark_fifo #(
       .WIDTH(RequestW),
       .DEPTH(QUEUE_DEPTH)
   ) u_req_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid[PORT_REQ]),
-      .push_ready(push_ready[PORT_REQ]),
-      .push_data ({in_job[PORT_REQ], req_inline}),
-      .pop_valid (head_valid[PORT_REQ]),
-      .pop_ready (pop[PORT_REQ]),
-      .pop_data  ({head_job[PORT_REQ], req_head_inline}),
-      .count     (queue_count[PORT_REQ])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (push_valid[PORT_REQ]),
+      .push_ready  (push_ready[PORT_REQ]),
+      .push_data   ({in_job[PORT_REQ], req_inline}),
+      .push_qpn    (sched_build_req.qpn),
+      .push_epoch  (sched_build_req.epoch),
+      .push_stale  (sched_build_req_stale),
+      .pop_valid   (head_valid[PORT_REQ]),
+      .pop_ready   (pop[PORT_REQ]),
+      .pop_data    ({head_job[PORT_REQ], req_head_inline}),
+      .pop_stale   (req_head_stale),
+      .count       (queue_count[PORT_REQ]),
+      .update_valid(sched_arb_epoch_valid),
+      .update      (sched_arb_epoch)
   );
 
   rcz_fifo #(
@@ -284,6 +297,16 @@ module rcz_tx_arbiter
     end
     if (grant[PORT_RETX]) begin
       arb_seq_inline = retx_seen_q ? retx_seen_inline_q : retx_inline;
+    end
+  end
+
+  // Pass on the stale mark of a granted request, which a retransmit keeps at its port
+  always_comb begin
+    arb_seq_marked = 1'b0;
+    if (grant[PORT_REQ]) begin
+      arb_seq_marked = head_valid[PORT_REQ] ? req_head_stale : sched_build_req_stale;
+    end else if (grant[PORT_RETX]) begin
+      arb_seq_marked = sched_build_retx_stale;
     end
   end
 

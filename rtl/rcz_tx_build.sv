@@ -15,9 +15,11 @@ module rcz_tx_build
     input  logic                                               sched_build_retx_valid,
     output logic                                               build_sched_retx_ready,
     input  tx_req_desc_t                                       sched_build_retx,
+    input  logic                                               sched_build_retx_stale,
     input  logic                                               sched_build_req_valid,
     output logic                                               build_sched_req_ready,
     input  tx_req_desc_t                                       sched_build_req,
+    input  logic                                               sched_build_req_stale,
     input  logic                                               rresp_build_rsp_valid,
     output logic                                               build_rresp_rsp_ready,
     input  tx_rsp_desc_t                                       rresp_build_rsp,
@@ -64,6 +66,7 @@ module rcz_tx_build
   logic                               arb_seq_valid;
   tx_job_t                            arb_seq_job;
   data_t                              arb_seq_inline;
+  logic                               arb_seq_marked;
   logic                               seq_arb_free;
   logic                               seq_arb_underrun;
   logic                               former_arb_clean;
@@ -132,6 +135,7 @@ module rcz_tx_build
       .seq_epoch_check        (arb_seq_valid && arb_seq_job.check_epoch),
       .seq_epoch_qpn          (arb_seq_job.qpn),
       .seq_epoch_epoch        (arb_seq_job.epoch),
+      .seq_epoch_marked       (arb_seq_marked),
       .epoch_stale            (epoch_stale),
       .epoch_fresh            (epoch_fresh),
       .epoch_busy             (epoch_busy)
@@ -174,12 +178,16 @@ module rcz_tx_build
       .sched_build_retx_valid(sched_build_retx_valid),
       .build_sched_retx_ready(build_sched_retx_ready),
       .sched_build_retx      (sched_build_retx),
+      .sched_build_retx_stale(sched_build_retx_stale),
       .sched_build_req_valid (sched_build_req_valid),
       .build_sched_req_ready (build_sched_req_ready),
       .sched_build_req       (sched_build_req),
+      .sched_build_req_stale (sched_build_req_stale),
       .rresp_build_rsp_valid (rresp_build_rsp_valid),
       .build_rresp_rsp_ready (build_rresp_rsp_ready),
       .rresp_build_rsp       (rresp_build_rsp),
+      .sched_arb_epoch_valid (sched_build_epoch_valid),
+      .sched_arb_epoch       (sched_build_epoch),
       .csr_arb_start_beats   (csr_build_cfg.tx_start_beats),
       .pay_arb_idle          (pay_arb_idle),
       .pay_arb_held          (pay_arb_held),
@@ -192,6 +200,7 @@ module rcz_tx_build
       .arb_seq_valid         (arb_seq_valid),
       .arb_seq_job           (arb_seq_job),
       .arb_seq_inline        (arb_seq_inline),
+      .arb_seq_marked        (arb_seq_marked),
       .arb_raised            (arb_raised)
   );
 

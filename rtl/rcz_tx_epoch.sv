@@ -12,6 +12,7 @@ module rcz_tx_epoch
     input  logic          seq_epoch_check,
     input  qpn_t          seq_epoch_qpn,
     input  epoch_t        seq_epoch_epoch,
+    input  logic          seq_epoch_marked,
     output logic          epoch_stale,
     output logic          epoch_fresh,
     output logic          epoch_busy
@@ -28,6 +29,7 @@ module rcz_tx_epoch
   logic                      check_q;
   qpn_t                      check_qpn_q;
   epoch_t                    check_epoch_q;
+  logic                      check_marked_q;
   logic                      update_q;
   epoch_update_t             update_data_q;
   epoch_t                    current;
@@ -77,8 +79,9 @@ module rcz_tx_epoch
 
   always_ff @(posedge clk) begin
     if (seq_epoch_check) begin
-      check_qpn_q   <= seq_epoch_qpn;
-      check_epoch_q <= seq_epoch_epoch;
+      check_qpn_q    <= seq_epoch_qpn;
+      check_epoch_q  <= seq_epoch_epoch;
+      check_marked_q <= seq_epoch_marked;
     end
   end
 
@@ -90,7 +93,8 @@ module rcz_tx_epoch
 
   assign current = (update_q && update_data_q.qpn == check_qpn_q) ? update_data_q.epoch :
       table_epoch;
-  assign epoch_stale = check_q && current != check_epoch_q;
-  assign epoch_fresh = check_q && current == check_epoch_q;
+  // A marked descriptor saw its epoch move while it waited, even if the epoch has come round
+  assign epoch_stale = check_q && (check_marked_q || current != check_epoch_q);
+  assign epoch_fresh = check_q && !check_marked_q && current == check_epoch_q;
 
 endmodule

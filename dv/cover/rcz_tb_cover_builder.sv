@@ -11,7 +11,8 @@ module rcz_tb_cover_builder
     input logic                underrun,
     input logic                raise_up,
     input logic                raise_down,
-    input logic                stale
+    input logic                stale,
+    input logic                marked
 );
 
   // Serve each queue
@@ -50,6 +51,10 @@ module rcz_tb_cover_builder
   cover_builder_stale_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) stale);
 
+  // Drop a descriptor marked stale while it waited
+  cover_builder_marked_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) stale && marked);
+
 endmodule
 
 bind rcz_tx_build rcz_tb_cover_builder u_tb_cover_builder (
@@ -61,5 +66,6 @@ bind rcz_tx_build rcz_tb_cover_builder u_tb_cover_builder (
     .underrun  (u_arbiter.seq_arb_underrun),
     .raise_up  (u_arbiter.raise_next > u_arbiter.raise_q),
     .raise_down(u_arbiter.raise_next < u_arbiter.raise_q),
-    .stale     (epoch_stale)
+    .stale     (epoch_stale),
+    .marked    (u_epoch.check_marked_q)
 );

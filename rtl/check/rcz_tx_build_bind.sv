@@ -59,5 +59,6 @@ bind rcz_tx_build rcz_tx_build_chk u_tx_build_chk (
     .grant_valid         (arb_seq_valid),
     .grant               (u_arbiter.grant),
     .raised              (arb_raised),
+    .marked              (arb_seq_marked),
     .stale               (epoch_stale)
 );

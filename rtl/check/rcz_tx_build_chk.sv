@@ -74,6 +74,7 @@ module rcz_tx_build_chk
     input logic                                              grant_valid,
     input logic         [   TX_PORTS-1:0]                    grant,
     input logic                                              raised,
+    input logic                                              marked,
     input logic                                              stale
 );
 
@@ -349,6 +350,12 @@ module rcz_tx_build_chk
                    retx_valid && retx_ready |-> grant[PORT_RETX])
   else $error("retransmit descriptor taken before its frame starts");
 
+  // A request whose epoch moved while it waited is dropped, also once its epoch has come round
+  assert_marked_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant_valid && (grant[PORT_REQ] || grant[PORT_RETX]) && marked |=> stale)
+  else $error("request descriptor marked stale started as current");
+
   assert_no_update_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_valid |-> !init_busy)
   else $error("epoch update during the initial sweep");
@@ -394,6 +401,9 @@ module rcz_tx_build_chk
 
   cover_stale :
   cover property (@(posedge clk) disable iff (!rst_n) stale);
+
+  cover_marked :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_valid && marked);
 
   cover_spill_beat :
   cover property (@(posedge clk) disable iff (!rst_n)

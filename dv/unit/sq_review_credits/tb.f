@@ -11,6 +11,8 @@
 ../../../rtl/rcz_sq_sched.sv
 ../../../rtl/check/rcz_fifo_chk.sv
 ../../../rtl/check/rcz_fifo_bind.sv
+../../../rtl/check/rcz_tx_mark_fifo_chk.sv
+../../../rtl/check/rcz_tx_mark_fifo_bind.sv
 ../../../rtl/check/rcz_qpc_slice_chk.sv
 ../../../rtl/check/rcz_qpc_slice_bind.sv
 ../../../rtl/check/rcz_sq_sched_chk.sv

@@ -117,9 +117,11 @@ module tb
   logic sched_build_new_valid;
   logic build_sched_new_ready;
   tx_req_desc_t sched_build_new_desc;
+  logic sched_build_new_stale;
   logic sched_build_retx_valid;
   logic build_sched_retx_ready;
   tx_req_desc_t sched_build_retx_desc;
+  logic sched_build_retx_stale;
   logic sched_build_epoch_valid;
   epoch_update_t sched_build_epoch;
   logic sched_retx_start_valid;
@@ -176,9 +178,11 @@ module tb
       .sched_build_new_valid       (sched_build_new_valid),
       .build_sched_new_ready       (build_sched_new_ready),
       .sched_build_new_desc        (sched_build_new_desc),
+      .sched_build_new_stale       (sched_build_new_stale),
       .sched_build_retx_valid      (sched_build_retx_valid),
       .build_sched_retx_ready      (build_sched_retx_ready),
       .sched_build_retx_desc       (sched_build_retx_desc),
+      .sched_build_retx_stale      (sched_build_retx_stale),
       .sched_build_epoch_valid     (sched_build_epoch_valid),
       .sched_build_epoch           (sched_build_epoch),
       .sched_retx_start_valid      (sched_retx_start_valid),
@@ -316,6 +320,8 @@ module tb
   int wire_hi[NUM_QP];
   tx_req_desc_t new_descs[$];
   tx_req_desc_t retx_descs[$];
+  bit new_marks[$];
+  bit retx_marks[$];
   dma_rd_req_t new_pays[$];
   dma_rd_req_t retx_pays[$];
   int sink_gap;
@@ -333,6 +339,8 @@ module tb
   // Counts
   longint packets_sent;
   longint packets_stale;
+  longint marked_new;
+  longint marked_retx;
   longint starts_seen;
   longint rebinds_seen;
   longint stale_rebinds;
@@ -1010,7 +1018,7 @@ module tb
       end
     endtask
 
-    task automatic check_descriptor(input tx_req_desc_t desc, input bit retx);
+    task automatic check_descriptor(input tx_req_desc_t desc, input bit retx, input bit marked);
       int qpn;
       int psn;
       int idx;
@@ -1027,8 +1035,11 @@ module tb
       qpn = int'(desc.qpn);
       psn = int'(desc.psn);
       qp_descs[qpn]++;
-      if (int'(desc.epoch) != sink_epoch[qpn] || reopening[qpn]) begin
+      // A marked descriptor saw its epoch move in the scheduler's queue, whatever it carries now
+      if (marked || int'(desc.epoch) != sink_epoch[qpn] || reopening[qpn]) begin
         packets_stale++;
+        if (marked && retx) marked_retx++;
+        if (marked && !retx) marked_new++;
         return;
       end
       if (quiet[qpn] && cycle >= quiet_from[qpn]) begin
@@ -1148,9 +1159,9 @@ module tb
     endtask
 
     // Note a new request in the order stream and follow the current run of one QP
-    task automatic record_request(input int qpn, input int epoch);
+    task automatic record_request(input int qpn, input int epoch, input bit marked);
       order_qpn.push_back(qpn);
-      order_current.push_back(epoch == sink_epoch[qpn] && !reopening[qpn]);
+      order_current.push_back(epoch == sink_epoch[qpn] && !reopening[qpn] && !marked);
       if (qpn == run_qpn) begin
         run_length++;
       end else begin
@@ -1161,13 +1172,14 @@ module tb
     endtask
 
     // Pair each descriptor with its payload read on the same client
-    task automatic pair_payloads(ref tx_req_desc_t descs[$], ref dma_rd_req_t pays[$],
-                                 input string port);
+    task automatic pair_payloads(ref tx_req_desc_t descs[$], ref bit marks[$],
+                                 ref dma_rd_req_t pays[$], input string port);
       while (descs.size() != 0) begin
         tx_req_desc_t desc;
         desc = descs[0];
         if (desc.payload_inline || desc.payload_length == '0) begin
           void'(descs.pop_front());
+          void'(marks.pop_front());
           continue;
         end
         if (pays.size() == 0) break;
@@ -1180,7 +1192,7 @@ module tb
                desc.psn,
                desc.qpn
                ));
-        end else if (int'(desc.epoch) == sink_epoch[int'(desc.qpn)]) begin
+        end else if (int'(desc.epoch) == sink_epoch[int'(desc.qpn)] && !marks[0]) begin
           int idx;
           int offset;
           bit found;
@@ -1194,6 +1206,7 @@ module tb
           end
         end
         void'(descs.pop_front());
+        void'(marks.pop_front());
         void'(pays.pop_front());
       end
     endtask
@@ -1236,6 +1249,8 @@ module tb
       ack_queue.delete();
       new_descs.delete();
       retx_descs.delete();
+      new_marks.delete();
+      retx_marks.delete();
       new_pays.delete();
       retx_pays.delete();
       err_reports.delete();
@@ -2336,6 +2351,82 @@ module tb
         end
       end
       drain(1000000);
+      finish_phase(name);
+    endtask
+
+    // Wait for a descriptor at the retransmit or the new-request port of the held builder
+    task automatic wait_port(input bit retx);
+      longint start;
+      start = cycle;
+      while (!(retx ? sched_build_retx_valid : sched_build_new_valid) && cycle - start < 5000) begin
+        @(posedge clk);
+      end
+      if (!(retx ? sched_build_retx_valid : sched_build_new_valid)) begin
+        fail($sformatf("test setup: no descriptor waits at the %s port", retx ? "retransmit" :
+                       "new-request"));
+      end
+    endtask
+
+    // Descriptors wait in the segmenter's queues while the builder takes none and 16 Creates
+    // bring the 4-bit send epochs of their QPs round: new Writes of one QP at the new-request
+    // port, and Writes of another that a timeout rewind sends again at the retransmit port. Each
+    // must reach the builder marked stale, although it carries the current epoch again.
+    task automatic phase_epoch_wrap(input string name);
+      int qpns[$];
+      longint new_before;
+      longint retx_before;
+      phase_name = name;
+      default_knobs();
+      sink_ready_percent = 100;
+      reset_all();
+      pick_qpns(2, qpns);
+      open_all(qpns, 8);
+
+      // Send the second QP's Writes unanswered, then hold the builder and rewind them. The first
+      // QP's Writes follow once the re-sent ones wait, because its visit then waits for room at
+      // the new-request port and holds the segmenter.
+      ack_stop_any = 1'b1;
+      ack_stop[qpns[1]] = 1'b1;
+      for (int k = 0; k < 4; k++) post_wqe(qpns[1], int'(WQE_OP_WRITE), 200, 1'b0, 1'b0);
+      ring_doorbell(qpns[1], posted[qpns[1]]);
+      repeat (400) @(posedge clk);
+      sink_hold = 1'b1;
+      rewind_to(qpns[1], una[qpns[1]], REWIND_TIMEOUT);
+      wait_port(1'b1);
+      for (int k = 0; k < 4; k++) post_wqe(qpns[0], int'(WQE_OP_WRITE), 200, 1'b0, 1'b0);
+      ring_doorbell(qpns[0], posted[qpns[0]]);
+      wait_port(1'b0);
+
+      // Bring both send epochs round
+      for (int n = 0; n < 16; n++) begin
+        foreach (qpns[index]) open_qp(qpns[index], qp_pmtu[qpns[index]], qp_max_rd[qpns[index]], 8);
+      end
+      repeat (4) @(posedge clk);
+      if (int'(sched_build_new_desc.epoch) != sink_epoch[qpns[0]] ||
+          int'(sched_build_retx_desc.epoch) != sink_epoch[qpns[1]]) begin
+        fail($sformatf(
+             "test setup: waiting epochs %0d and %0d, current %0d and %0d",
+             sched_build_new_desc.epoch,
+             sched_build_retx_desc.epoch,
+             sink_epoch[qpns[0]],
+             sink_epoch[qpns[1]]
+             ));
+      end
+      new_before = marked_new;
+      retx_before = marked_retx;
+      ack_stop[qpns[1]] = 1'b0;
+      ack_stop_any = 1'b0;
+      sink_hold = 1'b0;
+      repeat (200) @(posedge clk);
+      $display("[%0d] %s: %0d new and %0d re-sent descriptors marked stale after the wrap", cycle,
+               name, marked_new - new_before, marked_retx - retx_before);
+      if (marked_new == new_before || marked_retx == retx_before) begin
+        fail("a descriptor that waited while its epoch came round reached the builder unmarked");
+      end
+
+      // Both QPs work in their new lives
+      post_and_ring(qpns, 20, 8, 0);
+      drain(400000);
       finish_phase(name);
     endtask
 
@@ -3479,14 +3570,17 @@ module tb
       // Builder sink
       if (sched_build_retx_valid && build_sched_retx_ready) begin
         if (order_on) order_retx_qpn.push_back(int'(sched_build_retx_desc.qpn));
-        steps.check_descriptor(sched_build_retx_desc, 1'b1);
+        steps.check_descriptor(sched_build_retx_desc, 1'b1, sched_build_retx_stale);
         retx_descs.push_back(sched_build_retx_desc);
+        retx_marks.push_back(sched_build_retx_stale);
       end
       if (sched_build_new_valid && build_sched_new_ready) begin
         if (order_on)
-          steps.record_request(int'(sched_build_new_desc.qpn), int'(sched_build_new_desc.epoch));
-        steps.check_descriptor(sched_build_new_desc, 1'b0);
+          steps.record_request(int'(sched_build_new_desc.qpn), int'(sched_build_new_desc.epoch),
+                               sched_build_new_stale);
+        steps.check_descriptor(sched_build_new_desc, 1'b0, sched_build_new_stale);
         new_descs.push_back(sched_build_new_desc);
+        new_marks.push_back(sched_build_new_stale);
         if (measure_start_lag) begin
           longint packet_key;
           packet_key = steps.key(int'(sched_build_new_desc.qpn), int'(sched_build_new_desc.psn));
@@ -3497,8 +3591,8 @@ module tb
       if (sched_dma_retx_pay_req_valid && dma_sched_retx_pay_req_ready) begin
         retx_pays.push_back(sched_dma_retx_pay_req);
       end
-      steps.pair_payloads(new_descs, new_pays, "request payload");
-      steps.pair_payloads(retx_descs, retx_pays, "retransmit payload");
+      steps.pair_payloads(new_descs, new_marks, new_pays, "request payload");
+      steps.pair_payloads(retx_descs, retx_marks, retx_pays, "retransmit payload");
 
       // Tracker inputs
       if (sched_retx_start_valid && retx_sched_start_ready) begin
@@ -3757,6 +3851,8 @@ module tb
     rst_n = 1'b0;
     packets_sent = 0;
     packets_stale = 0;
+    marked_new = 0;
+    marked_retx = 0;
     starts_seen = 0;
     rebinds_seen = 0;
     stale_rebinds = 0;
@@ -3799,6 +3895,7 @@ module tb
     if (only == "all" || only == "doorbells") steps.phase_doorbells("doorbells");
     if (only == "all" || only == "visit_merge") steps.phase_visit_merge("visit_merge");
     if (only == "all" || only == "row_reset") steps.phase_row_reset("row_reset");
+    if (only == "all" || only == "epoch_wrap") steps.phase_epoch_wrap("epoch_wrap");
     if (only == "all" || only == "stale_rewind") steps.phase_stale_rewind("stale_rewind");
     if (only == "all" || only == "late_release") begin
       steps.phase_late_release("late_release_in_wqe", 1);

@@ -239,7 +239,7 @@ class Generator:
     def add(self, desc, stale=False):
         desc.setdefault("epoch", 0)
         for key in ("gen", "job", "ack_req", "syndrome", "msn", "va", "rkey", "rlen", "plen",
-                    "offset", "inline", "job_last", "hold"):
+                    "offset", "inline", "job_last", "hold", "marked"):
             desc.setdefault(key, 0)
         # Requests carry a generation for their error reports, drawn without the generator
         if desc["port"] in (PORT_REQ, PORT_RETX) and desc["gen"] == 0:
@@ -506,6 +506,44 @@ class Generator:
             self.request(PORT_REQ, qpn, opcode, plen, inline=inline)["expect"] = "complete"
             self.wait_idle()
 
+    def epoch_wrap_phase(self):
+        """Two requests wait for held payload reads while the 4-bit epochs of their QPs move 16
+        times and come round: a new request in the builder's queue and a retransmit at its port,
+        which the scheduler's queue marks. Both must be dropped. Requests that the scheduler
+        marked before handing them over are dropped in their current epoch, from the queue and
+        straight from the port."""
+        self.phase("epoch_wrap", "epoch_wrap")
+        qpn = self.fresh_qpn()
+        retx_qpn = self.fresh_qpn()
+        held = [self.request(PORT_REQ, qpn, WRITE_MIDDLE, 700, hold=1),
+                self.request(PORT_RETX, retx_qpn, WRITE_MIDDLE, 500, hold=1)]
+        self.delay(20)
+        start = (self.epoch[qpn], self.epoch[retx_qpn])
+        for _ in range(16):
+            self.update_epoch(qpn)
+            self.update_epoch(retx_qpn)
+        if (self.epoch[qpn], self.epoch[retx_qpn]) != start:
+            raise RuntimeError("epoch wrap phase must bring both epochs round")
+        for desc in held:
+            desc["drop"] = True
+            self.release(desc)
+        self.request(PORT_REQ, qpn, WRITE_MIDDLE, 300, arrive=-1)["expect"] = "complete"
+        self.request(PORT_RETX, retx_qpn, SEND_MIDDLE, 200, arrive=-1)["expect"] = "complete"
+        self.wait_idle()
+
+        kinds = [(PORT_REQ, SEND_ONLY, 20, True), (PORT_REQ, WRITE_MIDDLE, 900, False),
+                 (PORT_REQ, READ_REQUEST, 0, False), (PORT_RETX, SEND_ONLY, 20, True),
+                 (PORT_RETX, WRITE_MIDDLE, 900, False)]
+        # Each port gets its own QP, because the stimulus keeps no order across the two ports
+        for port, opcode, plen, inline in kinds:
+            owner = qpn if port == PORT_REQ else retx_qpn
+            desc = self.request(port, owner, opcode, plen, inline=inline, arrive=-1, marked=1)
+            desc["drop"] = True
+            self.request(port, owner, opcode, plen, inline=inline,
+                         arrive=-1)["expect"] = "complete"
+        self.wait_idle()
+        self.phases[-1]["checks"] = {"held": [desc["id"] for desc in held]}
+
     def random_phase(self, name, count, tready, gap, arrive_max, start_beats, stale_share,
                      fault_share):
         self.phase(name, "random", tready=tready, gap=gap, arrive_max=arrive_max,
@@ -728,6 +766,7 @@ class Generator:
         self.followers_phase()
         self.fence_phase()
         self.fence_ack_phase()
+        self.epoch_wrap_phase()
         self.events.append(("W",))
         self.events.append(("X",))
 
@@ -756,7 +795,7 @@ class Generator:
             f"{desc['syndrome']} {desc['msn']:06x} {desc['va']:016x} {desc['rkey']:08x} "
             f"{desc['rlen']:08x} {desc['plen']} {desc['offset']} {desc['inline']} "
             f"{desc['job_last']} {desc['stall']} {desc['error_beat']} {desc['arrive']} "
-            f"{desc['hold']} {len(desc['beats'])}\n")
+            f"{desc['hold']} {desc['marked']} {len(desc['beats'])}\n")
         for beat in desc["beats"]:
             out.write(bytes.fromhex(beat)[::-1].hex() + "\n")
 
@@ -979,6 +1018,8 @@ class Checker:
                               and matched[desc["id"]]["aborted"])
                 self.results.append(f"read error phase: {aborted} aborted frames, each at its "
                                     f"error beat or underrun")
+            elif kind == "epoch_wrap":
+                self.check_epoch_wrap(phase, descs)
             elif kind == "random":
                 aborted = sum(1 for desc in descs if desc["id"] in matched
                               and matched[desc["id"]]["aborted"])
@@ -1171,6 +1212,20 @@ class Checker:
                        f"{[desc['id'] for desc in own]}")
         self.results.append(f"fence: change into ERR taken at once and reported {fall - stop_take} "
                             f"cycles later, after the QP's frame on the MAC port")
+
+    def check_epoch_wrap(self, phase, descs):
+        held = phase["checks"]["held"]
+        queued = held[0]
+        marked = sum(1 for desc in descs if desc["marked"])
+        # The new request waits in the builder's queue from before the updates to its release
+        if queued not in self.accepts or queued not in self.releases or \
+                self.accepts[queued] >= self.releases[queued]:
+            self.error(f"epoch wrap: descriptor {queued} was not in the builder's queue while "
+                       f"its epoch came round")
+        else:
+            self.results.append(f"epoch wrap: {len(held)} descriptors dropped after 16 epoch "
+                                f"updates of their QPs, {marked} dropped for the scheduler's "
+                                f"mark")
 
     def check_round_robin(self, descs, matched):
         sent = sorted((desc for desc in descs if desc["id"] in matched),

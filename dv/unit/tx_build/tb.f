@@ -13,6 +13,8 @@
 ../../../rtl/rcz_tx_build.sv
 ../../../rtl/check/rcz_fifo_chk.sv
 ../../../rtl/check/rcz_fifo_bind.sv
+../../../rtl/check/rcz_tx_mark_fifo_chk.sv
+../../../rtl/check/rcz_tx_mark_fifo_bind.sv
 ../../../rtl/check/rcz_icrc_chk.sv
 ../../../rtl/check/rcz_icrc_bind.sv
 ../../../rtl/check/rcz_tx_build_chk.sv

@@ -38,6 +38,7 @@ module tb
     int          error_beat;
     int          arrive;
     int          hold;
+    int          marked;
     int          beats;
     int          first_beat;
     bit          avail_known;
@@ -61,9 +62,11 @@ module tb
   logic                                           retx_valid;
   logic                                           retx_ready;
   tx_req_desc_t                                   retx_desc;
+  logic                                           retx_stale;
   logic                                           req_valid;
   logic                                           req_ready;
   tx_req_desc_t                                   req_desc;
+  logic                                           req_stale;
   logic                                           rsp_valid;
   logic                                           rsp_ready;
   tx_rsp_desc_t                                   rsp_desc;
@@ -117,9 +120,11 @@ module tb
       .sched_build_retx_valid (retx_valid),
       .build_sched_retx_ready (retx_ready),
       .sched_build_retx       (retx_desc),
+      .sched_build_retx_stale (retx_stale),
       .sched_build_req_valid  (req_valid),
       .build_sched_req_ready  (req_ready),
       .sched_build_req        (req_desc),
+      .sched_build_req_stale  (req_stale),
       .rresp_build_rsp_valid  (rsp_valid),
       .build_rresp_rsp_ready  (rsp_ready),
       .rresp_build_rsp        (rsp_desc),
@@ -279,7 +284,19 @@ module tb
       retx_valid <= 1'b0;
       req_valid  <= 1'b0;
       rsp_valid  <= 1'b0;
+      retx_stale <= 1'b0;
+      req_stale  <= 1'b0;
     end else begin
+      // Mark an offered request as the scheduler's queue does, one cycle after an update of its
+      // QP to another epoch
+      if (epoch_valid && retx_valid && !retx_ready && epoch_update.qpn == retx_desc.qpn &&
+          epoch_update.epoch != retx_desc.epoch) begin
+        retx_stale <= 1'b1;
+      end
+      if (epoch_valid && req_valid && !req_ready && epoch_update.qpn == req_desc.qpn &&
+          epoch_update.epoch != req_desc.epoch) begin
+        req_stale <= 1'b1;
+      end
       for (int port = 0; port < Ports; port++) begin
         bit free;
         free = !valid_now[port];
@@ -323,10 +340,12 @@ module tb
               1: begin
                 retx_desc  <= req_of(descs[id]);
                 retx_valid <= 1'b1;
+                retx_stale <= descs[id].marked != 0;
               end
               2: begin
                 req_desc  <= req_of(descs[id]);
                 req_valid <= 1'b1;
+                req_stale <= descs[id].marked != 0;
               end
               default: begin
                 rsp_desc  <= rsp_of(descs[id]);
@@ -483,7 +502,7 @@ module tb
     int    fields;
     fields = $sscanf(
         line,
-        "D %d %d %d %d %d %d %d %h %d %d %h %h %h %h %d %d %d %d %d %d %d %d %d",
+        "D %d %d %d %d %d %d %d %h %d %d %h %h %h %h %d %d %d %d %d %d %d %d %d %d",
         id,
         desc.port,
         desc.qpn,
@@ -506,9 +525,10 @@ module tb
         desc.error_beat,
         desc.arrive,
         desc.hold,
+        desc.marked,
         desc.beats
     );
-    if (fields != 23 || id != descs.size()) begin
+    if (fields != 24 || id != descs.size()) begin
       $fatal(1, "bad descriptor line: %s", line);
     end
     desc.first_beat = beat_store.size();
@@ -562,7 +582,9 @@ module tb
     cfg_data = '0;
     ack_desc = '0;
     retx_desc = '0;
+    retx_stale = 1'b0;
     req_desc = '0;
+    req_stale = 1'b0;
     rsp_desc = '0;
     epoch_update = '0;
     update_next = 1'b0;

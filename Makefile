@@ -222,8 +222,6 @@ TOP_KNOWN_FAIL := \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
   unit/rresp_review_retire/default.3 \
-  send_epoch_wrap.1 \
-  send_epoch_wrap.2 \
   tracker_err_hold_query.1 \
   tracker_err_hold_query.2
 

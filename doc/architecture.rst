@@ -1421,8 +1421,9 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - tx_req_desc_t
      - rcz_sq_sched
      - rcz_tx_build
-     - valid and ready, new-request and retransmit queues, carrying the generation. Inline
-       payload starts at byte 0 of inline_data
+     - valid and ready, new-request and retransmit queues, carrying the generation, with a
+       stale mark beside it that can rise while it waits. Inline payload starts at byte 0 of
+       inline_data
    * - host_error_t
      - rcz_tx_build
      - rcz_retx
@@ -1432,7 +1433,8 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - epoch_update_t
      - rcz_sq_sched
      - rcz_tx_build
-     - valid, written into the epoch table before any descriptor of the new epoch
+     - valid, written into the epoch table and the stale marks of the queued descriptors
+       before any descriptor of the new epoch
    * - slot address table
      - rcz_sq_sched
      - rcz_retx

@@ -160,7 +160,9 @@ output.
        read errors on discarded and stale payload, random traffic with backpressure,
        reset, a new packet passing re-sent ones of another QP, a command's change into ERR while
        a frame of the QP is on the MAC port and while ACKs of the QP wait behind a stalled MAC,
-       an error event's change, which raises no report
+       an error event's change, which raises no report, a new request and a retransmit held for
+       their payload while 16 epoch updates bring their QPs' epochs round, requests that the
+       scheduler marked stale
      - frames predicted with scapy by the testbench's model and checked in the capture, latency,
        frame rates, queue order, abort reports with the PSN and the underrun mark
      - one seed
@@ -207,7 +209,8 @@ output.
        of a WQE started event behind the WQE's first packet, 60 QPs sending one packet per visit
        behind a full visit FIFO, read errors on WQEs read again after a timeout with SQD during
        that read, two QPs stopped for silent peers at the ring, window or Read limit beside a
-       QP that needs slots, latency and rate phases
+       QP that needs slots, new and re-sent descriptors held in the segmenter's queues while 16
+       Creates bring their QPs' send epochs round, latency and rate phases
      - independent segmentation of each WQE, a tracker and peer model in the testbench, no read
        of the SQ entry of a completed WQE, no QP with fetched work passed over in a round, no
        stopped QP holding more than its started WQEs and a batch once another QP has waited,
@@ -786,8 +789,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        more Writes are held for 30,000 cycles while their QPs go through 16 and 15 Modifies into
        RST. When the held data returns, no stale frame may leave: the QP's PSNs stay in order,
        no frame of a reset QP follows its Modify's ``DONE``, and ``TX_STALE_DROPS`` is at least 1
-     - fails at seeds 1 and 2: the stale Write leaves when its data returns, at its old PSN
-       after the QP sent it again, and after 16 Modifies into RST but not after 15
+     - passes at seeds 1 and 2
    * - tracker_err_hold_query
      - A's write responses are held until inline Writes of 8 QPs stop for want of completion
        room, and a NOP and a Query complete at once. A Write with a bad rkey from B then finds a
@@ -898,6 +900,10 @@ the whole design.
    * - rcz_fifo_chk
      - occupancy bounds, head word held until taken, known outputs
      - exists
+   * - rcz_tx_mark_fifo_chk
+     - stale mark of each popped descriptor against a queue model, a mark kept while its
+       descriptor waits
+     - exists
    * - rcz_icrc_chk
      - input controls, result timing
      - exists
@@ -911,7 +917,8 @@ the whole design.
    * - rcz_tx_build_chk
      - MAC stream rules, per-QP PSN order within a send epoch, output queue and ICRC results,
        ready-beat counts, queue selection, retransmit descriptors taken only as their frames
-       start, no request beat of a QP after the builder took a change that stops it
+       start, no request beat of a QP after the builder took a change that stops it, a marked
+       request dropped
      - exists
    * - rcz_rx_chk
      - known controls, output handshakes, no queue overflow, exactly one disposition per tag,
@@ -1111,7 +1118,7 @@ The cover properties of the checker modules count as well.
      - exists
    * - builder
      - each queue served, retransmit priority taken and deferred, underrun abort, threshold
-       raised and stepped back, stale descriptor dropped
+       raised and stepped back, stale descriptor dropped, marked descriptor dropped
      - exists
    * - receive
      - each classification, each disposition kind, exception FIFO full

@@ -707,6 +707,20 @@ the epoch, and the builder drops those of an older epoch, reading out and discar
 payload beats (CNT_TX_STALE_DROPS). A row reset also moves the epoch on, and descriptors from
 before a reset are dropped in the same way.
 
+The epoch alone cannot find every stale descriptor, because it comes round after 16 moves and a
+descriptor waits for its payload as long as the host takes to return it. Each queue between the
+segmenter and the builder's epoch check therefore keeps a stale mark beside every descriptor.
+These are the segmenter's new-request and retransmit queues and the builder's new-request queue.
+Every epoch update that goes to the builder's table also goes to these queues, and it marks each
+queued descriptor of its QP whose epoch differs from the new one. A mark is never cleared, and
+the builder drops a marked descriptor like one of an older epoch. A descriptor that moves from
+the segmenter's queue into the builder's in the cycle of an update is marked as it enters. The
+retransmit head stays in the segmenter's queue until its frame starts, so the builder reads its
+mark there. A move aborts the QP's visit in the cycle the scheduler makes it, and its update
+reaches the queues one cycle later, so by then every descriptor of the old epoch has either
+started or is marked. No move waits for a descriptor, so neither a rewind nor a Modify into RST
+waits for a request frame that has not started.
+
 A packet goes to the retransmit descriptor queue if its PSN is below the highest PSN the QP has
 ever sent, or if the QP's previous packet went there and the retransmit queue is not empty yet.
 Its stale new-request descriptors are dropped by epoch. Because the builder leaves a retransmit
@@ -1420,8 +1434,9 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - tx_req_desc_t
      - rcz_sq_sched
      - rcz_tx_build
-     - valid and ready, new-request and retransmit queues, carrying the generation. Inline
-       payload starts at byte 0 of inline_data
+     - valid and ready, new-request and retransmit queues, carrying the generation, with a
+       stale mark beside it that can rise while it waits. Inline payload starts at byte 0 of
+       inline_data
    * - host_error_t
      - rcz_tx_build
      - rcz_retx
@@ -1431,7 +1446,8 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - epoch_update_t
      - rcz_sq_sched
      - rcz_tx_build
-     - valid, written into the epoch table before any descriptor of the new epoch
+     - valid, written into the epoch table and the stale marks of the queued descriptors
+       before any descriptor of the new epoch
    * - slot address table
      - rcz_sq_sched
      - rcz_retx

@@ -1434,9 +1434,10 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - tx_req_desc_t
      - rcz_sq_sched
      - rcz_tx_build
-     - valid and ready, new-request and retransmit queues, carrying the generation, with a
-       stale mark beside it that can rise while it waits. Inline payload starts at byte 0 of
-       inline_data
+     - valid and ready, new-request and retransmit queues, carrying the generation. Inline
+       payload starts at byte 0 of inline_data. The stale mark beside the descriptor (see
+       `Rewinds and the send epoch`_) can rise while it is offered, and the builder reads it in
+       the cycle it takes the descriptor. The descriptor itself stays as it was offered
    * - host_error_t
      - rcz_tx_build
      - rcz_retx

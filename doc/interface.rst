@@ -1226,7 +1226,8 @@ several units count events of one kind in the same cycle.
      - Received frames longer than 4,224 bytes.
    * - 23
      - ``TX_STALE_DROPS``
-     - Request packets discarded before transmission because a rewind made them stale.
+     - Request packets discarded before transmission because a rewind, an RNR wait or a
+       change of their QP into ERR or RST made them stale.
 
 A frame of a QP that arrives after a datapath error and before the QP is in ERR is dropped or
 ignored, and whether ``RX_STATE_DROPS``, ``RNR_NAKS_RCVD`` or ``SEQ_NAKS_RCVD`` counts it is

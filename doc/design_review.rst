@@ -1904,3 +1904,241 @@ the documents.
      - low
      - Fixed in the wording of the known issue.
      - top-level txhold_create_tx_hold, passes at seeds 1 and 2
+
+Review of the stale marks on request descriptors
+------------------------------------------------
+
+This review covers the stale marks on request descriptors, with only the requirements and the
+plan. Each queue between the segmenter and the builder's epoch check keeps a mark beside every
+descriptor, set by every epoch update of its QP, and no rewind or Modify waits for a
+descriptor's payload. The RTL of the marks was not available, so every run below used the design
+without them, and the tests are to be run again on the marked design. Row 1 is a fault, rows 2
+and 3 are faults of the documents, row 4 is a fault of a bound checker, and rows 5 to 8 are cases
+that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The host holds the first payload read of A's 256-byte Write W on QP X for 40,000 cycles
+       and returns SLVERR on its data. Software moves X into ERR, so W flushes, and then
+       through 256 Modifies into RST, which take about 9,400 cycles because none waits for the
+       read. X's 8-bit generation has then come round. X is connected again with the send PSN
+       that W had, and its new inline Write W2 waits for its ACK, which the link holds. When the
+       data returns, the builder discards W's payload as stale (``TX_STALE_DROPS`` is 1) and
+       reports the read error with W's generation and PSN. The tracker takes the report as
+       current, W2 completes with ``HOST_ERR`` and X goes to ERR with ``QP_FATAL``, where
+       "Ordering" in the interface specification (Destroy and QPN reuse) lets nothing of the
+       old QP reach the new one. With 254 Modifies the report is dropped and W2 succeeds. The
+       marks do not change this, because the builder drops and reports a marked descriptor like
+       one of an older epoch, and "Go-back-N" now rules out a Modify that waits for the read.
+       The discarded rest of a request frame cut by an underrun can outlast the Modifies in the
+       same way. This is the route of stale request payload that the known issue of
+       ``errq_generation_wrap`` left untried.
+     - low
+     - Open. A wider generation only raises the count. A sound mend has an update made by a row
+       reset set a second mark beside the descriptors it marks, and beside a payload client's
+       discard of its QP's aborted frame, and the builder then reports no read error of that
+       payload, because the WQE it belongs to no longer exists. Listed in the README's known
+       issues.
+     - rsmall_stale_error_generation, fails at seeds 1 and 2 on the design without the marks.
+       Passes with +resets=254 (seed 2)
+   * - 2
+     - "Events between units" in the architecture has the producer hold a transfer's struct
+       stable while valid is high and ready is low, and the row of tx_req_desc_t makes no
+       exception. A stale mark can rise on the head of the segmenter's new-request queue while
+       the builder's queue is full, and on the retransmit head, which the builder takes only in
+       the cycle its frame starts. A handshake checker written from the table flags the change,
+       and a builder that keeps the descriptor it registered a cycle after the offer misses the
+       mark.
+     - low
+     - Fixed in the wording. The row of tx_req_desc_t says that the mark can rise while the
+       descriptor is offered and that the builder reads it in the cycle it takes the descriptor,
+       and the row of epoch_update_t names the builder's queue that it marks.
+     - document
+   * - 3
+     - "Counters" in the interface specification counts in ``TX_STALE_DROPS`` the request packets
+       that a rewind made stale, but a change into ERR or RST also makes them stale, and
+       "Go-back-N" now drops such packets however many Modifies come meanwhile. In row 1, W is
+       dropped after Modifies alone and the counter reads 1, where a testbench written from the
+       counter table expects 0.
+     - low
+     - Fixed in the wording. The counter takes the packets made stale by a rewind, an RNR wait
+       or a change of their QP into ERR or RST.
+     - rsmall_stale_error_generation reports the count
+   * - 4
+     - A's QP X sends four Writes, which complete, goes through 16 Modifies into RST with
+       nothing queued, and is connected again with a send PSN 4,096 behind its old one. Every
+       step is legal, but the builder's bound checker (rcz_tx_build_chk), which checks per-QP
+       PSN order within a send epoch, keys the order on the 4-bit epoch value. That value has
+       come round to the one of X's last frames, so the checker reports that X sent a PSN
+       behind its last one in one epoch and the run fails. The marks make 16 moves between two
+       frames of a QP a normal case. With 15 Modifies, or with a new PSN ahead of the old one,
+       the run passes. The same report ends row 5 with a rewind and 15 Modifies.
+     - low
+     - Open. The checker should forget a QP's last PSN at every epoch update of the QP instead
+       of comparing epoch values. Listed in the README's known issues.
+     - rsmall_epoch_wrap_idle, fails at seeds 1 and 2. Passes with +resets=15 (seed 2)
+   * - 5
+     - The case of ``send_epoch_wrap`` in the retransmit queue. A's three-packet Write at PMTU
+       256 loses its first packet on the link, B's sequence NAK rewinds X, and the host holds the
+       re-send's read of the first packet's payload for 30,000 cycles, so that descriptor waits
+       at the head of the segmenter's retransmit queue while X goes through 16 Modifies into
+       RST.
+     - none
+     - No fault in the plan. The head stays in the segmenter's queue until its frame starts, so
+       each update marks it there, and the builder must take the mark from the port (row 2). On
+       the design without the marks the three re-sent packets leave after the first ``DONE``,
+       as in ``send_epoch_wrap``. With 15 Modifies none leaves and all three are counted as
+       stale.
+     - rsmall_retx_epoch_wrap, fails at seeds 1 and 2 on the design without the marks, and is
+       to be run on the marked design
+   * - 6
+     - Updates and descriptors that move between queues in the same cycle, a row reset and a
+       rewind of one QP in consecutive cycles, and descriptors of many QPs in one queue.
+     - none
+     - No fault. A stale descriptor leaves only if it misses the first update that makes it
+       stale and each of the 15 after it, so it would have to stay outside the three queues
+       for all of them. A descriptor leaves the queues only by starting or by being dropped.
+       One that enters in the cycle of an update is checked against the table, whose epoch then
+       differs from its own, and the next update of its QP marks it. Each of two consecutive
+       updates marks what is queued then. The plan gives no depth for the three queues. Each
+       entry needs its QPN, epoch and mark in flops beside the queue's RAM, because the compare
+       of every entry in one cycle cannot search a RAM.
+     - none, shown by reading
+   * - 7
+     - The builder's payload pairing when a marked descriptor is dropped, and the reports of
+       the builder and rcz_rresp of the frames started before a command's change.
+     - none
+     - No fault. A marked descriptor is dropped where an epoch drop is, at its queue's head, and
+       its beats are the next ones of its own client in issue order, so they are read out and
+       discarded before that client's next frame starts. It never passes the epoch check, so
+       the builder never counts it and no report waits for it, and rcz_rresp counts only
+       response frames. In row 1 the 256 Modifies complete while the read is held.
+     - rsmall_stale_error_generation (its setup), send_epoch_wrap
+   * - 8
+     - A descriptor past the epoch check but not yet started.
+     - none
+     - No fault. An update that the builder accepts in cycle t applies to every frame that
+       starts in cycle t or later, so the check is made as the frame starts and no descriptor
+       waits between them. A frame counted at its check has started, leaves whole, and is
+       covered by the report of a later change.
+     - none, shown by reading
+
+Review of the tracker's change into ERR
+---------------------------------------
+
+This review covers the tracker's change into ERR taken whatever its output room, with only the
+requirements and the plan, and the rule of "Command engine" in the architecture that no owner
+holds a change into ERR for room at its outputs. The RTL of the change was not available, so
+every run below used the design in which the tracker still holds the change, where
+``tracker_err_hold_query`` fails as the README says. Rows 1 and 2 are faults of the rule in other
+owners, row 3 is a gap in the documents, and rows 4 to 7 are cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - B's ``mac_tx_tready`` is held low while one inline Write of A reaches B on each of 48
+       QPs, so B's responder builds more ACKs than the builder's ACK queue takes. A WQE fetch
+       error then moves B's QP F to ERR by an error event, and a Query of QP Q completes 5,036
+       cycles after its ``CMD_CTRL`` write, 36 after ``mac_tx`` is released (seed 1). In a second
+       round a Modify of Q from RTS to RTS takes 5,020 cycles, 20 after the release. With 16
+       QPs owed an ACK both take under 50 cycles, and with 24 they wait. "Responder" in the
+       architecture holds every broadcast back from the builder until each ACK and NAK built
+       before it has gone to the builder, whose ACK queue drains only onto ``mac_tx``, and the
+       command engine's job waits for every owner. "Command engine" now says that no owner may
+       hold a change into ERR for such room, and "Modify" in the interface specification lets
+       no other command wait for traffic.
+     - medium
+     - Open. The tracker's change does not touch it. A sound mend has the builder take the
+       broadcast from the command engine at once, and the responder pass the builder, in place
+       of the held broadcast, the count of ACK and NAK descriptors it had built when the
+       broadcast's op passed its modify stage, so that the builder's report of a command's
+       change waits until those have left. Listed in the README's known issues.
+     - rsmall_ack_hold_command, fails at seeds 1 and 2. Passes with +ackers=2, 8 and 16 and
+       fails with 24 and 32 (seed 2)
+   * - 2
+     - A's host holds AWREADY low after the 16 inline Writes of A's QP X have been acknowledged,
+       so their CQEs wait between the completion writer and the write DMA. A WQE fetch error
+       moves A's QP Z to ERR, and a Query of QP Y completes in 20 cycles, so every owner takes
+       that change. Software then moves X into RST, which may wait for the write responses, and
+       a Write with a bad rkey from B finds a responder error on A's QP E. E's
+       ``QP_ACCESS_ERR`` is not raised in the 5,000 cycles that follow, and comes 42 cycles
+       after AWREADY is released (seed 1). "Completions" in the architecture has rcz_cq take a
+       row reset only once no CQE of the QP is between its slice and the write DMA, so the
+       command engine's job waits for the host before the command is parked, where "Modify" in
+       the interface specification has the engine move other QPs to ERR and raise their events
+       while a Modify waits. A row reset is not a change into ERR, but it holds the engine for
+       host writes in the way the new rule forbids.
+     - medium
+     - Open. A sound mend has rcz_cq take the row reset at once and report, like the builder,
+       until the old QP's CQEs have been taken into the write queue, and the parked command
+       record its write fence only once that report has fallen. Listed in the README's known
+       issues.
+     - rsmall_cq_reset_hold, fails at seeds 1 and 2
+   * - 3
+     - A start of QP X waits in the segmenter's group register for the tracker's start port
+       while CQE writes are held, and X moves to ERR. The changed tracker takes X's change at
+       once and queues its flush, so the start reaches the tracker while the flush waits, or
+       after it has started. The plan says neither what the tracker does with a start of a QP in
+       ERR nor how the start port orders it against the waiting flush's op and the scheduler's
+       hand-over. Its WQEs must complete after the ring's entries and before the WQEs handed
+       over, and each exactly once ("QP states" and "Ordering" in the interface specification).
+     - low
+     - Open, documents. The order has to be stated with the RTL of the change. On the design in
+       this branch, eight QPs whose requests had stopped at 88 of 512 Writes, short of their
+       rings, and which all moved to ERR at once, complete every WQE once and in SSN order.
+     - rsmall_flush_waiting_starts, passes at seeds 1 and 2, and is to be run on the changed
+       tracker
+   * - 4
+     - A change into ERR taken without room, with the flush queued: the flush order, the SSN
+       order and tags of its completions, the drain, and ACKs, Read responses and timer events
+       of the QP taken while the flush waits.
+     - none
+     - No fault. The waiting flush is the one a change takes today when its tag lies after the
+       frontier. Its op issues with room once the newest flush tag has passed, and its
+       completions carry the tag just before the frontier at issue, which is at or after the
+       flush tag. Completions of frames taken before the change leave ahead of them in SSN
+       order, and frames taken after it get DISP_DROP and read no slot. The broadcast's own op
+       counts against the room only when it flushes at once, which it decides as it issues.
+     - tracker_err_hold_query, which fails at seeds 1 and 2 on the design in this branch and is
+       to pass on the changed tracker, and rsmall_flush_waiting_starts
+   * - 5
+     - A change from ERR to ERR, and a Modify into RST while the flush waits, with the QP
+       created again and moved to ERR with and without room.
+     - none
+     - No fault, as in rows 1, 5 and 7 of the review of the flush started at the producer's
+       frontier. ERR to ERR moves only the newest flush tag. A row reset clears the waiting mark
+       and the entry stays queued, so its op starts nothing. A change of the new QP that flushes
+       at once leaves the old entry with nothing to start, and one that waits marks the flush
+       again without queueing the QPN twice.
+     - none, shown by reading
+   * - 6
+     - A change into SQD, which can push a drained report, while the tracker's outputs are full.
+     - none
+     - No fault. The broadcast waits only for room in the queue of drained reports, which the
+       command engine's pending table empties within the bound that rcz_qpc_chk asserts, so no
+       host write or frame holds it.
+     - none, shown by reading
+   * - 7
+     - Every QP changes into ERR at once while CQE writes are held, and the queue of NUM_QP
+       waiting flushes.
+     - none
+     - No fault. A QP is queued at most once, also across a row reset, so the NUM_QP - 2 QPs
+       that can be allocated fit. The responder takes a change with its completion output full.
+       With B's write responses held behind receive completions of eight QPs, a Query after an
+       error event's change into ERR takes 26 cycles and a Modify from RTS to RTS 48 cycles.
+     - rsmall_recv_cqe_hold_command and rsmall_flush_waiting_starts, pass at seeds 1 and 2

@@ -808,6 +808,51 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - fails at seeds 1 and 2: the NOP completes 80 cycles after ``mac_tx`` is released, 5,080
        cycles after its ``CMD_CTRL`` write, because the builder takes E's change only once the
        responder has handed it the waiting ACKs
+   * - rsmall_stale_error_generation
+     - the host holds the first payload read of A's 256-byte Write on QP X for 40,000 cycles and
+       returns SLVERR on its data, while X goes to ERR and through 256 Modifies into RST. X is
+       connected again with the Write's send PSN, and a new inline Write waits for its ACK,
+       which the link holds, when the data returns. The new Write must complete with
+       ``SUCCESS`` and X stay in RTS. +resets=N sets the number of Modifies
+     - fails at seeds 1 and 2, known issue: the new Write completes with ``HOST_ERR`` and X
+       goes to ERR. Passes with 254 Modifies
+   * - rsmall_retx_epoch_wrap
+     - A's three-packet Write at PMTU 256 loses its first packet, and the host holds the
+       re-send's payload read for 30,000 cycles while X goes through 16 Modifies into RST. No
+       frame of X may leave after the first ``DONE``, and ``TX_STALE_DROPS`` counts the three
+       re-sent packets. +resets=N sets the number of Modifies
+     - fails at seeds 1 and 2, known issue: the three re-sent packets leave when the data
+       returns. With 15 Modifies none leaves, and the builder's checker fails the run as in
+       rsmall_epoch_wrap_idle
+   * - rsmall_epoch_wrap_idle
+     - A's QP X sends four Writes, goes through 16 Modifies into RST with nothing queued, and is
+       connected again with a send PSN 4,096 behind its old one for four more Writes. No
+       checker may fire. +resets=N sets the number of Modifies
+     - fails at seeds 1 and 2, known issue: the builder's checker reports the new PSN as out of
+       order within one send epoch. Passes with 15 Modifies
+   * - rsmall_ack_hold_command
+     - B holds ``mac_tx_tready`` low while one inline Write of A reaches B on each of 48 QPs. A
+       Query after a WQE fetch error has moved B's QP F to ERR, and in a second round a Modify
+       of QP Q from RTS to RTS, must each complete within 5,000 cycles while the hold lasts.
+       +ackers=N sets the number of QPs
+     - fails at seeds 1 and 2, known issue: both complete 20 to 36 cycles after ``mac_tx`` is
+       released. Passes with 16 QPs and fails with 24
+   * - rsmall_recv_cqe_hold_command
+     - B's host holds BVALID low while A sends 64-byte Sends on 8 QPs until B's receive
+       completions back up. The commands of rsmall_ack_hold_command must complete within 5,000
+       cycles while the hold lasts
+     - passes at seeds 1 and 2
+   * - rsmall_cq_reset_hold
+     - A's host holds AWREADY low after QP X's 16 inline Writes are acknowledged. A Query after
+       a WQE fetch error of QP Z must complete within 5,000 cycles, and while a Modify of X into
+       RST waits, a responder error of QP E must raise ``QP_ACCESS_ERR`` within 5,000 cycles
+     - fails at seeds 1 and 2, known issue: the Query completes in 20 cycles, but E's event
+       comes 42 cycles after AWREADY is released
+   * - rsmall_flush_waiting_starts
+     - as tracker_err_hold_query, with A's requests stopped short of the rings of 8 QPs, and
+       then Writes with a bad rkey from B on all 8, so that all move to ERR while A's write
+       responses are held. Every send WQE completes once and in SSN order after the release
+     - passes at seeds 1 and 2
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -362,9 +362,12 @@ The command's own completion waits for four things:
 * the read-response engine has reported that its Read response frames handed out before the
   change have left (see `Read-response engine`_).
 
-The second condition uses the same write-fence counters as the read-response engine. Together
-they make sure that no payload write lands in a buffer that software already got back with a
-reset completion. The command waits parked beside the engine, with its QPN and tag in registers of
+The second condition uses the same write-fence counters as the read-response engine. The engine
+records the fence once the drain has passed the tag and rcz_cq's report (cq_qpc_cqe_busy) has
+fallen, so a Modify into RST completes only after every CQE of the old QP has been written (see
+`Completions`_). Together they make sure that no payload write lands in a buffer that software
+already got back with a reset completion.
+The command waits parked beside the engine, with its QPN and tag in registers of
 their own, and the engine goes on applying pending error events and SQ drained reports
 meanwhile. It takes no new command until the parked one has pushed CMD_DONE and responded.
 The builder also receives the broadcast, once the scheduler has taken it and moved
@@ -377,9 +380,11 @@ command waits for that report and for the read-response engine's, so no frame of
 the completion, and the engine's job never waits on mac_tx. A change made by an error event needs no completion and waits for
 no frame.
 
-An owner must never hold a change into ERR for room at its outputs, because that room can
-depend on host writes or frames that are held for as long as the host or the link likes, and
-the engine's job, with every command and error behind it, would wait as long. Each owner takes
+An owner must never hold a row reset or a change into ERR for room at its outputs, because that
+room can depend on host writes or frames that are held for as long as the host or the link
+likes, and the engine's job, with every command and error behind it, would wait as long. rcz_cq
+thus takes a row reset while the CQEs ahead of it wait for the host, and reports them (see
+`Completions`_). Each owner takes
 the change at once and does the work that needs room later, in ops of its own. The builder and
 rcz_rresp report their frames, and the tracker and the responder start the QP's flush when
 their outputs have room (see `Flush`_). The builder's wait for the responder's hand-over of the
@@ -1329,10 +1334,19 @@ rcz_cq keeps a send and a receive completion ring per QP, each as deep as its wo
 CQE per WQE cannot overflow a ring as long as software reuses a WQE slot only after reading its
 CQE. Completions arrive from rcz_retx (send side) and rcz_resp (receive side), each with the tag
 of the frame it depends on, and rcz_cq holds each one until the drain has passed that tag.
-rcz_cq takes a row reset only once no CQE of that QP is between its slice and the write DMA, so
-the command's write fence covers every CQE of the old QP. A CQE is 32 bytes, written in one
-beat, and carries the WQE index, QPN, opcode, status, byte count and a phase bit. Its layout is
-given under "Host memory formats" in the Rochlitz-RDMA interface specification.
+A CQE is 32 bytes, written in one beat, and carries the WQE index, QPN, opcode, status, byte
+count and a phase bit. Its layout is given under "Host memory formats" in the Rochlitz-RDMA
+interface specification.
+
+rcz_cq takes a row reset at once, whatever the room toward the write DMA, as an op of its slice
+ahead of the completions that wait at its intake. The CQEs that passed the slice before the
+reset keep the ring positions of the old row and go to the write DMA in their order, and the new
+row counts both rings from 0. A completion of the old generation that reaches the slice after
+the reset is stale. From the cycle after the take, rcz_cq raises its report to the command engine
+(cq_qpc_cqe_busy) until every CQE that passed the slice ahead of the reset has been taken into
+the write queue. It counts the CQEs of every QP, which costs at most the CQEs of its 8-entry output
+queue, and a later row reset moves the count on, so one report covers both. The parked command
+records its write fence only once the report has fallen (see `Command engine`_).
 
 Events between units
 --------------------
@@ -1408,6 +1422,11 @@ and the producer holds the struct stable while valid is high and ready is low.
      - rcz_dma_wr
      - rcz_rresp, rcz_qpc
      - level, writes issued and write responses received
+   * - cq_qpc_cqe_busy
+     - rcz_cq
+     - rcz_qpc
+     - level, from the cycle after a row reset is taken until the CQEs ahead of it are in the
+       write queue
    * - counter strobes
      - rcz_rx, rcz_resp, rcz_retx, rcz_cq, rcz_dma_wr, rcz_qpc and the other units together
      - rcz_csr

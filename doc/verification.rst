@@ -216,7 +216,8 @@ output.
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_qpc, rcz_csr (dv/unit/qpc)
      - every register, doorbells, every command and transition, SQD drain, flush wait on the
-       drain, the write fence and the reports of the builder and the read-response engine, an
+       drain, the write fence and the reports of the builder and the read-response engine, the
+       write fence recorded only once the completion writer's report has fallen, an
        error event taken while a flush waits, a NOP and a Modify that do not wait for those
        reports, Destroy and QPN
        reuse, every refusal followed by a Query,
@@ -238,10 +239,12 @@ output.
      - three seeds
    * - rcz_cq (dv/unit/cq)
      - both producers with backpressure, failures, stale generations, ring wraps, a frozen
-       drain, row resets, a row reset behind stalled CQEs, completions held behind stalled CQEs
+       drain, row resets, a row reset taken at once behind stalled CQEs of its QP and others,
+       completions held behind stalled CQEs
        while 65,536 frames pass one per cycle, completions marked aged whose numbers lie among
        the tags still to drain
-     - ring model per QP (address, phase bit, CQE fields), drain order by arrival number, rate
+     - ring model per QP (address, phase bit, CQE fields), drain order by arrival number, the
+       CQE report against the CQEs taken before the reset, rate
      - three seeds
    * - rcz_rresp (dv/unit/rresp)
      - random jobs, frozen drain and fence, a command's change into ERR in mid-job, an error
@@ -951,8 +954,8 @@ the whole design.
        sending only from FILLED slots of its QP
      - exists
    * - rcz_cq_chk
-     - held completions and their aged flags, row reset only with no CQE on its way, slice
-       latency, CQE writes
+     - held completions and their aged flags, row reset taken at once, the CQE report raised
+       while a CQE ahead of a row reset is on its way, slice latency, CQE writes
      - exists
    * - rcz_qpc_chk
      - command handshake, nothing leaves before the sweep ends, held events and MR writes, free

@@ -31,6 +31,7 @@ module rcz_cq
     input  logic                           dma_wr_cq_req_ready,
     output dma_wr_req_t                    cq_dma_wr_req,
     output cqe_t                           cq_dma_wr_cqe,
+    output logic                           cq_qpc_cqe_busy,
     output logic        [NUM_COUNTERS-1:0] cq_csr_count
 );
 
@@ -42,6 +43,7 @@ module rcz_cq
   localparam int CountW = 16;
   localparam int LowW = 16;
   localparam int OutCountW = $clog2(OUT_DEPTH + 1);
+  localparam int AheadW = $clog2(OUT_DEPTH + 3);
 
   typedef logic [LineW-1:0] line_t;
 
@@ -107,7 +109,6 @@ module rcz_cq
   // Issue
   logic                              rr_recv_q;
   logic                              cfg_reset;
-  logic                              quiet;
   logic                              credit;
   logic                              pick_config;
   logic     [           Sources-1:0] pick;
@@ -158,6 +159,13 @@ module rcz_cq
   cq_out_t                           out_head;
   logic     [         OutCountW-1:0] out_count;
   logic                              stale_q;
+
+  // CQE report
+  logic                              reset_s1_q;
+  logic                              reset_mod;
+  logic                              out_pop;
+  logic     [            AheadW-1:0] ahead;
+  logic     [            AheadW-1:0] ahead_q;
 
   logic     [$clog2(IN_DEPTH+1)-1:0] in_count          [Sources];
 
@@ -242,10 +250,8 @@ module rcz_cq
     end
   end
 
-  // A row reset waits until every earlier CQE has gone to the write DMA, so the command's
-  // write fence covers them; other context changes leave the rings alone.
+  // Only a row reset goes through the slice; other context changes leave the rings alone
   assign cfg_reset = qpc_cq_cfg_valid && qpc_cq_cfg.kind == CFG_ROW_RESET;
-  assign quiet = !busy_s1_q && !busy_s2_q && !valid_a1_q && !valid_a2_q && !out_pop_valid;
   assign credit = {1'b0, out_count} + (OutCountW + 1)'(busy_s1_q) + (OutCountW + 1)'(busy_s2_q) +
       (OutCountW + 1)'(valid_a1_q) + (OutCountW + 1)'(valid_a2_q) < (OutCountW + 1)'(OUT_DEPTH);
 
@@ -254,7 +260,7 @@ module rcz_cq
     pick_config = 1'b0;
     pick = '0;
     if (cfg_reset) begin
-      pick_config = quiet;
+      pick_config = 1'b1;
     end else if (credit) begin
       if (held_valid_q[SourceRecv] && (rr_recv_q || !held_valid_q[SourceSend])) begin
         pick[SourceRecv] = 1'b1;
@@ -459,6 +465,29 @@ module rcz_cq
           qpn: 16'(out_head.qpn),
           wqe_idx: out_head.wqe_idx
       };
+
+  // Report the CQEs ahead of a row reset until the write DMA has taken them
+  // The count is loaded as the reset leaves the modify stage, when every op ahead of it is an
+  // address stage or an output entry, and the CQEs of any QP count.
+  assign reset_mod = mod_valid && mod_tag.config_op;
+  assign out_pop = out_pop_valid && dma_wr_cq_req_ready;
+  assign ahead = AheadW'(valid_a1_q) + AheadW'(valid_a2_q) + AheadW'(out_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_s1_q <= 1'b0;
+      ahead_q <= '0;
+    end else begin
+      reset_s1_q <= op_fire && pick_config;
+      if (reset_mod) begin
+        ahead_q <= ahead - AheadW'(out_pop);
+      end else if (out_pop && ahead_q != '0) begin
+        ahead_q <= ahead_q - 1'b1;
+      end
+    end
+  end
+
+  assign cq_qpc_cqe_busy = reset_s1_q || reset_mod || ahead_q != '0;
 
   // Count completions of a reset or destroyed QP
   always_comb begin

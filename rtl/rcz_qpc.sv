@@ -42,6 +42,7 @@ module rcz_qpc
     input  logic         [WRITE_COUNT_W-1:0] dma_wr_qpc_responded,
     input  logic                             build_qpc_tx_busy,
     input  logic                             rresp_qpc_tx_busy,
+    input  logic                             cq_qpc_cqe_busy,
     input  logic                             build_qpc_hdr_read,
     // The builder reads only QPNs below NUM_QP, so the upper bits go unused
     /* verilator lint_off UNUSEDSIGNAL */
@@ -74,6 +75,7 @@ module rcz_qpc
   logic       [WRITE_COUNT_W-1:0] write_issued_q;
   logic       [WRITE_COUNT_W-1:0] write_responded_q;
   logic                           tx_busy_q;
+  logic                           cqe_busy_q;
   logic                           pend_engine_next_valid;
   logic       [       IndexW-1:0] pend_engine_next_qpn;
   logic       [       IndexW-1:0] engine_pend_probe_qpn;
@@ -107,12 +109,14 @@ module rcz_qpc
       write_issued_q <= '0;
       write_responded_q <= '0;
       tx_busy_q <= 1'b0;
+      cqe_busy_q <= 1'b0;
     end else begin
       arrival_next_q <= rx_qpc_arrival_next;
       drain_next_q <= rx_qpc_drain_next;
       write_issued_q <= dma_wr_qpc_issued;
       write_responded_q <= dma_wr_qpc_responded;
       tx_busy_q <= build_qpc_tx_busy || rresp_qpc_tx_busy;
+      cqe_busy_q <= cq_qpc_cqe_busy;
     end
   end
 
@@ -155,6 +159,7 @@ module rcz_qpc
       .write_issued           (write_issued_q),
       .write_responded        (write_responded_q),
       .tx_busy                (tx_busy_q),
+      .cqe_busy               (cqe_busy_q),
       .list_engine_init_done  (list_engine_init_done),
       .list_engine_empty      (list_engine_empty),
       .engine_list_pop        (engine_list_pop),

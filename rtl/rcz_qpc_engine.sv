@@ -43,6 +43,7 @@ module rcz_qpc_engine
     input  logic         [WRITE_COUNT_W-1:0] write_issued,
     input  logic         [WRITE_COUNT_W-1:0] write_responded,
     input  logic                             tx_busy,
+    input  logic                             cqe_busy,
     input  logic                             list_engine_init_done,
     input  logic                             list_engine_empty,
     output logic                             engine_list_pop,
@@ -209,6 +210,8 @@ module rcz_qpc_engine
   logic                              create_misaligned;
   logic                              drain_passed;
   logic                              drain_reached;
+  logic                              fence_ready;
+  logic                              park_drained_q;
   logic                              flush_seen_q;
   logic                              fence_reached;
   logic          [WRITE_COUNT_W-1:0] fence_distance;
@@ -636,6 +639,22 @@ module rcz_qpc_engine
     end
   end
 
+  // Record the fence only once the CQEs ahead of a row reset are in the write queue too. The
+  // completion writer raises its report in time, because it takes the reset at least two cycles
+  // before the park. The drain's passing is kept while the report stands, for the same reason
+  // as flush_seen_q.
+  assign fence_ready = (drain_reached || park_drained_q) && !cqe_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_drained_q <= 1'b0;
+    end else if (state_q == ST_IDLE && resume) begin
+      park_drained_q <= 1'b0;
+    end else if ((state_q == ST_PARK || park_q) && drain_reached) begin
+      park_drained_q <= 1'b1;
+    end
+  end
+
   // Park a change into ERR or RST until its drain and fence are reached
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -643,11 +662,11 @@ module rcz_qpc_engine
       park_fence_q <= 1'b0;
     end else if (state_q == ST_PARK) begin
       park_q <= 1'b1;
-      park_fence_q <= drain_reached;
+      park_fence_q <= fence_ready;
     end else if (state_q == ST_IDLE && resume) begin
       park_q <= 1'b0;
       park_fence_q <= 1'b0;
-    end else if (park_q && drain_reached) begin
+    end else if (park_q && fence_ready) begin
       park_fence_q <= 1'b1;
     end
   end
@@ -659,11 +678,11 @@ module rcz_qpc_engine
     end
   end
 
-  // Take the fence when the drain passes
+  // Take the fence when the drain passes and the CQE report has fallen
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fence_target_q <= '0;
-    end else if ((state_q == ST_PARK || park_q) && !park_fence_q && drain_reached) begin
+    end else if ((state_q == ST_PARK || park_q) && !park_fence_q && fence_ready) begin
       fence_target_q <= write_issued;
     end
   end

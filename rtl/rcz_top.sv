@@ -258,6 +258,7 @@ module rcz_top
   logic                                                    build_cfg_valid;
   logic                                                    build_qpc_tx_busy;
   logic                                                    rresp_qpc_tx_busy;
+  logic                                                    cq_qpc_cqe_busy;
   logic                                                    resp_build_cfg_busy;
 
   // Receive path
@@ -438,6 +439,7 @@ module rcz_top
       .dma_wr_qpc_responded  (dma_wr_fence_responded),
       .build_qpc_tx_busy     (build_qpc_tx_busy),
       .rresp_qpc_tx_busy     (rresp_qpc_tx_busy),
+      .cq_qpc_cqe_busy       (cq_qpc_cqe_busy),
       .build_qpc_hdr_read    (build_qpc_hdr_read),
       .build_qpc_hdr_qpn     (build_qpc_hdr_qpn),
       .qpc_build_hdr         (qpc_build_hdr),
@@ -824,6 +826,7 @@ module rcz_top
       .dma_wr_cq_req_ready(dma_wr_cq_req_ready),
       .cq_dma_wr_req      (cq_dma_wr_req),
       .cq_dma_wr_cqe      (cq_dma_wr_cqe),
+      .cq_qpc_cqe_busy    (cq_qpc_cqe_busy),
       .cq_csr_count       (cq_csr_count)
   );
 

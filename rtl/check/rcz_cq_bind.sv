@@ -18,11 +18,14 @@ bind rcz_cq rcz_cq_chk u_chk (
     .dma_wr_cq_req_ready(dma_wr_cq_req_ready),
     .cq_dma_wr_req      (cq_dma_wr_req),
     .cq_dma_wr_cqe      (cq_dma_wr_cqe),
+    .cq_qpc_cqe_busy    (cq_qpc_cqe_busy),
     .out_push_valid     (valid_a2_q),
     .out_push_ready     (out_push_ready),
-    .quiet              (quiet),
+    .address_valid      (valid_a1_q),
+    .slice_ready        (op_ready),
     .op_fire            (op_fire),
     .op_config          (pick_config),
     .mod_valid          (mod_valid),
+    .mod_config         (mod_tag.config_op),
     .busy_s2            (busy_s2_q)
 );

@@ -20,14 +20,51 @@ module rcz_cq_chk
     input logic        dma_wr_cq_req_ready,
     input dma_wr_req_t cq_dma_wr_req,
     input cqe_t        cq_dma_wr_cqe,
+    input logic        cq_qpc_cqe_busy,
     input logic        out_push_valid,
     input logic        out_push_ready,
-    input logic        quiet,
+    input logic        address_valid,
+    input logic        slice_ready,
     input logic        op_fire,
     input logic        op_config,
     input logic        mod_valid,
+    input logic        mod_config,
     input logic        busy_s2
 );
+
+  logic       reset_take;
+  logic       reset_mod;
+  logic       out_take;
+  logic [7:0] pushed_q;
+  logic [7:0] popped_q;
+  logic [7:0] mark_q;
+  logic       armed_q;
+  logic       took_q;
+
+  assign reset_take = qpc_cq_cfg_valid && cq_qpc_cfg_ready && qpc_cq_cfg.kind == CFG_ROW_RESET;
+  assign reset_mod  = mod_valid && mod_config;
+  assign out_take   = cq_dma_wr_req_valid && dma_wr_cq_req_ready;
+
+  // Mark the last CQE past the modify stage when a row reset reaches it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q <= '0;
+      popped_q <= '0;
+      mark_q   <= '0;
+      armed_q  <= 1'b0;
+      took_q   <= 1'b0;
+    end else begin
+      took_q   <= reset_take;
+      pushed_q <= pushed_q + 8'(out_push_valid);
+      popped_q <= popped_q + 8'(out_take);
+      if (reset_mod) begin
+        mark_q  <= pushed_q + 8'(out_push_valid) + 8'(address_valid);
+        armed_q <= 1'b1;
+      end else if (armed_q && popped_q == mark_q) begin
+        armed_q <= 1'b0;
+      end
+    end
+  end
 
   // The reset is read as a level by disable iff, not as a clocked input
   /* verilator lint_off SYNCASYNCNET */
@@ -68,11 +105,31 @@ module rcz_cq_chk
       qpc_cq_cfg
   ));
 
-  // A row reset is taken only with no CQE left on its way to the write DMA
-  reset_quiet_a :
+  // A row reset is a slice op, taken whenever the slice has room
+  reset_op_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_take |-> op_fire && op_config);
+
+  reset_at_once_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    qpc_cq_cfg_valid && cq_qpc_cfg_ready && qpc_cq_cfg.kind == CFG_ROW_RESET |-> quiet && op_fire &&
-        op_config);
+    qpc_cq_cfg_valid && qpc_cq_cfg.kind == CFG_ROW_RESET && slice_ready |-> cq_qpc_cfg_ready);
+
+  // The CQE report stands from the take until the CQEs ahead of the reset have been taken
+  report_take_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_take |=> cq_qpc_cqe_busy);
+
+  report_modify_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reset_mod |-> cq_qpc_cqe_busy);
+
+  report_ahead_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    armed_q && popped_q != mark_q |-> cq_qpc_cqe_busy);
+
+  report_falls_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !armed_q && !reset_mod && !took_q |-> !cq_qpc_cqe_busy);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+    reset_take && cq_dma_wr_req_valid && !dma_wr_cq_req_ready);
 
   // The slice answers every op two cycles after it takes it
   slice_latency_a :
@@ -103,7 +160,7 @@ module rcz_cq_chk
 
   known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {cq_retx_cmp_ready, cq_resp_cmp_ready, cq_qpc_cfg_ready, cq_dma_wr_req_valid}
+      {cq_retx_cmp_ready, cq_resp_cmp_ready, cq_qpc_cfg_ready, cq_dma_wr_req_valid, cq_qpc_cqe_busy}
   ));
 
   /* verilator lint_on SYNCASYNCNET */

@@ -30,6 +30,7 @@ module tb
     dma_wr_req_t request;
     cqe_t        cqe;
     longint      arrival;
+    longint      taken;
   } exp_cqe_t;
 
   logic                           clk;
@@ -52,6 +53,7 @@ module tb
   logic                           dma_wr_cq_req_ready;
   dma_wr_req_t                    cq_dma_wr_req;
   cqe_t                           cq_dma_wr_cqe;
+  logic                           cq_qpc_cqe_busy;
   logic        [NUM_COUNTERS-1:0] cq_csr_count;
 
   rcz_cq #(
@@ -77,6 +79,7 @@ module tb
       .dma_wr_cq_req_ready(dma_wr_cq_req_ready),
       .cq_dma_wr_req      (cq_dma_wr_req),
       .cq_dma_wr_cqe      (cq_dma_wr_cqe),
+      .cq_qpc_cqe_busy    (cq_qpc_cqe_busy),
       .cq_csr_count       (cq_csr_count)
   );
 
@@ -99,9 +102,9 @@ module tb
   longint      drained;
   longint      send_arrival;
   longint      recv_arrival;
-  qp_model_t   qps              [Qps];
-  exp_cqe_t    send_expected    [  $];
-  exp_cqe_t    recv_expected    [  $];
+  qp_model_t   qps                 [Qps];
+  exp_cqe_t    send_expected       [  $];
+  exp_cqe_t    recv_expected       [  $];
   int          stale_expected;
   int          stale_seen;
   int          cqes_seen;
@@ -111,6 +114,17 @@ module tb
   longint      window_first;
   longint      window_last;
   longint      window_cqes;
+  longint      taken_count;
+
+  // Watch of the CQE report around one row reset
+  bit          watch_report;
+  bit          watch_taken;
+  int          watch_index;
+  gen_t        watch_old_gen;
+  longint      watch_take_sequence;
+  longint      watch_take_cycle;
+  longint      watch_clear_cycle;
+  int          watch_high_cycles;
 
   // Sampled at the rising edge
   bit          s_send_fire;
@@ -120,6 +134,7 @@ module tb
   cqe_t        s_out_cqe;
   bit          s_cfg_fire;
   bit          s_stale;
+  bit          s_cqe_busy;
 
   initial begin
     clk = 1'b0;
@@ -216,6 +231,8 @@ module tb
     end
     expected.cqe.flags[0] = ((count >> log_size) % 2) == 0;
     expected.arrival = arrival;
+    expected.taken = taken_count;
+    taken_count++;
     if (completion.receive_side) begin
       qps[index].recv_count = (count + 1) % 65536;
       recv_expected.push_back(expected);
@@ -283,11 +300,58 @@ module tb
     s_out_cqe = cq_dma_wr_cqe;
     s_cfg_fire = qpc_cq_cfg_valid && cq_qpc_cfg_ready;
     s_stale = cq_csr_count[CNT_STALE_EVENTS];
+    s_cqe_busy = cq_qpc_cqe_busy;
   end
+
+  // Find CQEs still to be written of the watched QP's old row, and ones taken in before its reset
+  function automatic bit old_cqe_pending();
+    foreach (send_expected[i]) begin
+      if (int'(send_expected[i].request.qpn) == FirstQpn + watch_index &&
+          send_expected[i].request.gen == watch_old_gen)
+        return 1'b1;
+    end
+    foreach (recv_expected[i]) begin
+      if (int'(recv_expected[i].request.qpn) == FirstQpn + watch_index &&
+          recv_expected[i].request.gen == watch_old_gen)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit earlier_cqe_pending();
+    foreach (send_expected[i]) if (send_expected[i].taken < watch_take_sequence) return 1'b1;
+    foreach (recv_expected[i]) if (recv_expected[i].taken < watch_take_sequence) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The report must stand from the cycle after the take while a CQE of the old row waits, and
+  // fall soon after every CQE taken in before the reset has been written
+  task automatic check_report();
+    if (!watch_taken || cycle <= watch_take_cycle) return;
+    if (s_cqe_busy) watch_high_cycles++;
+    if (old_cqe_pending() && !s_cqe_busy) begin
+      fail($sformatf(
+           "CQE report low while a CQE of QP %0d from before its row reset waits",
+           FirstQpn + watch_index
+           ));
+    end
+    if (earlier_cqe_pending()) begin
+      watch_clear_cycle = cycle;
+    end else if (cycle > watch_clear_cycle + 3 && cycle > watch_take_cycle + 4 && s_cqe_busy) begin
+      fail("CQE report still high after every CQE from before the row reset was written");
+    end
+  endtask
 
   always @(negedge clk) begin
     cycle++;
     if (rst_n) begin
+      if (s_cfg_fire && watch_report && !watch_taken) begin
+        watch_taken = 1'b1;
+        watch_take_sequence = taken_count;
+        watch_take_cycle = cycle;
+        watch_clear_cycle = cycle;
+      end
+      if (watch_report) check_report();
       if (s_out_fire) check_output();
       if (s_stale) stale_seen++;
       if (cq_csr_count & ~(NUM_COUNTERS'(1) << CNT_STALE_EVENTS)) fail("unexpected counter strobe");
@@ -381,6 +445,99 @@ module tb
       retx_cq_cmp_aged = aged;
       retx_cq_cmp_valid = 1'b1;
     end
+  endtask
+
+  // Offer a completion of one QP, of its current generation or of the one before
+  task automatic offer_qp(input bit receive_side, input int index, input bit old_gen);
+    completion_t completion;
+    if (receive_side) begin
+      wait (!resp_cq_cmp_valid);
+    end else begin
+      wait (!retx_cq_cmp_valid);
+    end
+    completion = make_completion(receive_side);
+    completion.qpn = qpn_t'(FirstQpn + index);
+    completion.gen = old_gen ? qps[index].gen - 8'd1 : qps[index].gen;
+    if (receive_side) begin
+      resp_cq_cmp = completion;
+      resp_cq_cmp_aged = 1'b0;
+      resp_cq_cmp_valid = 1'b1;
+    end else begin
+      retx_cq_cmp = completion;
+      retx_cq_cmp_aged = 1'b0;
+      retx_cq_cmp_valid = 1'b1;
+    end
+  endtask
+
+  // A row reset arrives while CQEs of its QP and of others wait for a stalled write port. It
+  // must be taken at once, its report must stand while a CQE of the old row waits, and the
+  // CQEs keep their rings and order across it.
+  task automatic phase_reset_stalled();
+    int index;
+    int other;
+    int written;
+    longint start;
+    index = Qps - 1;
+    stale_percent = 0;
+    fail_percent = 10;
+    only_passed_tags = 1'b1;
+    out_percent = 0;
+    repeat (4) @(negedge clk);
+    written = cqes_seen;
+
+    // The old row's CQEs reach the output queue first, then other QPs' fill in behind them
+    for (int count = 0; count < 5; count++) offer_qp(count % 2 == 1, index, 1'b0);
+    wait (!retx_cq_cmp_valid && !resp_cq_cmp_valid);
+    repeat (20) @(negedge clk);
+    for (int count = 0; count < 6; count++) begin
+      other = $urandom_range(0, Qps - 2);
+      offer_qp(count % 2 == 1, other, 1'b0);
+    end
+    wait (!retx_cq_cmp_valid && !resp_cq_cmp_valid);
+    repeat (20) @(negedge clk);
+
+    // The reset is taken at once, whatever waits for the write port
+    watch_report = 1'b1;
+    watch_taken = 1'b0;
+    watch_index = index;
+    watch_old_gen = qps[index].gen;
+    watch_high_cycles = 0;
+    start = cycle;
+    fork
+      reset_qp(index);
+      begin
+        repeat (8) @(negedge clk);
+        if (!watch_taken) begin
+          fail("reset at once: row reset not taken while CQEs were stalled");
+          out_percent = 100;
+        end
+      end
+    join_any
+    wait (watch_taken);
+    $display("reset at once: row reset of QP %0d taken %0d cycles after it was offered",
+             FirstQpn + index, watch_take_cycle - start);
+
+    // Completions of the old generation are stale, and the new row's start at ring entry 0
+    offer_qp(1'b0, index, 1'b1);
+    offer_qp(1'b1, index, 1'b1);
+    offer_qp(1'b0, index, 1'b0);
+    offer_qp(1'b1, index, 1'b0);
+    repeat (200) @(negedge clk);
+    last_progress = cycle;
+    if (cqes_seen != written) fail("reset at once: CQEs left while the port stalled");
+    if (watch_high_cycles < 200) begin
+      fail($sformatf(
+           "reset at once: CQE report high in %0d of the 200 stalled cycles", watch_high_cycles));
+    end
+
+    // The port resumes, and the report falls once the earlier CQEs have been written
+    out_percent = 50;
+    wait_drained("reset at once");
+    repeat (8) @(negedge clk);
+    if (s_cqe_busy) fail("reset at once: CQE report still high with nothing left to write");
+    $display("reset at once: CQE report high for %0d cycles", watch_high_cycles);
+    watch_report = 1'b0;
+    only_passed_tags = 1'b0;
   endtask
 
   // Completions wait while the CQE writes stall and 65,536 more frames pass, so their tags name
@@ -484,6 +641,9 @@ module tb
     stale_seen = 0;
     cqes_seen = 0;
     window_cqes = 0;
+    taken_count = 0;
+    watch_report = 1'b0;
+    watch_taken = 1'b0;
     drain_frozen = 1'b0;
     only_passed_tags = 1'b0;
     qps_used = Qps;
@@ -555,24 +715,7 @@ module tb
     end
 
     // A row reset arrives while CQEs are stalled on the write port
-    qps_used = Qps - 1;
-    out_percent = 0;
-    send_left = 6;
-    recv_left = 6;
-    only_passed_tags = 1'b1;
-    wait (send_left == 0 && recv_left == 0);
-    repeat (20) @(negedge clk);
-    fork
-      reset_qp(Qps - 1);
-      begin
-        repeat (50) @(negedge clk);
-        if (!qpc_cq_cfg_valid) fail("row reset taken while CQEs were stalled");
-        out_percent = 100;
-      end
-    join
-    only_passed_tags = 1'b0;
-    qps_used = Qps;
-    wait_drained("reset behind stalled CQEs");
+    phase_reset_stalled();
 
     // Completions wait behind stalled CQE writes while the tags go round
     phase_aged();

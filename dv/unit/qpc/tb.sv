@@ -102,6 +102,7 @@ module tb;
   logic [WriteCountW-1:0] write_responded;
   logic tx_busy;
   logic rresp_busy;
+  logic cqe_busy;
   logic build_qpc_hdr_read;
   qpn_t build_qpc_hdr_qpn;
   tx_hdr_t qpc_build_hdr;
@@ -199,6 +200,7 @@ module tb;
       .dma_wr_qpc_responded  (write_responded),
       .build_qpc_tx_busy     (tx_busy),
       .rresp_qpc_tx_busy     (rresp_busy),
+      .cq_qpc_cqe_busy       (cqe_busy),
       .build_qpc_hdr_read    (build_qpc_hdr_read),
       .build_qpc_hdr_qpn     (build_qpc_hdr_qpn),
       .qpc_build_hdr         (qpc_build_hdr),
@@ -1630,6 +1632,79 @@ module tb;
       traffic_free_run = 1'b1;
     endtask
 
+    // A Modify into RST records its write fence only once the completion writer's report of the
+    // CQEs ahead of its row reset has fallen, and no other command waits for that report
+    task automatic test_cqe_fence(input int qpn, input int other);
+      logic [1:0] response;
+      int unsigned status_value;
+      cmd_result_t expected;
+      tag_t arrival_at_start;
+      string what;
+      what = "write fence behind the CQE report";
+      $display("[%0d] %s", cycle, what);
+
+      goto_state(qpn, StateRts);
+      goto_state(other, StateRts);
+      drain_events("before the CQE report");
+      @(negedge clk);
+      traffic_free_run = 1'b0;
+      drain_next = arrival_next;
+      write_issued = 200;
+      write_responded = 200;
+      cqe_busy = 1'b1;
+      repeat (4) @(negedge clk);
+      expect_cmd(0, StatusOk, "NOP while the completion writer reports CQEs");
+      modify(other, StateRts, bit_of(BitState), StatusOk,
+             "RTS to RTS while the completion writer reports CQEs");
+
+      reg_write(RegCmdQpn, qpn);
+      reg_write(RegCmdState, StateRst);
+      reg_write(RegCmdMask, bit_of(BitState));
+      expected = model.command(2, qpn, StateRst, bit_of(BitState), regs_attr(), regs_queues(), 0,
+                               regs_mr());
+      arrival_at_start = arrival_next;
+      axil_write(RegCmdCtrl, 2, 4'hF, response);
+      check(response == 2'b00, "Modify into RST refused");
+
+      // CQEs reach the write queue and are answered while the report stands
+      repeat (20) @(negedge clk);
+      write_issued = 205;
+      repeat (4) @(negedge clk);
+      write_responded = 205;
+      repeat (30) @(negedge clk);
+      axil_read(RegCmdStatus, status_value);
+      check(status_value[31],
+            "Modify into RST completed while CQEs ahead of its reset were reported");
+
+      // The last CQEs are taken as the report falls, and later writes are not waited for
+      write_issued = 208;
+      cqe_busy = 1'b0;
+      repeat (6) @(negedge clk);
+      write_issued = 230;
+      repeat (30) @(negedge clk);
+      axil_read(RegCmdStatus, status_value);
+      check(status_value[31], "Modify into RST completed before the CQEs' write responses");
+      write_responded = 207;
+      repeat (30) @(negedge clk);
+      axil_read(RegCmdStatus, status_value);
+      check(status_value[31], "Modify into RST completed one write response early");
+      write_responded = 208;
+      repeat (8) @(negedge clk);
+      axil_read(RegCmdStatus, status_value);
+      check(!status_value[31] && status_value[8] && status_value[3:0] == 4'(expected.status),
+            $sformatf("Modify into RST did not complete at the fence: CMD_STATUS 0x%08x",
+                      status_value));
+      check_broadcasts(what, arrival_at_start);
+      check_tables(qpn);
+      drain_events(what);
+
+      // Let traffic settle again
+      @(negedge clk);
+      drain_next = arrival_next;
+      write_responded = write_issued;
+      traffic_free_run = 1'b1;
+    endtask
+
     // QPNs freed by Destroy come back last
     task automatic test_destroy(ref int qpns[$]);
       int first;
@@ -2383,6 +2458,7 @@ module tb;
     write_responded = '0;
     tx_busy = 1'b0;
     rresp_busy = 1'b0;
+    cqe_busy = 1'b0;
     build_qpc_hdr_read = 1'b0;
     build_qpc_hdr_qpn = '0;
     rx_qpc_state_read = 1'b0;
@@ -2410,6 +2486,7 @@ module tb;
     steps.test_flush_wait(qpns[2], StateErr, tag_t'($urandom));
     steps.test_flush_wait(qpns[3], StateRst, tag_t'(16'hFFFC));
     steps.test_flush_wait(qpns[4], StateErr, tag_t'(16'h0003));
+    steps.test_cqe_fence(qpns[5], qpns[6]);
     steps.test_destroy(qpns);
     steps.test_refusals(qpns);
     steps.test_errors(qpns);

@@ -233,9 +233,7 @@ TOP_KNOWN_FAIL := \
   rsmall_epoch_wrap_idle.1 \
   rsmall_epoch_wrap_idle.2 \
   rsmall_ack_hold_command.1 \
-  rsmall_ack_hold_command.2 \
-  rsmall_cq_reset_hold.1 \
-  rsmall_cq_reset_hold.2
+  rsmall_ack_hold_command.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

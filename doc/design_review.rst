@@ -2084,11 +2084,10 @@ owners, row 3 is a gap in the documents, and rows 4 to 7 are cases that hold.
        while a Modify waits. A row reset is not a change into ERR, but it holds the engine for
        host writes in the way the new rule forbids.
      - medium
-     - Open. A sound mend has rcz_cq take the row reset at once and report, like the builder,
-       until the old QP's CQEs have been taken into the write queue, and the parked command
-       record its write fence only once that report has fallen. Listed in the README's known
-       issues.
-     - rsmall_cq_reset_hold, fails at seeds 1 and 2
+     - Fixed. rcz_cq takes the row reset at once and reports until every CQE ahead of it has
+       been taken by the write DMA, and the parked command records its write fence only once
+       that report has fallen (see "Completions" and "Command engine" in the architecture).
+     - rsmall_cq_reset_hold, fails before the fix and passes at seeds 1 and 2
    * - 3
      - A start of QP X waits in the segmenter's group register for the tracker's start port
        while CQE writes are held, and X moves to ERR. The changed tracker takes X's change at

@@ -849,8 +849,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - A's host holds AWREADY low after QP X's 16 inline Writes are acknowledged. A Query after
        a WQE fetch error of QP Z must complete within 5,000 cycles, and while a Modify of X into
        RST waits, a responder error of QP E must raise ``QP_ACCESS_ERR`` within 5,000 cycles
-     - fails at seeds 1 and 2, known issue: the Query completes in 20 cycles, but E's event
-       comes 42 cycles after AWREADY is released
+     - passes at seeds 1 and 2. It failed while rcz_cq took a row reset only once the QP's
+       CQEs had gone: E's event came 42 cycles after AWREADY was released
    * - rsmall_flush_waiting_starts
      - as tracker_err_hold_query, with A's requests stopped short of the rings of 8 QPs, and
        then Writes with a bad rkey from B on all 8, so that all move to ERR while A's write

@@ -625,13 +625,13 @@ package rcz_tb_tests_rev_small_pkg;
   endclass
 
   // A's host holds AWREADY low after QP X's 16 inline Writes were sent, so their CQEs stay
-  // between the completion writer and the write DMA ("Completions" in the architecture holds a
-  // row reset of X until they have gone). A WQE fetch error first moves A's QP Z to ERR, and a
-  // Query of QP Y after it shows that every owner takes a change without that room. Software
-  // then moves X into RST, which may wait for the write responses, and a Write with a bad rkey
-  // from B finds a responder error on A's QP E. "Modify" in the interface specification says
-  // that while a Modify waits the engine still moves other QPs to ERR and raises their events,
-  // so E's QP_ACCESS_ERR must enter A's event FIFO within 5,000 cycles while AWREADY is held.
+  // between the completion writer and the write DMA. A WQE fetch error first moves A's QP Z to
+  // ERR, and a Query of QP Y after it shows that every owner takes a change without that room.
+  // Software then moves X into RST, which may wait for the write responses, and a Write with a
+  // bad rkey from B finds a responder error on A's QP E. "Modify" in the interface specification
+  // says that while a Modify waits the engine still moves other QPs to ERR and raises their
+  // events, so E's QP_ACCESS_ERR must enter A's event FIFO within 5,000 cycles while AWREADY is
+  // held.
   class test_rsmall_cq_reset_hold extends rcz_tb_error_test;
     localparam int unsigned Writes = 16;
     localparam int unsigned CommandLimit = 5000;

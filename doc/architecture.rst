@@ -451,11 +451,11 @@ only WQEs it could start under its current limits, and its chain of slots (compl
 freed yet, started and unstarted WQEs) never grows past POOL_SLOTS less one batch (240 slots).
 One QP thus never takes the last batch of the pool, even while the segmenter holds it at a full
 ring and its peer has stopped answering. While any QP waits on the slot-wait list, every QP
-fetches at most one batch ahead of its started WQEs, and a QP parked for its peer that holds
-more gives all of its unstarted WQEs back (see `WQE pool`_). The visit enters the visit FIFO only if the QP's next WQE is in the pool or on
-its way. Otherwise the QP leaves the list and waits for a free slot. A QP whose next WQE is
-still being fetched when the segmenter reaches it parks, and the landing of the fetch batch
-wakes it.
+fetches at most one batch ahead of its started WQEs, and a QP parked for its peer gives back
+what it holds (see `WQE pool`_). The visit enters the visit FIFO only if the QP's next WQE is
+in the pool or on its way. Otherwise the QP leaves the list and waits for a free slot. A QP
+whose next WQE is still being fetched when the segmenter reaches it parks, and the landing of
+the fetch batch wakes it.
 
 WQE pool
 ~~~~~~~~
@@ -499,8 +499,12 @@ These cases release slots as well:
    * - blocking on LSN or SQD
      - the fetched but unstarted WQEs, and the fetch index rolls back
    * - parked at the ring, window or Read limit with more than one batch of fetched WQEs not
-       started, while another QP waits on the slot-wait list
+       started, while another QP waits on the slot-wait list (first give-back)
      - the fetched but unstarted WQEs, and the fetch index rolls back (see below)
+   * - still parked there at a give-back 4 ticks or more after the first, with no progress
+       or rewind since, while another QP waits (second give-back)
+     - the whole chain, started or not, once the tracker has released it. The fetch index
+       rolls back to the send WQE, and nothing is sent again (see below)
    * - RNR wait, or a rewind after an ACK timeout
      - the whole chain from the rewind point onward, started or not, and the fetch index rolls
        back to that WQE
@@ -514,28 +518,66 @@ In each case FILLED slots become FREE and FETCHING slots become CANCELLED. When 
 again, the released WQEs are fetched again from the host SQ, and a WQE started event with the
 rebind flag gives their tracker entries the new slots. The entries keep their SSN, first PSN and
 opcode. A Read response that arrives while its entry has no slot is dropped, because the re-sent
-Read request brings it again. A QP whose peer has died therefore holds no pool slots once its
-ACK timer has expired, and software must leave a posted WQE unchanged until its CQE arrives.
+Read request brings it again, or, after a second give-back, because the response starts that
+re-send itself (see `ACK and NAK processing`_). A QP whose peer has died therefore holds no pool
+slots once its ACK timer has expired, and software must leave a posted WQE unchanged until its
+CQE arrives.
 
 A QP parked at its ring, window or Read limit waits for tracker progress, which never comes
 while its peer has stopped answering and its ACK timeout is off. Such a QP may hold up to 240
 slots, fetched while no other QP waited. It therefore goes on the give-back list, a FIFO in RAM
 that holds each QP at most once, whenever it parks at one of these limits and whenever a slot
 wake fetches for it while it is parked there. While a QP other than the list's head waits on
-the slot-wait list, the scheduler pops the head with a priority just below slot wakes. If that
-QP is still parked at one of the limits with more than one batch of WQEs fetched
-and not started, it gives all of them back. The walk starts at the send slot when the QP
+the slot-wait list, the scheduler pops the head with a priority just below slot wakes, at most
+once every 16 cycles. A pop does nothing unless the QP is still parked at one of the limits,
+outside the segmenter.
+
+The first pop of a parked QP is the first give-back. If the QP has more than one batch of WQEs
+fetched and not started, it gives all of them back. The walk starts at the send slot when the QP
 stopped at a new WQE, and at the send slot's link when the window stopped it inside its newest
-started WQE. A QP stopped elsewhere, in a re-send after a rewind, keeps its slots. The fetch
-index rolls back to the first WQE given back, the QP's fetches in flight are marked as given
-back as for every release, and the WQEs are fetched again once progress lifts the limit and
-wakes the QP. A slot wake can fetch the first batch of them again at once, while the QP is still
-parked, because every QP may keep one batch fetched ahead. A QP whose peer has stopped
-answering thus holds its started WQEs and at most one batch more while another QP waits.
+started WQE. A QP stopped elsewhere, in a re-send after a rewind, keeps them. The fetch index
+rolls back to the first WQE given back, the QP's fetches in flight are marked as given back as
+for every release, and the WQEs are fetched again once progress lifts the limit and wakes the
+QP. A slot wake can fetch the first batch of them again at once, while the QP is still parked,
+because every QP may keep one batch fetched ahead. The pop then marks the QP with the
+scheduler's 3-bit tick count (a tick is 256 cycles) and lists it again. Progress and rewinds of
+the QP clear the mark.
+
+A pop that finds the mark 4 ticks old or more is the second give-back, which takes every slot
+of the QP, started WQEs included. A younger mark lists the QP again, which the spacing of pops
+keeps cheap. A QP whose peer answers within 768 cycles thus keeps its started WQEs, and one
+whose peer has stopped answering ends up holding no slot at all while another QP waits. The
+tracker reads a Read's local address through the slot of a started WQE, so the scheduler frees
+a started WQE's slot only after the tracker has unbound its entry. If the chain holds a WQE
+before the started end, the pop queues a give-back request for the tracker in the flush unit (a
+WQE started event with the give-back flag, no WQEs and the row's bind epoch). Otherwise it
+releases the chain at once. Either way it sets the QP's given-back flag, with which slot wakes
+fetch nothing for the QP, and every wake of the QP clears the flag.
+
+The tracker takes a give-back request only of the current bind epoch, for a QP in RTS or SQD
+that has not failed and is not in RNR wait. It then unbinds every live entry, moves the bind
+epoch on, sets its own given-back flag and sends the give-back release, a rewind event with the
+release and give-back flags, through the rewind queue, so that it cannot overtake a rewind
+decided before it. A declined request needs no answer, because each reason to decline comes
+with a release of its own on the way to the scheduler: the change into ERR or RST, a release
+of a newer bind epoch, or the entry into RNR wait.
+
+The scheduler applies a give-back release of its newest bind epoch to a QP that is still parked
+at one of the limits outside the segmenter. It releases the whole chain, and the fetch index and
+the chain's head roll back to the send WQE. The send position, the send epoch and any visit stay
+as they are, because nothing is sent again. Started WQEs before the send WQE keep no slot. They
+complete from the tracker's own entries, and a later rewind into one of them finds its entry
+unbound and releases and fetches again as for a timeout. When the window stopped the QP inside
+its newest started WQE, the rebind range from the send WQE to the started end makes the
+segmenter rebind that WQE at its next packet, once the WQE has been fetched again. A give-back
+release that finds its QP woken or in the segmenter only moves the bind epoch. The QP then keeps
+its slots while its entries stay unbound, which is safe, because the tracker reads no unbound
+slot and a rewind into an unbound entry releases.
 
 The batch that a parked QP keeps is the one that every QP may fetch ahead of its started WQEs
 while others wait (see `Active list and deficit round robin`_), so a QP that parks at its ring
-in normal traffic gives nothing back and its WQEs are not read again. Only another QP's wait
+in normal traffic, with a peer that answers within the 4 ticks, gives nothing back and its WQEs
+are not read again. Only another QP's wait
 counts, because a QP that waits on the slot-wait list to fetch further ahead for itself must
 keep the 240 slots that the one-QP figure needs. The segmenter's hold of a full ring ends for
 the same reason (see `Segmenter`_).
@@ -569,7 +611,8 @@ visit and clears the send slot, so no visit loads until the new fetch lands.
 
 The tracker decides each release. It marks the rewind (release_slots) on a timeout or RNR
 rewind and on a rewind into a WQE whose ring entry has no bound slot, and every WQE before the
-rewind point completes in the same op. Entering RNR wait releases too. Each release moves the
+rewind point completes in the same op. Entering RNR wait releases too, and so does a give-back
+request that the tracker takes. Each release moves the
 QP's 4-bit bind epoch on in the tracker, and the rewind or the progress that enters RNR wait
 carries the new value. The scheduler keeps the bind epoch of the last release it took (never
 an older one, because a rewind can reach it after a later RNR entry) and stamps every start and
@@ -601,13 +644,19 @@ Starts and rebinds are matched to the 4-bit bind epoch by equality, so a start t
 group register and in the output register of the flush unit, and both wait only for the
 tracker's start port. The port alternates starts with responses, so at most one response passes
 a waiting start, and only commands, drains, host errors and timer events go ahead of it. Each
-release after the first needs a new NAK or a timer expiry of the QP, and a NAK at a new PSN
-needs re-sent packets that the scheduler sends only after it took the previous release. A flush
-hand-over carries the bind epoch of the QP's row when the scheduler queues the flush. The
-tracker does not match it, and no release follows the change into ERR, so it trails by no more
-than the releases still on their way to the scheduler. The tracker's bound checker asserts that
-every event at the tracker's port, flush hand-overs included, trails its QP's bind epoch by
-fewer than 8 releases.
+release after the first needs a new NAK, a timer expiry or a give-back request of the QP, and a
+NAK at a new PSN needs re-sent packets that the scheduler sends only after it took the previous
+release. A give-back request of the current bind epoch can only be sent after the scheduler took
+every earlier release. It is sent only for a QP outside the segmenter, which has no start in the
+group register, and it leaves through the flush unit's output register behind any start there,
+so no give-back release passes a waiting start. The rewind that a Read response starts after a
+give-back needs that response, and at most one response passes a waiting start. A flush
+hand-over or give-back request carries the bind epoch of the QP's row when the scheduler queues
+it. The tracker does not match a flush hand-over, no release follows the change into ERR, and a
+request of an older epoch is declined, so both trail by no more than the releases still on their
+way to the scheduler. The tracker's bound checker asserts that every event at the tracker's
+port, flush hand-overs and give-back requests included, trails its QP's bind epoch by fewer than
+8 releases.
 
 Segmenter
 ~~~~~~~~~
@@ -1051,7 +1100,12 @@ response is checked against the expected response PSN of the oldest outstanding 
 payload goes to the Read's local address (from the slot address table) plus the offset. A Read
 re-requested in mid-message gets its responses starting again with First, so the tracker takes
 First at any offset but the last, and Only at the last. A Read response that arrives while the
-Read's ring entry has no bound slot is dropped. The AETH updates LSN. A ghost ACK, behind the
+Read's ring entry has no bound slot is dropped. A rewind under way then brings it again, unless
+a give-back release has unbound the entry since the last rewind, as the tracker's given-back
+flag records. Nothing would send the Read again then, so the response starts a rewind to the
+expected response PSN with a release, as for a timeout but counting no retry, and the re-sent
+Read brings the responses again to a bound entry. Every rewind clears the flag. The AETH updates
+LSN. A ghost ACK, behind the
 oldest unacknowledged PSN, only updates LSN.
 
 A response never moves the oldest unacknowledged PSN past an outstanding Read's expected
@@ -1074,6 +1128,9 @@ Go-back-N
    * - Read response past the expected response PSN
      - the expected response PSN
      - retry
+   * - Read response at the expected response PSN of a Read given back since the last rewind
+     - the expected response PSN
+     - none
    * - ACK that passes a Read whose responses are missing
      - the expected response PSN
      - retry
@@ -1093,7 +1150,8 @@ ERR. A remote access, invalid request or remote operational NAK completes the WQ
 status and moves the QP to ERR.
 
 A rewind sets a rewind-pending flag in the tracker slice. The flag clears when an ACK or Read
-response moves past the PSN it rewound to. A timeout rewinds regardless and sets the flag again.
+response moves past the PSN it rewound to. A timeout rewinds regardless and sets the flag again,
+and so does a Read response that finds its Read given back.
 While it is set, further out-of-sequence Read responses, ACKs that pass the Read and sequence
 NAKs for the same PSN are dropped without another rewind or retry count. A single lost Read
 response therefore costs one duplicate Read request.
@@ -1449,12 +1507,13 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - wqe_start_t
      - rcz_sq_sched
      - rcz_retx
-     - valid and ready, up to four WQEs of one QP, or flush entries, with the bind epoch of
-       the last release the scheduler took
+     - valid and ready, up to four WQEs of one QP, flush entries, or a give-back request with
+       no WQEs, with the bind epoch of the last release the scheduler took
    * - rewind_t
      - rcz_retx
      - rcz_sq_sched
-     - valid and ready into the rewind queue, with the release flag and the bind epoch
+     - valid and ready into the rewind queue, with the release flag and the bind epoch. A
+       give-back release has the give-back flag and moves no send position
    * - progress_t
      - rcz_retx
      - rcz_sq_sched

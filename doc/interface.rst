@@ -2615,14 +2615,21 @@ WQE pool
 ~~~~~~~~
 
 The requester reads WQEs from the host SQ ahead of their start into a pool of 256 WQEs that
-all QPs share, and one QP holds at most 240 of them. While another QP waits for a pool slot, a
-QP that the ring, window or Reads limit stops, and that holds more than 16 WQEs read and not
-started, gives all of those back, unless it stopped while sending a WQE again after a rewind.
-Up to 16 of them can be read again from the host SQ at once, while the limit still stops the
-QP, and the rest are read again once the limit lifts. A QP whose peer no longer answers, with
-its ACK timeout off, therefore holds its started WQEs and at most 16 more while another QP
-waits. While no other QP waits, a QP may keep up to 240, which the one-QP figure of
-"Performance" needs.
+all QPs share, and one QP holds at most 240 of them. While no other QP waits for a pool slot, a
+QP may keep up to 240, which the one-QP figure of "Performance" needs.
+
+While another QP waits for a pool slot, a QP that the ring, window or Reads limit stops gives
+its slots back in two steps. In the first, a QP that holds more than 16 WQEs read and not
+started gives all of those back, unless it stopped while sending a WQE again after a rewind. Up
+to 16 of them can be read again from the host SQ at once, while the limit still stops the QP,
+and the rest are read again once the limit lifts. In the second, a QP that is still stopped at
+such a limit 768 cycles or more after the first step, with no response since that acknowledged
+a new PSN or moved the LSN and no rewind, gives back every slot it holds, started WQEs
+included, if another QP still waits. It then reads nothing from its SQ until a response or a
+rewind lets it go on. A WQE inside which the window stopped it is read again before its next
+packet is sent, and the other started WQEs are read again only if a rewind re-enters them. A
+QP whose peer no longer answers, with its ACK timeout off, thus ends up holding no pool slot
+while another QP waits, and such QPs cannot keep the pool from the others.
 
 Acknowledgement and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2658,7 +2665,10 @@ Read response acknowledges every request PSN before the Read it belongs to.
    * - any NAK with p outside u to n - 1
      - Dropped.
    * - Read response at the expected response PSN of the oldest incomplete Read
-     - The payload is written to the Read's ``local_addr`` plus its offset in the message.
+     - The payload is written to the Read's ``local_addr`` plus its offset in the message. If
+       the second step of "WQE pool" has given the Read's WQE back, the response is dropped
+       instead, and unless the QP has rewound since that step, a rewind to the expected
+       response PSN follows, which counts no retry.
    * - Read response before the expected response PSN
      - Dropped. It is a duplicate.
    * - Read response after the expected response PSN and before n
@@ -2705,7 +2715,8 @@ and moves the QP to ERR instead of rewinding (see "QP states" for the other WQEs
 
 After a rewind the requester ignores further rewind causes for the same PSN (a sequence NAK,
 an out-of-order Read response or an ACK passing the Read), without another rewind or retry
-count, until an ACK or Read response moves u past that PSN. A timeout rewinds in any case.
+count, until an ACK or Read response moves u past that PSN. A timeout rewinds in any case, and
+so does a Read response whose WQE was given back since the last rewind.
 
 Send and Write WQEs complete with ``SUCCESS`` once their last PSN is acknowledged. A Read
 completes once its last response has been written to host memory. Completions are written in
@@ -2723,13 +2734,13 @@ Request with PSN p whose RETH address is ``remote_addr + o * PMTU`` and length
 sent again from its first packet with its original PSNs. Request packets built before the
 rewind that have not left are discarded and counted in ``TX_STALE_DROPS``.
 
-After an ACK timeout or an RNR wait, the WQEs from the rewind PSN onward are read again from
-the host SQ, with their SSNs and PSNs unchanged. A Read response that arrives for a Read
-whose WQE is being read again is dropped, and the re-sent Read Request brings it again. A WQE
-that an ACK completes before it is read again is not read again, and sending resumes at the
-oldest unacknowledged PSN. A read already issued when the completion reaches the requester
-still returns, but no packet is sent from it, and a read error in it is only counted in
-``HOST_RD_ERRS``.
+After an ACK timeout or an RNR wait, and after a rewind into WQEs given back (see "WQE pool"),
+the WQEs from the rewind PSN onward are read again from the host SQ, with their SSNs and PSNs
+unchanged. A Read response that arrives for a Read whose WQE is being read again is dropped,
+and the re-sent Read Request brings it again. A WQE that an ACK completes before it is read
+again is not read again, and sending resumes at the oldest unacknowledged PSN. A read already
+issued when the completion reaches the requester still returns, but no packet is sent from it,
+and a read error in it is only counted in ``HOST_RD_ERRS``.
 
 RNR wait
 ~~~~~~~~

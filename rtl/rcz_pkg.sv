@@ -811,7 +811,8 @@ package rcz_pkg;
 
   // Up to WQE_PER_START newly started WQEs of one QP, oldest first. A flush event hands
   // over WQEs that never started so they complete with flush status. A rebind event gives
-  // re-fetched WQEs their new pool slots and leaves the rest of their ring entries alone.
+  // re-fetched WQEs their new pool slots and leaves the rest of their ring entries alone. A
+  // give-back event carries no WQEs and asks the tracker to release the QP's slots.
   // The bind epoch is the one of the latest rewind that gave slots back when it was sent.
   typedef struct packed {
     qpn_t qpn;
@@ -820,6 +821,7 @@ package rcz_pkg;
     logic flush;
     wc_status_e flush_status;
     logic rebind;
+    logic give_back;
     logic [$clog2(WQE_PER_START+1)-1:0] count;
     wqe_start_entry_t [WQE_PER_START-1:0] entries;
   } wqe_start_t;
@@ -838,11 +840,13 @@ package rcz_pkg;
     REWIND_READ    = 2'd3
   } rewind_reason_e;
 
-  // Re-enter a WQE at a packet offset, first giving back the slots from it onward on release
+  // Re-enter a WQE at a packet offset, first giving back the slots from it onward on release.
+  // A give-back release re-enters nothing and gives back the whole chain.
   typedef struct packed {
     qpn_t qpn;
     gen_t gen;
     logic release_slots;
+    logic give_back;
     epoch_t bind_epoch;
     rewind_reason_e reason;
     wqe_idx_t wqe_idx;

@@ -149,6 +149,7 @@ module rcz_retx_emit
           qpn: result_s4.qpn,
           gen: result_s4.gen,
           release_slots: result_s4.rewind_release,
+          give_back: result_s4.rewind_give_back,
           bind_epoch: result_s4.bind_epoch,
           reason: result_s4.rewind_reason,
           wqe_idx: result_s4.rewind_wqe,

@@ -114,6 +114,8 @@ module rcz_retx_track
   rewind_reason_e             cause_reason;
   index_t                     cause_index;
   logic                       cause_retry;
+  logic                       cause_forced;
+  logic                       give_back_take;
   logic                       fail_valid;
   wc_status_e                 fail_status;
   err_cause_e                 fail_cause;
@@ -264,6 +266,8 @@ module rcz_retx_track
     cause_reason = REWIND_SEQ_NAK;
     cause_index = '0;
     cause_retry = 1'b1;
+    cause_forced = 1'b0;
+    give_back_take = 1'b0;
     fail_valid = 1'b0;
     fail_status = WC_BAD_RESP_ERR;
     fail_cause = ERR_CAUSE_BAD_RESP;
@@ -363,6 +367,17 @@ module rcz_retx_track
                       read_done  = read_last;
                       una_source = UNA_NEXT;
                     end
+                  end else if (st.given_back) begin
+                    // A give-back unbound the Read since the last rewind, so nothing sends it
+                    // again: this response does, whatever rewind is pending
+                    use_cover    = 1'b1;
+                    una_source   = UNA_READ;
+                    cause_valid  = 1'b1;
+                    cause_source = CAUSE_READ;
+                    cause_reason = REWIND_READ;
+                    cause_index  = read_index;
+                    cause_retry  = 1'b0;
+                    cause_forced = 1'b1;
                   end
                 end
               end
@@ -411,7 +426,10 @@ module rcz_retx_track
         end
       end
       OP_START: begin
-        if (!stale && !op_s3.start_flush && !op_s3.start_rebind) begin
+        if (!stale && op_s3.start_give_back) begin
+          // Release every slot of a QP stopped for its peer while another QP waits
+          give_back_take = in_send && !st.failed && !st.rnr_wait && start_current;
+        end else if (!stale && !op_s3.start_flush && !op_s3.start_rebind) begin
           flush_ops = 1'b1;
           if (!st.timer_armed && in_send && !st.rnr_wait && !st.failed) begin
             timer_plan = TIMER_ARM_ACK;
@@ -496,7 +514,7 @@ module rcz_retx_track
 
   assign retry_base = una_moved ? st.retry_cnt : st.retry_left;
   assign rnr_base = una_moved ? st.rnr_retry : st.rnr_left;
-  assign suppressed = cause_valid && pending_kept && cause_is_rewind;
+  assign suppressed = cause_valid && pending_kept && cause_is_rewind && !cause_forced;
   assign retry_out = cause_valid && !suppressed && cause_retry && retry_base == '0;
   assign rewind_now = cause_valid && !suppressed && !retry_out;
   assign rnr_out = rnr_enter && st.rnr_retry != 3'd7 && rnr_base == '0;
@@ -525,10 +543,10 @@ module rcz_retx_track
   // Release slots from the rewind point onward on RNR wait, on a timeout or RNR rewind, and on a
   // rewind into a WQE that is not bound again yet. Everything before that point completes in the
   // same op, so no entry before it waits for a rebind.
-  assign unbind_valid = (rnr_enter && !rnr_out) || (rewind_now && (
+  assign unbind_valid = (rnr_enter && !rnr_out) || give_back_take || (rewind_now && (
       cause_reason == REWIND_TIMEOUT || cause_reason == REWIND_RNR ||
       !row.entries[cause_index].bound));
-  assign unbind_index = rnr_enter ? rnr_index : cause_index;
+  assign unbind_index = rnr_enter ? rnr_index : (give_back_take ? head_index : cause_index);
 
   // Each release moves the bind epoch on, and the scheduler stamps its starts and rebinds with
   // the epoch of the last release it took. One sent before the scheduler saw a release carries
@@ -673,6 +691,7 @@ module rcz_retx_track
         st_new.read_valid = 1'b0;
         st_new.failed = 1'b0;
         st_new.flush_reported = 1'b0;
+        st_new.given_back = 1'b0;
       end
       if (op_s3.cfg_kind == CFG_ROW_RESET) begin
         st_new.gen = op_s3.gen;
@@ -712,10 +731,15 @@ module rcz_retx_track
     if (rewind_now) begin
       st_new.rewind_pending = 1'b1;
       st_new.rewind_psn = cause_psn;
+      st_new.given_back = 1'b0;
       if (cause_retry) st_new.retry_left = retry_base - 1'b1;
+    end
+    if (give_back_take) begin
+      st_new.given_back = 1'b1;
     end
     if (rnr_enter && !rnr_out) begin
       st_new.rnr_wait = 1'b1;
+      st_new.given_back = 1'b0;
       st_new.rewind_pending = 1'b0;
       st_new.rewind_psn = una_new;
       st_new.rnr_left = (st.rnr_retry == 3'd7) ? rnr_base : rnr_base - 1'b1;
@@ -813,8 +837,9 @@ module rcz_retx_track
     result_s3.bind_epoch = st_new.bind_epoch;
     result_s3.idle = live_after == '0;
 
-    result_s3.rewind_valid = rewind_now;
+    result_s3.rewind_valid = rewind_now || give_back_take;
     result_s3.rewind_release = unbind_valid;
+    result_s3.rewind_give_back = give_back_take;
     result_s3.rewind_reason = cause_reason;
     result_s3.rewind_wqe = entries_new[cause_index].wqe_idx;
     result_s3.rewind_slot = entries_new[cause_index].slot;

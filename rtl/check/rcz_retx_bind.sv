@@ -60,6 +60,7 @@ bind rcz_retx rcz_retx_chk #(
     .live_count      (u_track.live_count),
     .track_state     (u_track.st),
     .read_bound      (u_track.row.entries[u_track.read_index].bound),
+    .read_forced     (u_track.cause_forced && u_track.rewind_now),
     .start_current   (u_track.start_current),
     .done_count      (u_track.done_count)
 );

@@ -72,6 +72,7 @@ module rcz_retx_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input track_state_t        track_state,
     input logic                read_bound,
+    input logic                read_forced,
     input logic                start_current,
     /* verilator lint_on UNUSEDSIGNAL */
     input group_count_t        done_count
@@ -342,6 +343,16 @@ module rcz_retx_chk
       state_mod_valid && op_s3.kind != OP_CFG && !(op_s3.kind == OP_START && op_s3.start_flush) |->
       pos_t'(done_count) <= live_count);
 
+  // A give-back release gives every slot back and re-enters nothing, and a give-back request
+  // appends no entry
+  give_back_release_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid_s4 && result_s4.rewind_give_back |->
+      result_s4.rewind_valid && result_s4.rewind_release && !result_s4.count_retransmit);
+  give_back_append_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && start.give_back |-> start.count == '0 && !start.flush && !start.rebind);
+
   // A Read response is written only through a slot bound in the current bind epoch
   write_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -389,5 +400,9 @@ module rcz_retx_chk
   cover_timeout_c :
   cover property (@(posedge clk)
       result_valid_s4 && result_s4.rewind_valid && result_s4.rewind_reason == REWIND_TIMEOUT);
+  cover_give_back_c :
+  cover property (@(posedge clk) result_valid_s4 && result_s4.rewind_give_back);
+  cover_read_given_back_c :
+  cover property (@(posedge clk) state_mod_valid && read_forced);
 
 endmodule

@@ -263,6 +263,23 @@ module tb #(
     end
     e = q.rewinds.pop_front();
     checked++;
+    // A give-back release names no WQE
+    if (e.give_back || r.give_back) begin
+      if (!r.give_back || !e.give_back || r.gen != gen_t'(q.gen) || !r.release_slots ||
+          int'(r.bind_epoch) != e.bind_epoch) begin
+        error($sformatf(
+              "qp %0d rewind give-back %0d release %0d epoch %0d, expected give-back %0d epoch %0d",
+              r.qpn,
+              r.give_back,
+              r.release_slots,
+              r.bind_epoch,
+              e.give_back,
+              e.bind_epoch
+              ));
+      end
+      engine.on_rewind(r);
+      return;
+    end
     if (int'(r.reason) != e.reason || int'(r.wqe_idx) != e.wqe_idx || int'(r.slot) != e.slot ||
         int'(r.psn) != e.psn || int'(r.packet_offset) != e.offset || r.gen != gen_t'(q.gen) ||
         r.release_slots != e.release_slots || int'(r.bind_epoch) != e.bind_epoch) begin
@@ -831,7 +848,7 @@ module tb #(
     n = 0;
     if (rewind_log.exists(qpn)) begin
       for (int i = 0; i < rewind_log[qpn].size(); i++) begin
-        if (int'(rewind_log[qpn][i].reason) == reason) n++;
+        if (!rewind_log[qpn][i].give_back && int'(rewind_log[qpn][i].reason) == reason) n++;
       end
     end
     return n;
@@ -2224,6 +2241,242 @@ module tb #(
     retire_all();
   endtask
 
+  // Give-back releases in the log of a QP
+  function automatic int count_give_backs(int qpn);
+    int n;
+    n = 0;
+    if (rewind_log.exists(qpn)) begin
+      for (int i = 0; i < rewind_log[qpn].size(); i++) begin
+        if (rewind_log[qpn][i].give_back) n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic wqe_start_t give_back_request(int qpn, bit before_release = 1'b0);
+    wqe_start_t s;
+    s = new_event(qpn, 0, before_release);
+    s.give_back = 1'b1;
+    return s;
+  endfunction
+
+  // A scheduler's give-back request: the tracker unbinds the QP's entries and sends a release
+  // back, and a Read response that then finds its Read unbound starts the re-send itself
+  task automatic scenario_give_back();
+    wqe_start_t s;
+    int qpn;
+    int first;
+    int slots[$];
+    int tag;
+    int tag_last;
+    int rewinds_before;
+    longint write_buffer;
+    longint read_buffer;
+    $display("scenario give_back: give-back requests, and Read responses for given-back Reads");
+
+    // A Write and a two-packet Read, timeout off and no retries left to count
+    qpn   = qp(150);
+    first = 24'hFFFFFF;
+    open_qp(qpn, first, 1, 0, 0, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    write_buffer = buffer();
+    read_buffer = buffer();
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(write_buffer));
+    add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 64);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 1, first + 1, 2, WQE_OP_READ, 300);
+    start_q.push_back(s);
+    wait_quiet(10000);
+
+    // A request from before the last release is declined, a current one is taken
+    start_q.push_back(give_back_request(qpn, 1'b1));
+    wait_quiet(10000);
+    expect_true(count_give_backs(qpn) == 0, "give_back: a stale request was taken");
+    start_q.push_back(give_back_request(qpn));
+    wait_rewinds(qpn, 1, 20000);
+    expect_true(count_give_backs(qpn) == 1 && rewind_log[qpn][0].release_slots,
+                "give_back: one give-back release expected");
+    foreach (slots[i]) reuse_slot(slots[i]);
+    wait_quiet(10000);
+
+    // The first response finds the Read given back: dropped, the Write before it acknowledged,
+    // and a rewind to the Read that counts no retry, so the QP does not fail
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 1);
+    wait_rewinds(qpn, 2, 20000);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_DROP, 0, "give_back: response for a given-back Read");
+    expect_true(rewind_log[qpn][1].reason == REWIND_READ &&
+                    int'(rewind_log[qpn][1].psn) == retx_model::pm(first + 1) &&
+                    rewind_log[qpn][1].release_slots && !rewind_log[qpn][1].give_back,
+                "give_back: a releasing Read rewind to the Read expected");
+    expect_true(count_status(qpn, WC_SUCCESS) == 1 && count_status(qpn, WC_RETRY_EXC_ERR) == 0,
+                "give_back: the Write completes and nothing fails");
+
+    // The response of the first request that follows meets the rewind under way and is dropped
+    tag = send_response(qpn, OP_READ_RESP_LAST, first + 2, 44, {AETH_ACK, 5'd16}, 2);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_DROP, 0, "give_back: late response of the first request");
+    expect_true(rewind_log[qpn].size() == 2, "give_back: no further rewind expected");
+
+    // The re-sent Read is bound again and its responses land
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 1, first + 1, 2, WQE_OP_READ, 300);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 1);
+    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 2, 44, {AETH_ACK, 5'd16}, 2);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "give_back: first response after the rebind");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
+                "give_back: last response after the rebind");
+    expect_true(count_status(qpn, WC_SUCCESS) == 2, "give_back: both WQEs should succeed");
+    check_settled("give_back read");
+
+    // A rewind to a Read is under way when the give-back comes: the response at the rewind PSN
+    // still starts the re-send
+    qpn   = qp(151);
+    first = 24'h0F0000;
+    open_qp(qpn, first, 1, 0, 7, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    read_buffer = buffer();
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 7, first, 3, WQE_OP_READ, 700);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    void'(send_response(qpn, OP_READ_RESP_MIDDLE, first + 1, 256, 8'd0, 1));
+    wait_rewinds(qpn, 1, 20000);
+    start_q.push_back(give_back_request(qpn));
+    wait_rewinds(qpn, 2, 20000);
+    reuse_slot(slots[$]);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 1);
+    wait_rewinds(qpn, 3, 20000);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_DROP, 0, "give_back: response at a pending rewind's PSN");
+    expect_true(rewind_log[qpn][2].reason == REWIND_READ &&
+                    int'(rewind_log[qpn][2].psn) == first && rewind_log[qpn][2].release_slots,
+                "give_back: a releasing Read rewind despite the pending one expected");
+    rewinds_before = rewind_log[qpn].size();
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 1);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_DROP, 0, "give_back: response before the rebind");
+    expect_true(rewind_log[qpn].size() == rewinds_before,
+                "give_back: no rewind for a response the rewind under way brings again");
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 7, first, 3, WQE_OP_READ, 700);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 1);
+    void'(send_response(qpn, OP_READ_RESP_MIDDLE, first + 1, 256, 8'd0, 1));
+    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 2, 188, {AETH_ACK, 5'd16}, 1);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "give_back: first response after the rebind");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 512,
+                "give_back: last response after the rebind");
+    expect_true(count_status(qpn, WC_SUCCESS) == 1, "give_back: the Read should succeed");
+    check_settled("give_back pending");
+
+    // In RNR wait a request is declined
+    qpn   = qp(152);
+    first = 24'h001000;
+    open_qp(qpn, first, 1, 0, 7, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 3, first, 1, WQE_OP_SEND, 100);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    void'(send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_RNR_NAK, 5'd1}, 0));
+    wait_quiet(10000);
+    start_q.push_back(give_back_request(qpn));
+    wait_rewinds(qpn, 1, 20000);
+    expect_true(count_give_backs(qpn) == 0 && count_rewinds(qpn, REWIND_RNR) == 1,
+                "give_back: a request in RNR wait was taken");
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 3, first, 1, WQE_OP_SEND, 100);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    void'(send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_ACK, 5'd16}, 1));
+    wait_quiet(10000);
+    expect_true(count_status(qpn, WC_SUCCESS) == 1, "give_back: the Send should succeed");
+    check_settled("give_back rnr");
+    foreach (slots[i]) engine.free_slot(slots[i]);
+    retire_all();
+  endtask
+
+  // Random give-back requests beside traffic, without loss and with the ACK timeout off, and
+  // with loss and timeouts
+  task automatic scenario_give_back_traffic();
+    int qpns[4] = '{qp(160), qp(161), qp(162), qp(163)};
+    int lossy[4] = '{qp(164), qp(165), qp(166), qp(167)};
+    int give_backs;
+    $display("scenario give_back_traffic: give-back requests beside Reads, Writes and Sends");
+    foreach (qpns[i]) begin
+      peer_qp p;
+      open_qp(qpns[i], $urandom_range(0, 24'hFFFFFF), 1, 0, 7, 7, 6);
+      p = engine.qps[qpns[i]];
+      p.to_post = 150;
+      p.max_packets = 4;
+      p.mix_read = 50;
+      p.ack_every = 2;
+      p.link_delay = 20 + 10 * i;
+      p.give_back_rate = 40;
+    end
+    engine_on = 1;
+    run_traffic(1500000);
+    wait_quiet(200000);
+    give_backs = 0;
+    foreach (qpns[i]) begin
+      expect_true(engine.qps[qpns[i]].completed_ok == 150, $sformatf(
+                  "give_back_traffic: qp %0d completed %0d of 150 (%0d errors)",
+                  qpns[i],
+                  engine.qps[qpns[i]].completed_ok,
+                  engine.qps[qpns[i]].completed_err
+                  ));
+      give_backs += count_give_backs(qpns[i]);
+      $display("  give_back_traffic: qp %0d: %0d requests, %0d releases, %0d Read rewinds",
+               qpns[i], engine.qps[qpns[i]].give_backs, count_give_backs(qpns[i]),
+               count_rewinds(qpns[i], REWIND_READ));
+    end
+    expect_true(give_backs > 0, "give_back_traffic: no give-back was taken");
+    check_settled("give_back_traffic");
+    retire_all();
+
+    foreach (lossy[i]) begin
+      peer_qp p;
+      open_qp(lossy[i], $urandom_range(0, 24'hFFFFFF), 1, 1, 7, 7, 5);
+      p = engine.qps[lossy[i]];
+      p.to_post = 150;
+      p.max_packets = 4;
+      p.mix_read = 40;
+      p.ack_every = 2;
+      p.loss_req = 3;
+      p.loss_rsp = 3;
+      p.give_back_rate = 20;
+    end
+    engine_on = 1;
+    run_traffic(1500000);
+    wait_quiet(200000);
+    foreach (lossy[i]) begin
+      expect_true(engine.qps[lossy[i]].completed_ok == 150, $sformatf(
+                  "give_back_traffic: lossy qp %0d completed %0d of 150 (%0d errors)",
+                  lossy[i],
+                  engine.qps[lossy[i]].completed_ok,
+                  engine.qps[lossy[i]].completed_err
+                  ));
+    end
+    check_settled("give_back_traffic lossy");
+    retire_all();
+  endtask
+
   // A timer fires between T and T + 2 ticks after its last restart, where T is its wait in ticks
   function automatic void expect_fire(longint elapsed, int ticks, string text);
     checked++;
@@ -2444,6 +2697,8 @@ module tb #(
     if (only == "all" || only == "rate") scenario_rate();
     if (only == "all" || only == "hard_reset") scenario_hard_reset();
     if (only == "all" || only == "rnr_flush") scenario_rnr_flush();
+    if (only == "all" || only == "give_back") scenario_give_back();
+    if (only == "all" || only == "give_back_traffic") scenario_give_back_traffic();
 
     $display("slice stalls: %0d cycles at the PSN slice, %0d at the state slice", psn_stalls,
              state_stalls);

@@ -25,6 +25,7 @@ package tb_retx_model_pkg;
     int psn;
     int offset;
     bit release_slots;
+    bit give_back;
     int bind_epoch;
   } exp_rewind_t;
 
@@ -70,6 +71,7 @@ package tb_retx_model_pkg;
     int          rewind_psn;
     bit          rnr_wait;
     int          bind_epoch;
+    bit          given_back;
     bit          failed;
     int          fail_wqe;
     int          fail_status;
@@ -224,10 +226,11 @@ package tb_retx_model_pkg;
       q.armed = 0;
     endfunction
 
-    // Go-back-N to psn, held in WQE wqe_pos; returns 1 if a rewind left
-    function bit rewind(m_qp q, int reason, int psn, int wqe_pos, bit counts);
+    // Go-back-N to psn, held in WQE wqe_pos; returns 1 if a rewind left. A forced rewind is not
+    // held back by a rewind to the same PSN under way.
+    function bit rewind(m_qp q, int reason, int psn, int wqe_pos, bit counts, bit forced = 0);
       exp_rewind_t r;
-      if (reason != REWIND_RNR && reason != REWIND_TIMEOUT && q.pending &&
+      if (reason != REWIND_RNR && reason != REWIND_TIMEOUT && !forced && q.pending &&
           q.rewind_psn == psn) begin
         return 0;
       end
@@ -241,6 +244,7 @@ package tb_retx_model_pkg;
       r.slot = q.wq[wqe_pos].slot;
       r.psn = psn;
       r.offset = pm(psn - q.wq[wqe_pos].first);
+      r.give_back = 0;
       // Give back the slots from the rewind WQE on after a timeout or RNR wait, or when that WQE
       // is not bound again yet, and start a new bind epoch
       r.release_slots = reason == REWIND_TIMEOUT || reason == REWIND_RNR || !q.wq[wqe_pos].bound;
@@ -253,8 +257,22 @@ package tb_retx_model_pkg;
       q.rewind_total++;
       q.pending = 1;
       q.rewind_psn = psn;
+      q.given_back = 0;
       counters[CNT_RETRANSMITS]++;
       return 1;
+    endfunction
+
+    // A give-back request: every entry loses its slot and the scheduler hears of it through a
+    // rewind event that re-enters nothing ("WQE pool" in the architecture)
+    function void give_back(m_qp q);
+      exp_rewind_t r;
+      if (!(q.state == QPS_RTS || q.state == QPS_SQD) || q.failed || q.rnr_wait) return;
+      q.bind_epoch = (q.bind_epoch + 1) & 15;
+      foreach (q.wq[i]) q.wq[i].bound = 0;
+      q.given_back = 1;
+      r = '{reason: 0, wqe_idx: 0, slot: 0, psn: 0, offset: 0, release_slots: 1, give_back: 1,
+            bind_epoch: q.bind_epoch};
+      q.rewinds.push_back(r);
     endfunction
 
     // After an acknowledgement: run the timer while anything is unacknowledged
@@ -299,6 +317,7 @@ package tb_retx_model_pkg;
         q.rnr_wait = 0;
         q.failed = 0;
         q.flush_reported = 0;
+        q.given_back = 0;
       end
       if (c.kind == CFG_ROW_RESET) begin
         q.gen = c.gen;
@@ -358,6 +377,11 @@ package tb_retx_model_pkg;
       q = get(int'(s.qpn));
       if (s.gen != q.gen) begin
         counters[CNT_STALE_EVENTS]++;
+        return;
+      end
+      // A request sent before the scheduler saw the last release is declined
+      if (s.give_back) begin
+        if (int'(s.bind_epoch) == q.bind_epoch) give_back(q);
         return;
       end
       for (int e = 0; e < int'(s.count); e++) begin
@@ -502,6 +526,7 @@ package tb_retx_model_pkg;
                 q.rnr_wait = 1;
                 q.bind_epoch = (q.bind_epoch + 1) & 15;
                 q.pending = 0;
+                q.given_back = 0;
                 q.rewind_psn = resume;
                 q.armed = 1;
                 q.armed_rnr = 1;
@@ -543,6 +568,11 @@ package tb_retx_model_pkg;
               ack_before(q, q.wq[r].first, h.tag, seq);
               moved   = move_una(q, expected, h.tag);
               rewound = rewind(q, REWIND_READ, expected, 0, 1);
+            end else if (psn == expected && !q.wq[r].bound && q.given_back) begin
+              // Nothing sends a given-back Read again, so its response does, counting no retry
+              ack_before(q, q.wq[r].first, h.tag, seq);
+              moved   = move_una(q, expected, h.tag);
+              rewound = rewind(q, REWIND_READ, expected, 0, 0, 1);
             end else if (psn == expected && q.wq[r].bound) begin
               if (!read_response_fits(q, q.wq[r], psn, h)) begin
                 set_fail(q, r, WC_BAD_RESP_ERR, ERR_CAUSE_BAD_RESP);

@@ -64,6 +64,9 @@ package tb_retx_peer_pkg;
     int flush_handed;
     bit host_err_once;
     int bind_epoch;
+    // Give-back requests per 10,000 cycles, as a scheduler sends them for a stopped QP
+    int give_back_rate;
+    int give_backs;
 
     // Responder
     int epsn;
@@ -453,6 +456,18 @@ package tb_retx_peer_pkg;
             p.ring.size() < p.depth && start_out.size() < start_budget) begin
           start_some(p, 4);
         end
+        if (!p.stopped && p.give_back_rate > 0 && p.ring.size() != 0 &&
+            $urandom_range(0, 9999) < p.give_back_rate) begin
+          wqe_start_t s;
+          s = '0;
+          s.qpn = p.qpn;
+          s.gen = p.gen;
+          s.bind_epoch = epoch_t'(p.bind_epoch);
+          s.give_back = 1;
+          start_out.push_back(s);
+          start_qpn.push_back(p.qpn);
+          p.give_backs++;
+        end
         transmit(p, cycle);
         while (p.req_link.size() != 0 && p.req_link[0].due <= cycle) begin
           req_pkt_t k;
@@ -500,13 +515,14 @@ package tb_retx_peer_pkg;
       if (!qps.exists(int'(r.qpn))) return;
       p = qps[int'(r.qpn)];
       if (r.gen != p.gen) return;
-      p.send_psn   = int'(r.psn);
+      if (!r.give_back) p.send_psn = int'(r.psn);
       p.bind_epoch = int'(r.bind_epoch);
       if (r.release_slots) begin
         from = -1;
         foreach (p.ring[i]) if (p.ring[i].wqe_idx == int'(r.wqe_idx)) from = i;
-        // The named WQE may have completed since; every later one still lost its slot
-        if (from < 0) from = 0;
+        // The named WQE may have completed since; every later one still lost its slot. A
+        // give-back takes every slot, and this stand-in fetches the WQEs again at once.
+        if (from < 0 || r.give_back) from = 0;
         for (int i = from; i < p.ring.size(); i += 4) begin
           wqe_start_t s;
           s = '0;

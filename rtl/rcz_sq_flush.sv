@@ -35,6 +35,7 @@ module rcz_sq_flush
   logic active_q;
   flush_job_t job_q;
   wqe_idx_t remaining;
+  logic job_more;
   wqe_idx_t error_distance;
   logic error_ahead;
   logic at_error;
@@ -65,8 +66,10 @@ module rcz_sq_flush
 
   assign flush_sched_space = job_count <= ($clog2(JobDepth + 1))'(JobDepth - 3);
 
-  // Group the next WQEs, the errored WQE alone with its own status
+  // Group the next WQEs, the errored WQE alone with its own status. A give-back request is one
+  // event without WQEs.
   assign remaining = job_q.to - job_q.from;
+  assign job_more = job_q.give_back || (remaining != '0);
   assign error_distance = job_q.err_wqe - job_q.from;
   assign error_ahead = job_q.err_valid && (error_distance < remaining);
   assign at_error = error_ahead && (error_distance == '0);
@@ -87,11 +90,12 @@ module rcz_sq_flush
     flush_event.qpn = job_q.qpn;
     flush_event.gen = job_q.gen;
     flush_event.bind_epoch = job_q.bind_epoch;
-    flush_event.flush = 1'b1;
+    flush_event.flush = !job_q.give_back;
+    flush_event.give_back = job_q.give_back;
     flush_event.flush_status = at_error ? job_q.err_status : WC_WR_FLUSH_ERR;
-    flush_event.count = group;
+    flush_event.count = job_q.give_back ? '0 : group;
     for (int index = 0; index < WQE_PER_START; index++) begin
-      if (START_W'(index) < group) begin
+      if (START_W'(index) < group && !job_q.give_back) begin
         flush_event.entries[index].wqe_idx = job_q.from + wqe_idx_t'(index);
         flush_event.entries[index].opcode  = WQE_OP_WRITE;
       end
@@ -101,7 +105,7 @@ module rcz_sq_flush
   // Started events of the segmenter go first
   assign out_free = !out_valid_q || retx_sched_start_ready;
   assign take_emit = out_free && emit_flush_start_valid;
-  assign take_flush = out_free && !emit_flush_start_valid && active_q && (remaining != '0);
+  assign take_flush = out_free && !emit_flush_start_valid && active_q && job_more;
   assign flush_emit_start_ready = out_free;
   assign job_pop_ready = !active_q;
 
@@ -112,7 +116,7 @@ module rcz_sq_flush
     end else begin
       if (!active_q) begin
         active_q <= job_pop_valid;
-      end else if (remaining == '0) begin
+      end else if (!job_more) begin
         active_q <= 1'b0;
       end
       if (take_emit || take_flush) begin
@@ -126,6 +130,8 @@ module rcz_sq_flush
   always_ff @(posedge clk) begin
     if (!active_q && job_pop_valid) begin
       job_q <= job_pop;
+    end else if (take_flush && job_q.give_back) begin
+      job_q.give_back <= 1'b0;
     end else if (take_flush) begin
       job_q.from <= job_q.from + wqe_idx_t'(group);
     end

@@ -6,63 +6,64 @@ module rcz_sq_modify
 #(
     parameter int WQE_INFLIGHT = 16
 ) (
-    input  logic                          mod_valid,
-    input  sq_op_t                        mod_op,
-    input  sq_row_t                       mod_row,
-    output logic                          mod_write,
-    output sq_row_t                       mod_row_new,
+    input  logic                             mod_valid,
+    input  sq_op_t                           mod_op,
+    input  sq_row_t                          mod_row,
+    output logic                             mod_write,
+    output sq_row_t                          mod_row_new,
     // The flush tag and the attributes other units keep are not read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qp_cfg_t                       qpc_sched_cfg,
+    input  qp_cfg_t                          qpc_sched_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output slot_t                         modify_pool_lookup_slot,
-    input  slot_state_e                   pool_modify_lookup_state,
-    output slot_t                         modify_pool_link_lookup,
-    input  slot_t                         pool_modify_link,
-    output slot_t                         modify_pool_send_lookup,
-    input  slot_t                         pool_modify_send_link,
-    input  logic         [  RING_PTR_W:0] pool_modify_ring_count,
-    input  slot_t        [RING_SLOTS-1:0] pool_modify_ring_slots,
-    input  logic                          fetch_modify_entry_free,
-    input  logic                          fetch_modify_held,
-    output logic                          modify_fetch_release_valid,
-    output logic                          modify_fetch_free_valid,
-    output fetch_tag_t                    modify_fetch_free_tag,
-    input  logic                          sched_modify_in_emitter,
-    input  logic                          sched_modify_emit_holds,
-    input  wqe_idx_t                      sched_modify_emit_started_end,
-    input  logic                          sched_modify_cfg_waiting,
-    input  logic                          sched_modify_load_in_flight,
-    input  logic                          sched_modify_visit_empty,
-    input  logic                          sched_modify_slot_waiters,
-    input  logic                          emit_modify_load_free,
-    output logic                          modify_active_push,
-    output logic                          modify_visit_push,
-    output logic                          modify_rewind_push,
-    output logic                          modify_slot_wait_push,
-    output logic                          modify_give_back_push,
-    output logic                          modify_emit_fetch_valid,
-    output logic                          modify_emit_load_valid,
-    output visit_load_t                   modify_emit_load,
-    output logic                          modify_pool_take_valid,
-    output batch_count_t                  modify_pool_take_count,
-    output logic                          modify_pool_link_valid,
-    output slot_t                         modify_pool_link_slot,
-    output slot_t                         modify_pool_link_next,
-    output logic                          modify_fetch_issue_valid,
-    output fetch_issue_t                  modify_fetch_issue,
-    output logic                          modify_walk_push_valid,
-    output walk_pair_t                    modify_walk_push,
-    output logic                          modify_flush_push_valid,
-    output flush_job_t                    modify_flush_push,
-    output logic                          modify_epoch_valid,
-    output epoch_t                        modify_epoch,
-    output logic                          modify_event_push,
-    output logic                          modify_err_push,
-    output qp_err_t                       modify_err,
-    output logic                          modify_emit_abort_valid,
-    output logic                          modify_cfg_done,
-    output logic                          modify_stale
+    output slot_t                            modify_pool_lookup_slot,
+    input  slot_state_e                      pool_modify_lookup_state,
+    output slot_t                            modify_pool_link_lookup,
+    input  slot_t                            pool_modify_link,
+    output slot_t                            modify_pool_send_lookup,
+    input  slot_t                            pool_modify_send_link,
+    input  logic            [  RING_PTR_W:0] pool_modify_ring_count,
+    input  slot_t           [RING_SLOTS-1:0] pool_modify_ring_slots,
+    input  logic                             fetch_modify_entry_free,
+    input  logic                             fetch_modify_held,
+    output logic                             modify_fetch_release_valid,
+    output logic                             modify_fetch_free_valid,
+    output fetch_tag_t                       modify_fetch_free_tag,
+    input  logic                             sched_modify_in_emitter,
+    input  logic                             sched_modify_emit_holds,
+    input  wqe_idx_t                         sched_modify_emit_started_end,
+    input  logic                             sched_modify_cfg_waiting,
+    input  logic                             sched_modify_load_in_flight,
+    input  logic                             sched_modify_visit_empty,
+    input  logic                             sched_modify_slot_waiters,
+    input  give_back_tick_t                  sched_modify_tick,
+    input  logic                             emit_modify_load_free,
+    output logic                             modify_active_push,
+    output logic                             modify_visit_push,
+    output logic                             modify_rewind_push,
+    output logic                             modify_slot_wait_push,
+    output logic                             modify_give_back_push,
+    output logic                             modify_emit_fetch_valid,
+    output logic                             modify_emit_load_valid,
+    output visit_load_t                      modify_emit_load,
+    output logic                             modify_pool_take_valid,
+    output batch_count_t                     modify_pool_take_count,
+    output logic                             modify_pool_link_valid,
+    output slot_t                            modify_pool_link_slot,
+    output slot_t                            modify_pool_link_next,
+    output logic                             modify_fetch_issue_valid,
+    output fetch_issue_t                     modify_fetch_issue,
+    output logic                             modify_walk_push_valid,
+    output walk_pair_t                       modify_walk_push,
+    output logic                             modify_flush_push_valid,
+    output flush_job_t                       modify_flush_push,
+    output logic                             modify_epoch_valid,
+    output epoch_t                           modify_epoch,
+    output logic                             modify_event_push,
+    output logic                             modify_err_push,
+    output qp_err_t                          modify_err,
+    output logic                             modify_emit_abort_valid,
+    output logic                             modify_cfg_done,
+    output logic                             modify_stale
 );
 
   // Op payloads. The QPN travels in the op itself. The completed count, packet offset and idle
@@ -88,6 +89,8 @@ module rcz_sq_modify
   walk_job_t walk_second;
   logic wake_push;
   logic give_back_push;
+  logic give_back_request;
+  logic give_back_applies;
 
   // Fetch decision of a visit
   wqe_idx_t fetchable;
@@ -179,6 +182,8 @@ module rcz_sq_modify
     walk_second = '0;
     wake_push = 1'b0;
     give_back_push = 1'b0;
+    give_back_request = 1'b0;
+    give_back_applies = 1'b0;
     fetch_go = 1'b0;
     send_fetched = 1'b0;
     send_ready = 1'b0;
@@ -247,6 +252,8 @@ module rcz_sq_modify
               row.lsn = '0;
               row.rnr_wait = 1'b0;
               row.park = PARK_NONE;
+              row.give_back_marked = 1'b0;
+              row.given_back = 1'b0;
               row.err_valid = 1'b0;
               row.err_reported = 1'b0;
               row.fetch_err_valid = 1'b0;
@@ -307,6 +314,7 @@ module rcz_sq_modify
             modify_stale = 1'b1;
           end else begin
             mod_write = 1'b1;
+            row.give_back_marked = 1'b0;
             row.una = psn_t'(progress.oldest_unacked_psn);
             row.una_offset = psn_t'(progress.oldest_packet_offset);
             row.oldest_incomplete = progress.oldest_incomplete;
@@ -361,8 +369,23 @@ module rcz_sq_modify
               row.bind_epoch = rewind.bind_epoch;
             end
           end
-          if (rewind.gen == row.gen && (row.state == QPS_RTS || row.state == QPS_SQD) &&
-              rewind_applies) begin
+          // The tracker has unbound every entry: give back the chain of a QP still parked for
+          // its peer, and leave one that went on with its slots
+          give_back_applies = rewind.gen == row.gen && rewind.give_back &&
+              (row.state == QPS_RTS || row.state == QPS_SQD) && !row.rnr_wait &&
+              !row.err_valid && !row.sched && peer_park(row.park) && !sched_modify_in_emitter &&
+              epoch_current(rewind.bind_epoch, mod_row.bind_epoch);
+          if (give_back_applies) begin
+            modify_fetch_release_valid = 1'b1;
+            rw = give_back_all(row, mod_op.qpn);
+            row = rw.row;
+            walk_first = rw.job;
+          end
+          if (rewind.gen == row.gen && !rewind.give_back) begin
+            row.give_back_marked = 1'b0;
+          end
+          if (rewind.gen == row.gen && !rewind.give_back &&
+              (row.state == QPS_RTS || row.state == QPS_SQD) && rewind_applies) begin
             row.epoch = row.epoch + 1'b1;
             modify_epoch_valid = 1'b1;
             modify_emit_abort_valid = 1'b1;
@@ -396,6 +419,7 @@ module rcz_sq_modify
               row.next_psn = psn_t'(rewind.psn);
             end
             row.park = PARK_NONE;
+            row.given_back = 1'b0;
             if (rewind.reason == REWIND_RNR) begin
               row.rnr_wait = 1'b0;
             end
@@ -438,8 +462,9 @@ module rcz_sq_modify
             row.fetch_err_wqe   = wake_op.error.wqe;
           end
           // A slot wake fetches for the QP, also while the segmenter sends from it, and keeps
-          // its place on the slot-wait list while more can be fetched
-          if (wake_reason == WAKE_SLOT) begin
+          // its place on the slot-wait list while more can be fetched. A QP that gave back all
+          // its slots fetches nothing and leaves the list until woken.
+          if (wake_reason == WAKE_SLOT && !row.given_back) begin
             row.slot_wait = 1'b0;
             if (batch != '0 && may_send(
                     row
@@ -465,6 +490,8 @@ module rcz_sq_modify
                           (fetch_go ? send_before_batch : send_before_fetch)) ?
                   PARK_FETCH : PARK_NONE;
             end
+          end else if (wake_reason == WAKE_SLOT) begin
+            row.slot_wait = 1'b0;
           end
           // Give the wake the plan's compare of the send WQE with the fetch index after a
           // fetch, rather than a compare behind the fetch index's add
@@ -593,15 +620,38 @@ module rcz_sq_modify
         end
 
         // Another QP waits for slots: a QP still parked for its peer gives back what it fetched
-        // ahead, and fetches it again once it can send
+        // ahead and is listed again, and once its mark has aged it gives back every slot
         OPK_GIVE_BACK: begin
           mod_write = 1'b1;
           row.give_back_wait = 1'b0;
-          if (!row.sched && peer_park(row.park) && may_send(row) && !sched_modify_in_emitter) begin
-            rw = give_back_unstarted(row, mod_op.qpn, pool_modify_send_link);
-            row = rw.row;
-            walk_second = rw.job;
-            modify_fetch_release_valid = rw.job.valid;
+          if (!row.sched && peer_park(
+                  row.park
+              ) && may_send(
+                  row
+              ) && !sched_modify_in_emitter && !row.given_back) begin
+            if (!row.give_back_marked) begin
+              rw = give_back_unstarted(row, mod_op.qpn, pool_modify_send_link);
+              row = rw.row;
+              walk_second = rw.job;
+              modify_fetch_release_valid = rw.job.valid;
+              row.give_back_marked = 1'b1;
+              row.give_back_stamp = sched_modify_tick;
+              row.give_back_wait = 1'b1;
+              give_back_push = 1'b1;
+            end else if (!give_back_aged(row.give_back_stamp, sched_modify_tick)) begin
+              row.give_back_wait = 1'b1;
+              give_back_push = 1'b1;
+            end else if (chain_started(row)) begin
+              // The tracker unbinds the started WQEs and sends the release back
+              give_back_request = 1'b1;
+              modify_flush_push_valid = 1'b1;
+              row.given_back = 1'b1;
+            end else begin
+              modify_fetch_release_valid = 1'b1;
+              rw = give_back_all(row, mod_op.qpn);
+              row = rw.row;
+              walk_first = rw.job;
+            end
           end
         end
 
@@ -748,6 +798,11 @@ module rcz_sq_modify
       modify_fetch_issue.started_end = mod_row.started_end;
     end
 
+    // A wake lets a QP that gave back its slots fetch again
+    if (wake_push) begin
+      row.given_back = 1'b0;
+    end
+
     modify_active_push = modify_active_push || wake_push;
     modify_give_back_push = give_back_push;
     modify_walk_push_valid = walk_first.valid || walk_second.valid;
@@ -756,7 +811,8 @@ module rcz_sq_modify
     modify_flush_push.gen = row.gen;
     // No op that pushes a flush moves the bind epoch, so take it from the row as read
     modify_flush_push.bind_epoch = mod_row.bind_epoch;
-    modify_flush_push.from = row.started_end;
+    modify_flush_push.give_back = give_back_request;
+    modify_flush_push.from = give_back_request ? row.pi : row.started_end;
     modify_flush_push.to = row.pi;
     modify_flush_push.err_valid = row.err_valid;
     modify_flush_push.err_wqe = row.err_wqe;

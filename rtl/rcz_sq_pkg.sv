@@ -18,6 +18,11 @@ package rcz_sq_pkg;
   localparam longint MESSAGE_PACKETS_MAX = 64'd1 << (PSN_W - 2);
   localparam longint MESSAGE_BYTES_MAX = 64'd1 << 31;
 
+  // Give-back marks age in ticks of 256 cycles; a mark 4 ticks old allows the second give-back
+  localparam int GIVE_BACK_TICK_W = 3;
+  localparam int GIVE_BACK_CYCLE_W = 8;
+  localparam int GIVE_BACK_GAP = 16;
+
   typedef logic [COUNT_W-1:0] slot_count_t;
   // A fetch limit saturated above the largest batch, for short compares
   typedef logic [BATCH_W:0] batch_sat_t;
@@ -25,6 +30,7 @@ package rcz_sq_pkg;
   typedef logic [READS_W-1:0] reads_t;
   typedef logic [FETCH_TAG_W-1:0] fetch_tag_t;
   typedef logic [BYTES_W-1:0] bytes_t;
+  typedef logic [GIVE_BACK_TICK_W-1:0] give_back_tick_t;
 
   typedef enum logic [1:0] {
     SLOT_FREE      = 2'd0,
@@ -97,6 +103,9 @@ package rcz_sq_pkg;
     logic rewind_queued;
     logic slot_wait;
     logic give_back_wait;
+    logic give_back_marked;
+    give_back_tick_t give_back_stamp;
+    logic given_back;
     park_e park;
     logic walk_busy;
     logic release_pending;
@@ -223,11 +232,12 @@ package rcz_sq_pkg;
     walk_job_t second;
   } walk_pair_t;
 
-  // Flush hand-over of the WQEs from..to-1
+  // Flush hand-over of the WQEs from..to-1, or a give-back request with none
   typedef struct packed {
     qpn_t qpn;
     gen_t gen;
     epoch_t bind_epoch;
+    logic give_back;
     wqe_idx_t from;
     wqe_idx_t to;
     logic err_valid;
@@ -496,6 +506,34 @@ package rcz_sq_pkg;
       end
     end
     return result;
+  endfunction
+
+  // Give back the whole chain of a parked QP and keep its send position. A WQE the window
+  // stopped it inside is fetched again and rebound at its next packet.
+  function automatic row_walk_t give_back_all(input sq_row_t r, input qpn_t qpn);
+    row_walk_t result;
+    result = release_chain(r, qpn, r.send_wqe);
+    result.row.given_back = 1'b1;
+    if (idx_before(r.send_wqe, r.started_end)) begin
+      result.row.rebind_valid = 1'b1;
+      result.row.rebind_next  = r.send_wqe;
+      result.row.rebind_end   = r.started_end;
+    end
+    return result;
+  endfunction
+
+  // The chain holds a WQE that has started, so the tracker must unbind it before its slot goes
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic chain_started(input sq_row_t r);
+    return (r.head_wqe != r.fetch_idx) && idx_before(r.head_wqe, r.started_end);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A give-back mark is old enough for the second give-back
+  function automatic logic give_back_aged(input give_back_tick_t stamp, input give_back_tick_t now);
+    give_back_tick_t age;
+    age = give_back_tick_t'(now - stamp);
+    return age[GIVE_BACK_TICK_W-1];
   endfunction
 
   // Give back the completed chain and resume at the oldest unacknowledged PSN

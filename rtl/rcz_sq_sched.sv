@@ -173,6 +173,9 @@ module rcz_sq_sched
   logic in_emitter;
   logic visit_turn_q;
   logic [$clog2(SlotWakeGap)-1:0] slot_wake_gap_q;
+  logic [$clog2(GIVE_BACK_GAP)-1:0] give_back_gap_q;
+  logic [GIVE_BACK_TICK_W+GIVE_BACK_CYCLE_W-1:0] give_back_clock_q;
+  give_back_tick_t give_back_tick;
   qpn_t load_qpn;
 
   // Sub-module links
@@ -308,9 +311,10 @@ module rcz_sq_sched
   assign slot_wake_ready = slot_wait_pop_valid && (ring_count == (RING_PTR_W + 1)'(RING_SLOTS)) &&
       entry_free && fetch_space && (slot_wake_gap_q == '0);
 
-  // Give back the fetched-ahead WQEs of a QP parked for its peer while another QP waits for
-  // slots
-  assign give_back_ready = give_back_pop_valid && walk_space &&
+  // Give back the slots of a QP parked for its peer while another QP waits for slots. Pops are
+  // spaced, because a QP whose mark has not aged yet is listed again.
+  assign give_back_ready = give_back_pop_valid && walk_space && flush_space &&
+      (give_back_gap_q == '0) &&
       (slot_wait_many || (slot_wait_pop_valid && slot_wait_pop_qpn != give_back_pop_qpn));
 
   // Another QP than the segmenter's waits for slots
@@ -460,6 +464,23 @@ module rcz_sq_sched
     end
   end
 
+  // Space the give-back pops and count the ticks that age give-back marks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      give_back_gap_q   <= '0;
+      give_back_clock_q <= '0;
+    end else begin
+      give_back_clock_q <= give_back_clock_q + 1'b1;
+      if (issue && source == SRC_GIVE_BACK) begin
+        give_back_gap_q <= '1;
+      end else if (give_back_gap_q != '0) begin
+        give_back_gap_q <= give_back_gap_q - 1'b1;
+      end
+    end
+  end
+
+  assign give_back_tick = give_back_clock_q[GIVE_BACK_TICK_W+GIVE_BACK_CYCLE_W-1:GIVE_BACK_CYCLE_W];
+
   // ---------------------------------------------------------------------------
   // SQ slice and the op stages beside it
   // ---------------------------------------------------------------------------
@@ -534,6 +555,7 @@ module rcz_sq_sched
       .sched_modify_load_in_flight  (stage_s1_q.valid && stage_s1_q.op.kind == OPK_LOAD),
       .sched_modify_visit_empty     (!visit_pop_valid),
       .sched_modify_slot_waiters    (slot_wait_pop_valid),
+      .sched_modify_tick            (give_back_tick),
       .emit_modify_load_free        (load_free),
       .modify_active_push           (active_push),
       .modify_visit_push            (visit_push),

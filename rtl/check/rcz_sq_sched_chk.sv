@@ -190,6 +190,12 @@ module rcz_sq_sched_chk
       sched_retx_start
   ));
 
+  // A give-back request carries no WQEs
+  give_back_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_retx_start_valid && sched_retx_start.give_back |->
+        sched_retx_start.count == '0 && !sched_retx_start.flush && !sched_retx_start.rebind);
+
   event_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_csr_event_valid && !csr_sched_event_ready |=> sched_csr_event_valid &&

@@ -236,6 +236,8 @@ module tb
   bit ack_stop[NUM_QP];
   bit ack_stop_any;
   bit rewind_hold;
+  // Fail on a freed slot that the tracker model still holds bound
+  bit check_bound_frees;
 
   // A QP moved to ERR or RST sends nothing current from quiet_from on
   bit quiet[NUM_QP];
@@ -294,6 +296,8 @@ module tb
   int lsn_sent[NUM_QP];
   int reads_done_sent[NUM_QP];
   int reads_started[NUM_QP];
+  int give_back_requests;
+  int give_backs_taken;
 
   // Peer model
   packet_t link_queue[$];
@@ -743,11 +747,42 @@ module tb
       end
     endtask
 
+    // A give-back request of the current bind epoch unbinds every entry, and the release goes
+    // back through the rewind queue ("WQE pool" in the architecture)
+    task automatic tracker_give_back(input wqe_start_t event_in);
+      int qpn;
+      rewind_t rw;
+      qpn = int'(event_in.qpn);
+      give_back_requests++;
+      if (event_in.count != 0 || event_in.flush || event_in.rebind) begin
+        fail($sformatf("QP %0d give-back request with WQEs or another kind", qpn));
+      end
+      if (int'(event_in.gen) != qp_gen[qpn] || int'(event_in.bind_epoch) != bind_epoch[qpn] ||
+          rnr_wait[qpn] || flushing[qpn] ||
+          !(qp_state[qpn] == int'(QPS_RTS) || qp_state[qpn] == int'(QPS_SQD))) begin
+        return;
+      end
+      for (int index = 0; index < ring[qpn].size(); index++) ring[qpn][index].bound = 1'b0;
+      bind_epoch[qpn] = (bind_epoch[qpn] + 1) % 16;
+      rw = '0;
+      rw.qpn = qpn_t'(qpn);
+      rw.gen = gen_t'(qp_gen[qpn]);
+      rw.release_slots = 1'b1;
+      rw.give_back = 1'b1;
+      rw.bind_epoch = epoch_t'(bind_epoch[qpn]);
+      rewind_queue.push_back(rw);
+      give_backs_taken++;
+    endtask
+
     // Started, rebound and flushed WQEs reach the tracker
     task automatic tracker_start(input wqe_start_t event_in);
       int qpn;
       qpn = int'(event_in.qpn);
       if (reopening[qpn]) return;
+      if (event_in.give_back) begin
+        tracker_give_back(event_in);
+        return;
+      end
       for (int index = 0; index < int'(event_in.count); index++) begin
         wqe_start_entry_t e;
         wqe_t w;
@@ -1304,6 +1339,7 @@ module tb
       ack_stop_any = 1'b0;
       for (int qpn = 0; qpn < NUM_QP; qpn++) ack_stop[qpn] = 1'b0;
       rewind_hold = 1'b0;
+      check_bound_frees = 1'b0;
     endtask
 
     function automatic bit all_done();
@@ -3215,6 +3251,44 @@ module tb
       finish_phase(name);
     endtask
 
+    // A freed slot that a live QP's tracker entry still holds bound
+    task automatic check_free(input int slot);
+      foreach (live_qpns[index]) begin
+        int qpn;
+        qpn = live_qpns[index];
+        if (flushing[qpn] || reopening[qpn] ||
+            !(qp_state[qpn] == int'(QPS_RTS) || qp_state[qpn] == int'(QPS_SQD))) begin
+          continue;
+        end
+        for (int pos = 0; pos < ring[qpn].size(); pos++) begin
+          if (ring[qpn][pos].bound && ring[qpn][pos].slot == slot) begin
+            fail($sformatf(
+                 "QP %0d WQE %0d slot %0d freed while its tracker entry is bound",
+                 qpn,
+                 ring[qpn][pos].idx,
+                 slot
+                 ));
+          end
+        end
+      end
+    endtask
+
+    // Slots a QP holds, from the checker's owners of slots neither free nor in the fetch ring
+    function automatic int held_by(input int qpn);
+      int held;
+      bit in_ring;
+      held = 0;
+      for (int slot = 0; slot < PoolSlots; slot++) begin
+        if (dut.u_chk.in_free_q[slot]) continue;
+        in_ring = 1'b0;
+        for (int index = 0; index < int'(dut.ring_count); index++) begin
+          if (int'(dut.ring_slots[index]) == slot) in_ring = 1'b1;
+        end
+        if (!in_ring && int'(dut.u_chk.owner_q[slot]) == qpn) held++;
+      end
+      return held;
+    endfunction
+
     // Post one WQE of a stuck QP's kind: a 64-byte inline Write, a Write that stops the window
     // inside its fifth packet, or a Read
     task automatic post_stuck(input int qpn, input string kind, input bit host_error);
@@ -3339,6 +3413,114 @@ module tb
       for (int k = 0; k < SecondWqes; k++) begin
         if (!comp_status.exists(key(qpn_b, k))) begin
           fail($sformatf("QP %0d WQE %0d never completed or flushed", qpn_b, k));
+        end
+      end
+      finish_phase(name);
+    endtask
+
+    // Silent QPs, whose ACK timeouts are off, stop at a limit of one kind (the full ring, the
+    // full window inside a WQE, or the Read limit) with their started WQEs and one batch each,
+    // and together fill the pool. As many QPs whose peers answer then post Writes in rounds,
+    // more than the pool holds, so some of them wait for slots throughout, and each round must
+    // complete. While they wait, every silent QP must end up holding no slot at all ("WQE pool"
+    // in the interface specification). The silent peers then answer again and every WQE must
+    // complete, the ones given back after they started included. No slot may be freed while
+    // the tracker still holds it bound.
+    task automatic phase_give_back_all(input string name, input string kind);
+      localparam int Rounds = 8;
+      localparam int RoundWrites = 40;
+      localparam int RoundLimit = 40000;
+      int qpns[$];
+      int silent[$];
+      int healthy[$];
+      int started;
+      int per_qp;
+      int count;
+      int holding;
+      int round;
+      bit done;
+      longint start;
+      phase_name = name;
+      default_knobs();
+      wqe_latency_max = 20;
+      check_bound_frees = 1'b1;
+      give_back_requests = 0;
+      give_backs_taken = 0;
+      reset_all();
+      if (kind == "window") started = (WQE_INFLIGHT < 13) ? WQE_INFLIGHT : 13;
+      else if (kind == "reads") started = 2;
+      else started = WQE_INFLIGHT;
+      per_qp = started + rcz_sq_pkg::FETCH_BATCH;
+      count  = (PoolSlots + per_qp - 1) / per_qp;
+      pick_qpns(2 * count, qpns);
+      ack_stop_any = 1'b1;
+
+      // The silent QPs fetch and start one after another, with no QP waiting for slots
+      for (int i = 0; i < count; i++) begin
+        silent.push_back(qpns[2*i]);
+        healthy.push_back(qpns[2*i+1]);
+        open_qp(silent[i], 1, 2, 7);
+        open_qp(healthy[i], 3, 4, 8);
+        ack_stop[silent[i]] = 1'b1;
+        for (int k = 0; k < per_qp; k++) post_stuck(silent[i], kind, 1'b0);
+        ring_doorbell(silent[i], posted[silent[i]]);
+        repeat (400) @(posedge clk);
+      end
+      repeat (3000) @(posedge clk);
+      $display("[%0d] %s: %0d silent QPs started %0d WQEs each and hold %0d of %0d slots", cycle,
+               name, count, started, PoolSlots - pool_free(), PoolSlots);
+
+      // The healthy QPs wait for slots round after round until no silent QP holds one
+      round = 0;
+      holding = count;
+      while (holding != 0 && round < Rounds) begin
+        foreach (healthy[i]) begin
+          for (int k = 0; k < RoundWrites; k++) begin
+            post_wqe(healthy[i], int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+          end
+          ring_doorbell(healthy[i], posted[healthy[i]]);
+        end
+        start = cycle;
+        done  = 1'b0;
+        while (!done && cycle - start < RoundLimit) begin
+          @(posedge clk);
+          done = 1'b1;
+          foreach (healthy[i]) if (completed[healthy[i]] != posted[healthy[i]]) done = 1'b0;
+        end
+        if (!done) begin
+          fail($sformatf("healthy QPs did not complete round %0d in %0d cycles", round, RoundLimit
+               ));
+          break;
+        end
+        holding = 0;
+        foreach (silent[i]) if (held_by(silent[i]) != 0) holding++;
+        $display("[%0d] %s: round %0d done in %0d cycles, %0d silent QPs hold slots", cycle, name,
+                 round, cycle - start, holding);
+        round++;
+      end
+      foreach (silent[i]) begin
+        if (held_by(silent[i]) != 0) begin
+          fail($sformatf(
+               "silent QP %0d still holds %0d slots after %0d rounds",
+               silent[i],
+               held_by(silent[i]),
+               round
+               ));
+        end
+      end
+      $display("[%0d] %s: %0d give-back requests, %0d taken", cycle, name, give_back_requests,
+               give_backs_taken);
+
+      // The silent peers answer again
+      foreach (silent[i]) ack_stop[silent[i]] = 1'b0;
+      drain(400000);
+      foreach (silent[i]) begin
+        for (int k = 0; k < per_qp; k++) begin
+          int status;
+          status = comp_status.exists(key(silent[i], k)) ? comp_status[key(silent[i], k)] : -1;
+          if (status != int'(WC_SUCCESS)) begin
+            fail($sformatf("QP %0d WQE %0d ended with status %0d", silent[i], k, status));
+          end
         end
       end
       finish_phase(name);
@@ -3499,6 +3681,11 @@ module tb
       end
       steps.pair_payloads(new_descs, new_pays, "request payload");
       steps.pair_payloads(retx_descs, retx_pays, "retransmit payload");
+
+      // A slot the scheduler frees must not be bound in the tracker, which may still read it
+      if (check_bound_frees && dut.walk_pool_valid && dut.pool_walk_ready) begin
+        steps.check_free(int'(dut.walk_pool_slot));
+      end
 
       // Tracker inputs
       if (sched_retx_start_valid && retx_sched_start_ready) begin
@@ -3763,6 +3950,8 @@ module tb
     stale_starts = 0;
     flushes_seen = 0;
     rewinds_sent = 0;
+    give_back_requests = 0;
+    give_backs_taken = 0;
     events_seen = 0;
     refused_strobes = 0;
     stale_strobes = 0;
@@ -3826,6 +4015,11 @@ module tb
       steps.phase_give_back("give_back_ring", "ring");
       steps.phase_give_back("give_back_window", "window");
       steps.phase_give_back("give_back_reads", "reads");
+    end
+    if (only == "give_back_all") begin
+      steps.phase_give_back_all("give_back_all_ring", "ring");
+      steps.phase_give_back_all("give_back_all_window", "window");
+      steps.phase_give_back_all("give_back_all_reads", "reads");
     end
     if (only == "hold_abort") steps.phase_hold_abort("hold_abort");
     if (only == "late_ack_read_error") steps.phase_late_ack_read_error("late_ack_read_error");

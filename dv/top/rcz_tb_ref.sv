@@ -1632,6 +1632,23 @@ package rcz_tb_ref_pkg;
       entry.rewind_open.push_back(!acknowledged(entry, hi));
     endfunction
 
+    // A stretch of 768 cycles or more without progress of the QP from cycle since to now. The
+    // oldest recorded restart only bounds the stretches after it, because older ones were dropped.
+    function bit stood_still(rcz_ref_qp entry, int unsigned since, int unsigned now);
+      int unsigned from;
+      from = since;
+      foreach (entry.progress_cycle[i]) begin
+        if (entry.progress_cycle[i] <= from) continue;
+        if (i == 0 && entry.progress_cycle.size() >= 16) begin
+          from = entry.progress_cycle[i];
+          continue;
+        end
+        if (entry.progress_cycle[i] - from >= 768) return 1'b1;
+        from = entry.progress_cycle[i];
+      end
+      return now >= from && now - from >= 768;
+    endfunction
+
     // Responses reaching a requester that make it rewind (interface, "Acknowledgement and completion")
     function void note_rewind_causes(rcz_ref_qp entry, frame_info_t info, int unsigned cycle);
       rcz_ref_wqe wqe;
@@ -1666,6 +1683,11 @@ package rcz_tb_ref_pkg;
       // before it (a duplicate), or past it
       wqe = entry.wqe_of_psn(info.psn);
       if (wqe == null || wqe.opcode != WQE_OP_READ) return;
+      // A QP that stood 768 cycles or more without progress after the Read was posted may have
+      // given the Read back, and then the response is dropped and the Read requested again from
+      // it (interface, "WQE pool" and "Acknowledgement and completion")
+      if (stood_still(entry, wqe.posted_cycle, cycle))
+        allow_rewind(entry, info.psn, info.psn, "Read given back", 1'b0);
       read = open_read(entry);
       if (read == null) return;
       offset = psn_distance(read.first_psn, info.psn);

@@ -104,6 +104,7 @@ TOP_TESTS := \
   give_back_busy_qp \
   give_back_release_race \
   give_back_window_walk \
+  give_back_read_return \
   give_back_stress \
   tagage_fill_drops \
   tagage_fill_exceptions \
@@ -149,7 +150,8 @@ $(foreach test,$(TOP_TESTS) $(TOP_PERF_TESTS),$(foreach seed,$(top_seeds.$(test)
 
 # The parameter ends, each with every other parameter at its default, passed to both engines
 TOP_PARAM_ENDS := NUM_QP=64 NUM_QP=4096 PMTU_MAX=256 PMTU_MAX=4096 WQE_INFLIGHT=4 WQE_INFLIGHT=64
-TOP_PARAM_TESTS := random_faults inflight_fill qp_commands drr_round_fairness review_pool_two_stuck
+TOP_PARAM_TESTS := random_faults inflight_fill qp_commands drr_round_fairness review_pool_two_stuck \
+  give_back_silent_fill
 
 # Run one top-level test with one parameter override at one seed
 define top_param_rule

@@ -436,6 +436,10 @@ package rcz_tb_tests_pkg;
         test_give_back_window_walk test = new();
         return test;
       end
+      "give_back_read_return": begin
+        test_give_back_read_return test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

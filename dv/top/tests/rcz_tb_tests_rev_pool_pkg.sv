@@ -851,6 +851,83 @@ package rcz_tb_tests_rev_pool_pkg;
     endfunction
   endclass
 
+  // QPs with their ACK timeouts off each start two Reads of two packets, whose requests the
+  // link holds, and fetch 16 more, so together they fill the pool. QP C, whose peer answers,
+  // then posts eight Writes and must complete within 5,000 cycles, so the Read QPs must give
+  // back their started Reads as well ("WQE pool" in the interface specification). The link
+  // then lets the Read requests through, and every Read must complete with its data, the
+  // responses to a given-back Read being requested again ("Acknowledgement and completion").
+  class test_give_back_read_return extends rcz_tb_give_back_test;
+    localparam int unsigned Reads = 18;
+    localparam int unsigned ReadBytes = 512;
+    localparam int unsigned HealthyWrites = 8;
+    localparam int unsigned HealthyLimit = 5000;
+    localparam int unsigned ReturnLimit = 40000;
+
+    function new();
+      super.new("give_back_read_return");
+    endfunction
+
+    virtual task run();
+      int unsigned count = (PoolSlots + Reads - 1) / Reads;
+      qp_attr_t attr;
+      pair_t pair;
+      pair_t healthy;
+      pair_t readers[$];
+      int holds[$];
+      int reader_indices[$];
+      int healthy_indices[$];
+      int unsigned took;
+      for (int side = 0; side < 2; side++) begin
+        env.mem_fixed(side, ReadLatency, 20);
+        env.link_queue_limit(side, 256);
+      end
+      tb_note($sformatf("%s: %0d QPs with %0d Reads each, two of them started", name, count, Reads
+              ));
+
+      // The Read QPs start two Reads each, fetch the rest, and hear nothing back
+      for (int unsigned i = 0; i < count; i++) begin
+        attr = attributes(3'd1, random_psn());
+        attr.timeout = 5'd0;
+        attr.max_rd_atomic = 5'd2;
+        setup_pair(attr, attributes(3'd1, random_psn()), 5, 5, pair);
+        readers.push_back(pair);
+        reader_indices.push_back(pairs.size() - 1);
+        holds.push_back(env.link_hold_rule(0, -1, pair.qpn[1], -1, 1, -1));
+      end
+      attr = attributes(3'd1, random_psn());
+      attr.timeout = 5'd3;
+      setup_pair(attr, attributes(3'd1, random_psn()), 5, 5, healthy);
+      healthy_indices.push_back(pairs.size() - 1);
+      foreach (readers[i]) begin
+        for (int unsigned n = 0; n < Reads; n++) post_op(0, readers[i], WQE_OP_READ, ReadBytes);
+        ring(0, readers[i]);
+        env.wait_cycles(400);
+      end
+      env.wait_cycles(3000);
+
+      // C must get slots
+      tb_note($sformatf(
+              "%s: QP C (qpn %0d) posts %0d Writes at cycle %0d, limit %0d cycles",
+              name,
+              healthy.qpn[0],
+              HealthyWrites,
+              env.cycle(),
+              HealthyLimit
+              ));
+      post_writes(healthy, HealthyWrites);
+      wait_pairs({name, " QP C"}, 0, healthy_indices, HealthyLimit, took);
+
+      // The peers answer again
+      tb_note($sformatf("%s: Read requests let through at cycle %0d", name, env.cycle()));
+      foreach (holds[i]) env.link_release(0, holds[i], 1'b0);
+      wait_pairs({name, " Read QPs"}, 0, reader_indices, ReturnLimit, took);
+      foreach (readers[i]) expect_status(0, readers[i], $sformatf("R%0d", i), 0, Reads, WC_SUCCESS);
+      expect_status(0, healthy, "C", 0, HealthyWrites, WC_SUCCESS);
+      wait_complete(name);
+    endtask
+  endclass
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

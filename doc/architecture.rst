@@ -564,8 +564,8 @@ of a newer bind epoch, or the entry into RNR wait.
 
 The scheduler applies a give-back release of its newest bind epoch to a QP that is still parked
 at one of the limits outside the segmenter. It releases the whole chain, and the fetch index and
-the chain's head roll back to the send WQE. The send position, the send epoch and any visit stay
-as they are, because nothing is sent again. Started WQEs before the send WQE keep no slot. They
+the chain's head roll back to the send WQE. The send position and the send epoch stay as they
+are, because nothing is sent again. Started WQEs before the send WQE keep no slot. They
 complete from the tracker's own entries, and a later rewind into one of them finds its entry
 unbound and releases and fetches again as for a timeout. When the window stopped the QP inside
 its newest started WQE, the rebind range from the send WQE to the started end makes the

@@ -1676,16 +1676,17 @@ therefore stays at 54 cycles, and its worst measured round trip is still at the 
        every posted WQE completes exactly once, and its "WQE pool" states what one stopped QP
        holds but not what that leaves the others.
      - high
-     - Open. A bound per stopped QP cannot bound their sum. A sound mend lets a QP that is
-       stopped while another waits give back its started WQEs too. The bind epoch already lets
-       the tracker unbind them, as after a timeout, but a Read's responses need its local
-       address and length, which the tracker reads from the slot, so these would have to move
-       into the tracker's ring entry. Otherwise the specification has to state how many QPs
-       with their ACK timeouts off can stop every other QP. Listed in the README's known
-       issues.
-     - give_back_silent_fill, fails at seeds 1 and 2. Run by hand with +silent_qps, it fails
-       with 4 QPs at WQE_INFLIGHT 64 and 13 at WQE_INFLIGHT 4, and passes with 7 at the
-       default and 3 at WQE_INFLIGHT 64
+     - Fixed. A QP still parked at its limit, with no progress or rewind since, at a give-back
+       4 ticks of 256 cycles or more after the first gives back every slot, started WQEs
+       included. The tracker unbinds them first, on a give-back request from the scheduler,
+       and its release reaches the scheduler through the rewind queue. The Read's local
+       address stays in the slot, and a Read response that finds its Read given back starts
+       the re-send itself, as a rewind that counts no retry ("WQE pool" in the architecture
+       and the interface specification).
+     - give_back_silent_fill, passes at seeds 1 and 2 and at every parameter end.
+       give_back_read_return (15 QPs stopped at their Read limits, whose Reads complete once
+       their peers answer again), passes at seeds 1 and 2. dv/unit/sq_give_back_all and the
+       give_back scenarios of dv/unit/retx. All of them failed on the design before the fix
    * - 2
      - QP A, whose peer is silent and whose ACK timeout is off, fetches 240 of 250 Writes
        with no QP waiting and starts 16 of them. QP C posts 48 Writes and waits for slots, so

@@ -106,6 +106,10 @@ writes, the posted work and the frames each engine sends and receives.
 The model predicts outcomes, not cycle timing. Where the specification leaves an order free (for
 example between completions of different QPs), the model compares per QP.
 
+The wire does not show whether a stopped QP has given back its started WQEs, so the model allows
+a rewind to the PSN of a Read response whenever the QP has gone 768 cycles or more without
+progress since the Read was posted ("WQE pool" in the interface specification).
+
 The wire does not show why a frame was aborted, so the host memory model reports every read
 beat that returns an error to the model. The model takes an aborted Read response frame as cut
 by a read error when an error beat in the frame's data returned before the frame ended, from a
@@ -192,7 +196,9 @@ output.
        completions and ACKs of other QPs wait, Read responses and an ACK timer deadline while
        such a flush waits, a change from ERR to ERR during a long hand-over, a hand-over run
        once the tags have wrapped, completions held by that model while 65,534 frames pass one
-       per cycle
+       per cycle, give-back requests of the current and an older bind epoch and in RNR wait,
+       Read responses for given-back Reads with and without a rewind under way, random
+       give-back requests beside traffic with and without loss
      - go-back-N model of the ring, window, counters and timers
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_sq_sched (dv/unit/sq_sched)
@@ -204,11 +210,13 @@ output.
        of a WQE started event behind the WQE's first packet, 60 QPs sending one packet per visit
        behind a full visit FIFO, read errors on WQEs read again after a timeout with SQD during
        that read, two QPs stopped for silent peers at the ring, window or Read limit beside a
-       QP that needs slots, latency and rate phases
+       QP that needs slots, enough such QPs to fill the pool beside as many QPs that need slots
+       (+phase=give_back_all in dv/unit/sq_give_back_all), latency and rate phases
      - independent segmentation of each WQE, a tracker and peer model in the testbench, no read
        of the SQ entry of a completed WQE, no QP with fetched work passed over in a round, no
        stopped QP holding more than its started WQEs and a batch once another QP has waited,
-       rate and latency targets
+       and none holding any slot while others keep waiting, no slot freed while the tracker
+       model holds it bound, rate and latency targets
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_qpc, rcz_csr (dv/unit/qpc)
      - every register, doorbells, every command and transition, SQD drain, flush wait on the
@@ -718,8 +726,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        bytes at a 10-cycle host read latency. QP C, with timeout code 3, then posts 8 such
        Writes, and they must complete within 5,000 cycles. The stopped QPs then go to ERR and
        flush. +silent_qps=N sets the number of stopped QPs
-     - fails at seeds 1 and 2, known issue: C completes none of its Writes. Passes with 7
-       stopped QPs
+     - passes at seeds 1 and 2 and at every parameter end
    * - give_back_reread_parked
      - QP A at PMTU 256, with its ACK timeout off and its peer in ERR, posts 250 inline Writes
        and fetches 240 with no QP waiting. QP C then posts 48 Writes, four times, each after the
@@ -755,6 +762,13 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        Writes, the second waits for slots and takes the slots that A gives back, and the link
        lets A's requests through. All 40 Writes of A succeed with their data
      - passes
+   * - give_back_read_return
+     - 15 QPs at PMTU 256, with their ACK timeouts off, max_rd_atomic 2 and their requests held
+       on the link, each post 18 Reads of 512 bytes at a 10-cycle host read latency and start
+       two, which fills the pool. QP C, with timeout code 3, then posts 8 inline Writes, and
+       they must complete within 5,000 cycles. The link then lets the Read requests through, and
+       every Read succeeds with its data
+     - passes at seeds 1 and 2
    * - give_back_stress
      - twelve QPs at PMTU 256, timeout code 2 and max_rd_atomic 2 send random Sends, Writes
        and Reads, 40 per QP in each of three rounds, with random host latency, a few dropped,

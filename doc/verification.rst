@@ -48,7 +48,7 @@ The table says what has been run and what has not.
      - The table exists with 30 active rows, and make ci runs make mutants.
    * - top-level testbench
      - The reference model, the models of the host, link and MAC, and the tests listed below
-       exist. make test runs every test of dv/top/top.mk at its seeds, and five of them at
+       exist. make test runs every test of dv/top/top.mk at its seeds, and six of them at
        the parameter ends. The runs that fail today are listed by test and seed in the
        Makefile and in the README's known issues.
    * - coverage

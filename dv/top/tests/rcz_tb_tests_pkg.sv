@@ -478,6 +478,10 @@ package rcz_tb_tests_pkg;
         test_rsmall_epoch_wrap_idle test = new();
         return test;
       end
+      "give_back_read_return": begin
+        test_give_back_read_return test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

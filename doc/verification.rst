@@ -766,6 +766,22 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        list while no QP waits, then goes into RST and back to RTS, NUM_QP + 8 times. Two
        stopped QPs then fill the pool, and a third QP's 8 Writes complete within 5,000 cycles
      - passes at NUM_QP 64, the only size it runs at
+   * - give_back_read_late_peer
+     - 24 busy QPs at PMTU 256 keep other QPs waiting for slots. QP X at PMTU 4,096, with its
+       ACK timeout off, posts a 512 KiB Read and a Write, so the Read stops it at its window,
+       and B serves the Read after QP Y's 1 MiB Read, about 20,000 cycles after X's request.
+       In a second round the link holds QP X2's Read Request for 4,500 cycles, with timeout
+       code 2. Every WQE completes with SUCCESS and its data
+     - passes at seeds 1 and 2 on the design without the second give-back, with one Read
+       Request per Read. Row 2 of the design review's "Review of the give-back of started
+       WQEs" shows a design built to the text looping on both Reads
+   * - give_back_mark_wrap
+     - 136 QPs at PMTU 256, with their ACK timeouts off and their peers in ERR, each post a
+       16 KiB Read and a Write behind it, so 128 of them stop at their windows with two slots
+       each and fill the pool. QP C's 8 Writes must complete within 30,000 cycles.
+       +stopped_qps=N sets the number of stopped QPs
+     - fails at seeds 1 and 2, known issue: C completes none of its Writes. Passes with 100
+       stopped QPs
    * - txhold_modify_response_hold
      - as errq_modify_tx_hold, but the frame held on B's ``mac_tx`` is a Read response of QP R
        and software moves R into ERR. E's ``QP_ACCESS_ERR`` must be in the event FIFO within

@@ -22,6 +22,7 @@ tests/rcz_tb_tests_wrap_pkg.sv
 tests/rcz_tb_tests_rev_errq_pkg.sv
 tests/rcz_tb_tests_rev_abort_pkg.sv
 tests/rcz_tb_tests_rev_pool_pkg.sv
+tests/rcz_tb_tests_rev_pool2_pkg.sv
 tests/rcz_tb_tests_rev_tagage_pkg.sv
 tests/rcz_tb_tests_rev_txhold_pkg.sv
 tests/rcz_tb_tests_rresp_wait_pkg.sv

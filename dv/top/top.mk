@@ -105,6 +105,8 @@ TOP_TESTS := \
   give_back_release_race \
   give_back_window_walk \
   give_back_stress \
+  give_back_read_late_peer \
+  give_back_mark_wrap \
   tagage_fill_drops \
   tagage_fill_exceptions \
   txhold_modify_response_hold \

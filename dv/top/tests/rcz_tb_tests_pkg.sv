@@ -21,6 +21,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_rev_errq_pkg::*;
   import rcz_tb_tests_rev_abort_pkg::*;
   import rcz_tb_tests_rev_pool_pkg::*;
+  import rcz_tb_tests_rev_pool2_pkg::*;
   import rcz_tb_tests_rev_tagage_pkg::*;
   import rcz_tb_tests_rev_txhold_pkg::*;
   import rcz_tb_tests_rresp_wait_pkg::*;
@@ -434,6 +435,14 @@ package rcz_tb_tests_pkg;
       end
       "give_back_window_walk": begin
         test_give_back_window_walk test = new();
+        return test;
+      end
+      "give_back_read_late_peer": begin
+        test_give_back_read_late_peer test = new();
+        return test;
+      end
+      "give_back_mark_wrap": begin
+        test_give_back_mark_wrap test = new();
         return test;
       end
       default: return null;

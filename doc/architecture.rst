@@ -552,7 +552,7 @@ a started WQE's slot only after the tracker has unbound its entry. If the chain 
 before the started end, the pop queues a give-back request for the tracker in the flush unit (a
 WQE started event with the give-back flag, no WQEs and the row's bind epoch). Otherwise it
 releases the chain at once. Either way it sets the QP's given-back flag, with which slot wakes
-fetch nothing for the QP, and every wake of the QP clears the flag.
+fetch nothing for the QP. Progress and rewinds of the QP clear the flag, as they clear the mark.
 
 The tracker takes a give-back request only of the current bind epoch, for a QP in RTS or SQD
 that has not failed and is not in RNR wait. It then unbinds every live entry, moves the bind

@@ -1882,3 +1882,153 @@ the documents.
      - low
      - Fixed in the wording of the known issue.
      - top-level txhold_create_tx_hold, passes at seeds 1 and 2
+
+Review of the give-back of started WQEs
+---------------------------------------
+
+This review covers the second give-back, in which a QP still stopped at its ring, window or
+Read limit 768 cycles after its first give-back gives back its started WQEs too, with only the
+requirements and the plan. The RTL of the change was not written yet, so every row was worked
+through the text, and the two tests were run on the design before the change, which has no
+second give-back. Rows 1 to 3 are faults, rows 4 and 5 are faults of the documents, and rows 6
+to 9 are cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - 136 QPs at PMTU 256, with silent peers and their ACK timeouts off, each post a 16 KiB
+       Read, whose 64 PSNs fill the window, and a Write behind it. 128 of them stop at their
+       windows holding two slots each, which fills the pool, and the other 8 wait for slots.
+       QP C then posts eight Writes and waits. With 128 QPs on the give-back list and a pop
+       every 16 cycles, as nothing else takes those cycles, each QP is popped every 2,048
+       cycles, exactly 8 ticks, so its 3-bit mark always reads 0 ticks old and the QP is only
+       listed again. From 128 to 176 listed QPs the mark reads 0 to 3 ticks at every pop, and
+       so it does from 256 to 304 and in the same span above each further multiple of 128, so
+       no second give-back ever comes and C waits for good, as in row 1 of the review of the
+       WQE pool give-back. "WQE pool" in the interface specification says that such QPs end
+       up holding no slot.
+     - high
+     - Open. The mark must not wrap between two pops of one QP. A stamp wide enough for the
+       longest such time, 16 cycles times NUM_QP (9 bits of 256-cycle ticks at 4,096 QPs),
+       does it, once pops are also given a share of the cycles that slot wakes take.
+     - give_back_mark_wrap, fails at seeds 1 and 2 on the design before the change, where C
+       completes none of its Writes. With +stopped_qps=100 the pool is not full and C
+       completes in 160 cycles
+   * - 2
+     - QP X at PMTU 4,096, with its ACK timeout off, posts a 512 KiB Read and a Write, so the
+       Read's 128 PSNs stop X at its window, while busy QPs keep other QPs waiting for slots.
+       B serves X's Read after QP Y's 1 MiB Read, so X's first response comes 20,652 cycles
+       after its request (seed 1). After at least 769 cycles the second give-back unbinds the
+       Read. Its first response then finds it given back, is dropped and rewinds to x without
+       a retry, and the rest of B's first job, about 8,400 cycles of responses, is dropped as
+       out of sequence while the rewind is pending. B serves the re-sent Read only after that
+       job, so X, stopped at its window again, is given back again before the new responses
+       arrive, and the first of them rewinds once more. Each round costs B a whole duplicate
+       Read and X completes nothing. With the timeout off the Read never completes. With it
+       on, the timer restarts at each rewind, so the Read never completes when T is longer
+       than a round, and ends with RETRY_EXC_ERR when it is shorter. Any peer whose first
+       response takes more than about 1,000 cycles (2.5 us) starts the loop, such as one that
+       serves other QPs' Reads first, and for Reads of more than about 100 KiB the loop never
+       ends. "Ordering" in the interface specification says that every posted WQE completes
+       once.
+     - high
+     - Open. A re-sent Read is answered only after the peer has sent the rest of its first
+       job. Either a Read's local address and length move into the tracker's ring entry, so
+       that a give-back never unbinds a Read, or a QP is not given back a second time after a
+       rewind that a response started until a response of the re-sent Read is accepted.
+     - give_back_read_late_peer (a second round holds X2's Read Request on the link for 4,500
+       cycles with timeout code 2), passes at seeds 1 and 2 on the design before the change,
+       which gives no Read back and sends each Read Request once
+   * - 3
+     - QPs Y and Z, each with 32,768 WQEs posted, move into ERR, so the flush unit hands
+       65,536 WQEs to the tracker, whose flush CQEs take at least 65,536 cycles to write.
+       QP A, with timeout code 1 and a silent peer, has its give-back request queued in the
+       flush unit behind them. A's timer expires every 4,096 to 5,632 cycles, and each expiry
+       is a release, so the request reaches the tracker at least 11 releases behind A's bind
+       epoch. The bound checker's "fewer than 8 releases" then fires, and after 16 releases
+       the request looks current and is taken. "WQE pool" in the architecture argues that a
+       request trails by no more than the releases still on their way to the scheduler, which
+       counts only the releases made before it was queued. After each rewind A stops again
+       and can queue a further request while the first one waits, and no bound is given for
+       the requests that the flush unit holds.
+     - medium
+     - Open. A QP should have at most one request queued (a flag in its row), and the flush
+       unit should drop a request whose QP has taken a release since it was queued, before it
+       reaches the tracker.
+     - none yet
+   * - 4
+     - "WQE pool" in the architecture said that slot wakes fetch nothing for a QP whose
+       given-back flag is set and that every wake of the QP clears the flag. A slot wake is a
+       wake, so the first one cleared the flag and the next one fetched a batch for the
+       stopped QP, while the interface specification says that the QP reads nothing from its
+       SQ until a response or a rewind lets it go on. The text also did not say that the
+       rewind of a release that made the tracker decline a request clears the flag, which the
+       QP needs so that it can fetch its WQEs again.
+     - low
+     - Fixed in the wording. Progress and rewinds of the QP clear the flag, as they clear the
+       mark.
+     - document
+   * - 5
+     - "Rochlitz-RDMA verification plan" lists the rewind causes that the testbench's wire
+       check allows, and the reference model predicts only those. The Read response at the
+       expected response PSN of a Read given back is not among them, so on a design built to
+       the text every test in which a given-back Read is answered fails with "request PSN
+       moves back without a predicted rewind", give_back_read_late_peer included.
+     - low
+     - Open. The model cannot see a give-back at the ports, so it has to allow a rewind to x
+       after a response at x once the QP has gone 768 cycles without progress since its last
+       rewind.
+     - none yet
+   * - 6
+     - The give-back request meets, within a few cycles, a sequence NAK rewind, an RNR entry,
+       an ACK timeout, a Modify into SQD, ERR or RST, or a doorbell of its QP.
+     - none
+     - No fault. A release that the tracker makes first moves the bind epoch, so the request
+       is declined, and that release reaches the scheduler. A request taken first sends its
+       release through the rewind queue behind every rewind decided before it. An RNR entry
+       that overtakes it as progress leaves the give-back release older than the row's bind
+       epoch, so the scheduler ignores it. A release that finds the QP woken only moves the
+       bind epoch, and the entries it unbound are bound again or released by the next rewind
+       into them. A doorbell only moves the producer index of a QP that a limit blocks,
+       because such a QP is not active ("Active list and deficit round robin").
+     - none, shown by reading
+   * - 7
+     - QP A sends ten-packet Sends and Writes at PMTU 256. The window stops it inside the
+       fourth packet of its newest started WQE, W6, and it is given back a second time. Its
+       peer then answers with an ACK, a sequence NAK inside W2, an RNR NAK for the Send W3, or
+       an error NAK, and in a further case the read of W6 made again returns SLVERR.
+     - none
+     - No fault. An ACK completes W0 to W5 from the tracker's entries, and its progress wakes
+       A, which fetches from W6, sends W6's fifth packet from the new slot and binds it again.
+       The NAK finds W2's entry unbound, so it releases and fetches again from W2 as after a
+       timeout. The RNR NAK releases from its WQE and the RNR timer's rewind fetches again.
+       The error NAK moves A to ERR, and the hand-over starts at the started end. The SLVERR
+       marks W6's slot, and W6 completes with HOST_ERR when the segmenter reaches it, as
+       after a timeout.
+     - none, shown by reading
+   * - 8
+     - The 4-bit bind epoch and the starts that wait for the tracker's port. The rewind that a
+       Read response starts after a give-back is a new kind of release.
+     - none
+     - No fault. That rewind needs a response and the flag of a taken request, whose release
+       cannot pass a waiting start, and at most one response passes a waiting start, so a
+       waiting start still meets far fewer than 8 releases. Requests are row 3.
+     - none, shown by reading
+   * - 9
+     - The throughput figures, the one-QP round trip budget, and a live QP under contention.
+     - none
+     - No fault. Pops and their listing again happen only while one QP waits for slots and
+       another is stopped at a limit, which none of the figures' tests has (see the review of
+       the WQE pool give-back), and they take at most one SQ slice op in 16 cycles. The one-QP
+       figure has no second QP, so its budget stays at 54 cycles. A live QP whose Writes are
+       acknowledged after more than 768 cycles while another QP waits loses its started slots,
+       which costs reads again of at most one batch and of the WQE that the window stopped it
+       in, and nothing on the wire. Reads are row 2.
+     - none, shown by reading

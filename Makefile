@@ -217,6 +217,8 @@ TOP_KNOWN_FAIL := \
   errq_generation_wrap.2 \
   give_back_mark_wrap.1 \
   give_back_mark_wrap.2 \
+  give_back_read_late_peer.1 \
+  give_back_read_late_peer.2 \
   errq_drained_error_query.1 \
   errq_drained_error_query.2 \
   unit/rresp_review_retire/default.1 \

@@ -887,6 +887,53 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        then Writes with a bad rkey from B on all 8, so that all move to ERR while A's write
        responses are held. Every send WQE completes once and in SSN order after the release
      - passes at seeds 1 and 2
+   * - rhold_read_job_race
+     - A sends one Read to each of 64 QPs of B, and B's QP is moved into ERR one cycle later in
+       each round, across the Read's arrival. No Read response may end after ``DONE`` is read,
+       and the sweep must see Reads both answered and not answered
+     - passes at seeds 1 and 2
+   * - rhold_ack_entry_reset
+     - B's ``mac_tx`` is held while one inline Write of A reaches B on each of 64 QPs. With
+       ``mac_tx`` at a trickle, QP X, whose Write came last, goes into RST, is destroyed and
+       created again with the same QPN, and is connected again, and A's new Write on X arrives
+       while X's old ACK entry still waits. Every ACK of X after the Modify must carry the new
+       Write's PSN and MSN 1. +reuse=0 leaves out the Destroy and Create, +ackers=N sets the
+       number of QPs
+     - passes at seeds 1 and 2
+   * - rhold_ack_fence_event
+     - B's ``mac_tx`` is held while one inline Write of A reaches B on each of 24 QPs, and B's QP
+       X, whose ACK waits in the responder, is moved into ERR. A responder error of QP E must
+       raise ``QP_ACCESS_ERR`` within 5,000 cycles while the Modify waits, and no frame of X may
+       end after ``DONE`` is read. +ackers=N sets the number of QPs
+     - fails at seeds 1 and 2, known issue: E's event comes 40 to 46 cycles after ``mac_tx`` is
+       released
+   * - rhold_ack_build_race
+     - in 48 rounds B's ``mac_tx`` is held while the ACKs of four filler QPs fill the builder,
+       and B's QP X is moved into ERR one cycle later each round across the arrival of A's
+       Write on X, with ``mac_tx`` released 1,500 cycles after the Modify starts. No ACK of X
+       may end after ``DONE`` is read, and the sweep must see ACKs both sent and not sent
+     - passes at seeds 1 and 2
+   * - rhold_cq_reset_fence
+     - A's host holds AWREADY low behind the CQEs of QP X, and a payload of B stops A's drain
+       ahead of the ACK of X's last Write. While X's Modify into RST waits, a responder error of
+       QP E must raise its event within 5,000 cycles. With the CQEs of QP Y held, four Creates
+       must each complete within 5,000 cycles, and while X goes from RST to RST a responder
+       error of QP E2 must raise its event in time. No CQE of X may land in its rings after
+       either ``DONE``, and X, Y and the new QPs then run past the end of their rings
+     - fails at seeds 1 and 2, known issue: E's event comes after the release, and the first
+       Create completes 28 to 32 cycles after it
+   * - rhold_create_hold
+     - A's host holds AWREADY low, first behind the payload of B's 4 KiB Writes to A's QP P,
+       then behind the CQEs of A's QP Y as well. Each time two Creates must complete within
+       5,000 cycles, and the second time a Modify of P from RTS to RTS first
+     - fails at seeds 1 and 2, known issue: the Creates behind the payload and the Modify
+       complete in 44 to 74 cycles, but the Create behind Y's CQEs completes 28 cycles after
+       AWREADY is released
+   * - rhold_rq_fetch_hold
+     - B's host holds the fetch of a receive WQE of B's QP S for 30,000 cycles while A's Send to
+       S waits for it. The commands of rsmall_ack_hold_command must complete within 5,000 cycles
+       during the hold
+     - passes at seeds 1 and 2
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

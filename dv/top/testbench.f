@@ -28,6 +28,7 @@ tests/rcz_tb_tests_rev_txhold_pkg.sv
 tests/rcz_tb_tests_rresp_wait_pkg.sv
 tests/rcz_tb_tests_probe2_pkg.sv
 tests/rcz_tb_tests_rev_small_pkg.sv
+tests/rcz_tb_tests_rev_hold_pkg.sv
 tests/rcz_tb_tests_pkg.sv
 rcz_tb_frame_monitor.sv
 rcz_tb_rx_mux.sv

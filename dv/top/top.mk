@@ -122,7 +122,14 @@ TOP_TESTS := \
   rsmall_flush_waiting_starts \
   rsmall_cq_reset_hold \
   rsmall_retx_epoch_wrap \
-  rsmall_epoch_wrap_idle
+  rsmall_epoch_wrap_idle \
+  rhold_read_job_race \
+  rhold_ack_entry_reset \
+  rhold_ack_fence_event \
+  rhold_ack_build_race \
+  rhold_cq_reset_fence \
+  rhold_create_hold \
+  rhold_rq_fetch_hold
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -27,6 +27,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_rresp_wait_pkg::*;
   import rcz_tb_tests_probe2_pkg::*;
   import rcz_tb_tests_rev_small_pkg::*;
+  import rcz_tb_tests_rev_hold_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -489,6 +490,34 @@ package rcz_tb_tests_pkg;
       end
       "give_back_mark_wrap": begin
         test_give_back_mark_wrap test = new();
+        return test;
+      end
+      "rhold_read_job_race": begin
+        test_rhold_read_job_race test = new();
+        return test;
+      end
+      "rhold_ack_entry_reset": begin
+        test_rhold_ack_entry_reset test = new();
+        return test;
+      end
+      "rhold_ack_fence_event": begin
+        test_rhold_ack_fence_event test = new();
+        return test;
+      end
+      "rhold_cq_reset_fence": begin
+        test_rhold_cq_reset_fence test = new();
+        return test;
+      end
+      "rhold_create_hold": begin
+        test_rhold_create_hold test = new();
+        return test;
+      end
+      "rhold_ack_build_race": begin
+        test_rhold_ack_build_race test = new();
+        return test;
+      end
+      "rhold_rq_fetch_hold": begin
+        test_rhold_rq_fetch_hold test = new();
         return test;
       end
       default: return null;

@@ -362,11 +362,12 @@ The command's own completion waits for four things:
 * the read-response engine has reported that its Read response frames handed out before the
   change have left (see `Read-response engine`_).
 
-The second condition uses the same write-fence counters as the read-response engine. The engine
-records the fence once the drain has passed the tag and rcz_cq's report (cq_qpc_cqe_busy) has
-fallen, so a Modify into RST completes only after every CQE of the old QP has been written (see
-`Completions`_). Together they make sure that no payload write lands in a buffer that software
-already got back with a reset completion.
+The second condition uses the same write-fence counters as the read-response engine. Together
+they make sure that no payload write lands in a buffer that software already got back with a
+reset completion. The engine records the fence once the drain has passed the tag and rcz_cq's
+report (cq_qpc_cqe_busy) has fallen, so a Modify into RST completes only after every CQE of the
+old QP that passed rcz_cq's slice before the reset has been written. Completions of the old QP
+that reach the slice later are stale and never written (see `Completions`_).
 The command waits parked beside the engine, with its QPN and tag in registers of
 their own, and the engine goes on applying pending error events and SQ drained reports
 meanwhile. It takes no new command until the parked one has pushed CMD_DONE and responded.

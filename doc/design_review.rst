@@ -2280,3 +2280,143 @@ to 9 are cases that hold.
        which costs reads again of at most one batch and of the WQE that the window stopped it
        in, and nothing on the wire. Reads are row 2.
      - none, shown by reading
+
+Review of the broadcasts taken at once by the responder and rcz_cq
+------------------------------------------------------------------
+
+This review covers two changes of the plan, with only the requirements and the plan. The builder
+takes a broadcast without waiting for the responder to hand over the ACKs and NAKs built before
+it, which the responder reports as a count of owed descriptors (resp_build_ack_owed). rcz_cq
+takes a row reset at once and reports the CQEs ahead of it (cq_qpc_cqe_busy), and the parked
+command records its write fence only once that report has fallen. The RTL of neither change was
+available, so every run below used the design in this branch, in which the responder still
+hands over its ACKs before the builder takes a broadcast and rcz_cq still holds a row reset.
+Row 1 is a fault of that design which the second change removes, row 2 is a document error
+whose wording is fixed, and rows 3 to 9 are cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A's host holds AWREADY low after the 16 inline Writes of A's QP Y are acknowledged, so
+       their CQEs wait for the write DMA. A Modify of QP P from RTS to RTS completes in 44
+       cycles, but a Create on A is not done 5,000 cycles after its ``CMD_CTRL`` write and
+       completes 28 cycles after AWREADY is released (seeds 1 and 2). With only the payload of
+       B's 4 KiB Writes to P waiting for AWREADY, two Creates complete in 68 and 70 cycles. The
+       Create's QPN is free, so no CQE can belong to it, yet its row reset waits for the CQEs of
+       another QP. "Completions" in the architecture said before this change that rcz_cq waits
+       only for the CQEs of the QP it resets, and "Modify" in the interface specification lets
+       no command but a Modify into ERR or RST wait for traffic. The command engine's job, with
+       every command and error event behind it, waits for the host.
+     - medium
+     - Open on the design in this branch. The second change removes it if rcz_cq takes every
+       row reset at once, a Create's included, since only a parked command waits for
+       cq_qpc_cqe_busy. Listed in the README's known issues.
+     - rhold_create_hold, fails at seeds 1 and 2, and rhold_cq_reset_fence (its Creates)
+   * - 2
+     - "Command engine" in the architecture said that the write fence recorded after rcz_cq's
+       report makes a Modify into RST complete only after every CQE of the old QP has been
+       written. A completion of the old QP that waits at rcz_cq's intake when the reset is
+       taken is stale when it reaches the slice and is never written. In rhold_cq_reset_fence
+       the ACK of X's 17th Write reaches A behind a payload that stops the receive drain, and
+       16 of X's 17 CQEs are written before ``DONE``, which "QP states" in the interface
+       specification allows as an in-order prefix.
+     - low
+     - Fixed in the wording. The sentence names the CQEs that passed rcz_cq's slice before the
+       reset.
+     - document
+   * - 3
+     - B's ``mac_tx_tready`` is held low while one inline Write of A reaches B on each of 24 QPs,
+       and software moves B's QP X, whose ACK was built fifth and waits in the responder behind
+       the builder's full ACK queue, into ERR. A Write with a bad rkey then finds a responder
+       error on B's QP E while the Modify waits.
+     - none
+     - No fault in the plan. The builder takes X's change with the descriptors owed, so the
+       parked Modify waits for X's ACK while the engine applies E's error. On the design in
+       this branch E's ``QP_ACCESS_ERR`` is not raised in 5,000 cycles and comes 40 cycles
+       after the release, as in ``rsmall_ack_hold_command``. X's ACK leaves 29 cycles before
+       ``DONE`` is read (seed 1) and 31 (seed 2).
+     - rhold_ack_fence_event, fails at seeds 1 and 2 on the design in this branch, and is to
+       pass on the changed design
+   * - 4
+     - An ACK built in the cycle of the broadcast. In 48 rounds B's ``mac_tx`` is held while the
+       ACKs of four filler QPs fill the builder, and B's QP X is moved into ERR one cycle later
+       each round across the arrival of A's Write on X, so X's ACK is built just before, in the
+       cycle of or after the responder's broadcast op, and one built before it waits in the
+       responder. ``mac_tx`` is released 1,500 cycles after each Modify starts.
+     - none
+     - No fault. resp_build_ack_owed counts the descriptors built before the op that the builder
+       has not taken by the start of the cycle, so one taken in the cycle of the take is among
+       them, and one built after the op finds X out of RTS and builds nothing. On the design in
+       this branch 17 ACKs leave before ``DONE`` and 31 are never sent (seed 1, 19 and 29 at
+       seed 2), with the outcome changing between two consecutive cycles, and ``DONE`` comes
+       13 cycles after the release in every round.
+     - rhold_ack_build_race, passes at seeds 1 and 2
+   * - 5
+     - Coalesced ACKs across a row reset and a Create of the same QPN. With B's ``mac_tx`` held,
+       one Write of A reaches B on each of 64 QPs, so most QPs wait in the responder's ACK queue
+       with their snapshots, X last. With ``mac_tx`` let through at a trickle, B's X goes into
+       RST, is destroyed and created again with the same QPN (every other QPN is taken), and is
+       connected again. A's new Write reaches it while 17 QPs ahead of X are still unacknowledged
+       (seed 1), so X's old entry still waits when the new Write queues X again.
+     - none
+     - No fault. A QP that a command stopped builds no ACK, and X's old entry meets a row of a
+       new generation. On the design in this branch the only ACK of the new X carries the new
+       Write's PSN and MSN 1, also without the Destroy and Create (+reuse=0). An entry queued
+       again after a reset does not overflow the queue, because a Modify into RST completes
+       only once its owed descriptors have left, and each that leaves lets one more entry
+       build its ACK.
+     - rhold_ack_entry_reset, passes at seeds 1 and 2
+   * - 6
+     - A Read Request that the responder commits just ahead of its broadcast op, so that its read
+       job reaches rcz_rresp after rcz_rresp took the change, and duplicate Reads, which take
+       the same path as new read jobs. A sends one Read to each of 64 QPs of B, and B's QP is
+       moved into ERR one cycle later each round across the Read's arrival.
+     - none
+     - No fault. On the design in this branch 18 Reads are answered and 46 are not (seed 1), 23
+       and 41 (seed 2), and every answered Read's response ends 8 to 10 cycles before ``DONE``
+       is read, so the Modify waits for it. Change 1 leaves read jobs as they were.
+     - rhold_read_job_race, passes at seeds 1 and 2
+   * - 7
+     - A's host holds AWREADY low behind X's 16 CQEs, and a payload of B to A's QP P stops the
+       receive drain with the completion of X's 17th Write behind it. Software moves X into RST
+       while a responder error hits QP E, then, with the CQEs of QP Y waiting, makes four
+       Creates and moves X from RST to RST while a responder error hits QP E2. X, Y and the new
+       QPs then run 40 Writes and 4 Sends each, past the end of their 32-entry rings.
+     - none
+     - No fault in the plan. The report covers every CQE ahead of the reset, of any QP, which
+       is at most the 8 of rcz_cq's output queue, and no row reset moves it on while a command
+       is parked, because the engine takes no new command meanwhile. The report rises from the
+       cycle after rcz_cq's take, and the engine records the fence only after every owner has
+       taken the broadcast, so it never reads the report before it rises. On the design in this
+       branch E's event comes after the release and a Create waits (row 1), while no CQE of X
+       lands in its rings in the 3,000 cycles after either ``DONE`` and the new rings start at
+       index 0 with phase bit 1.
+     - rhold_cq_reset_fence, fails at seeds 1 and 2 on the design in this branch, and is to
+       pass on the changed design
+   * - 8
+     - The fetch of a receive WQE of B's QP S is held by the host for 30,000 cycles, and A's Send
+       to S stalls B's new request ops meanwhile. A Query after a WQE fetch error has moved B's
+       QP F to ERR, and a Modify of QP Q from RTS to RTS, run during the hold.
+     - none
+     - No fault. A broadcast is no request op and passes the stall. The Queries take 22 and 30
+       cycles and the Modify 48.
+     - rhold_rq_fetch_hold, passes at seeds 1 and 2
+   * - 9
+     - The builder's and rcz_rresp's own reports, and many QPs owed ACKs at once.
+     - none
+     - No fault, shown by reading. The builder is offered one broadcast at a time, since the
+       engine waits for every owner before the next, so the owed count always belongs to the
+       broadcast on offer. The owed descriptors leave the responder's queue in order, so the
+       first ones the builder takes after the take are those owed, and a later change moves the
+       count on over both. At most the 8 entries of the responder's queue and the 2 of the
+       builder's are owed, whatever the number of QPs, and the descriptors built later are of
+       other QPs. rcz_rresp's report is unchanged, and a read job reaching it after the change
+       is row 6.
+     - none, shown by reading

@@ -2041,15 +2041,6 @@ holds a change into ERR for room at its outputs. The RTL of the change was not a
 every run below used the design in which the tracker still holds the change, where
 ``tracker_err_hold_query`` fails as the README says. Rows 1 and 2 are faults of the rule in other
 owners, row 3 is a gap in the documents, and rows 4 to 7 are cases that hold.
-Review of the give-back of started WQEs
----------------------------------------
-
-This review covers the second give-back, in which a QP still stopped at its ring, window or
-Read limit 768 cycles after its first give-back gives back its started WQEs too, with only the
-requirements and the plan. The RTL of the change was not written yet, so every row was worked
-through the text, and the two tests were run on the design before the change, which has no
-second give-back. Rows 1 to 3 are faults, rows 4 and 5 are faults of the documents, and rows 6
-to 9 are cases that hold.
 
 .. list-table::
    :header-rows: 1
@@ -2151,6 +2142,27 @@ to 9 are cases that hold.
        With B's write responses held behind receive completions of eight QPs, a Query after an
        error event's change into ERR takes 26 cycles and a Modify from RTS to RTS 48 cycles.
      - rsmall_recv_cqe_hold_command and rsmall_flush_waiting_starts, pass at seeds 1 and 2
+
+Review of the give-back of started WQEs
+---------------------------------------
+
+This review covers the second give-back, in which a QP still stopped at its ring, window or
+Read limit 768 cycles after its first give-back gives back its started WQEs too, with only the
+requirements and the plan. The RTL of the change was not written yet, so every row was worked
+through the text, and the two tests were run on the design before the change, which has no
+second give-back. Rows 1 to 3 are faults, rows 4 and 5 are faults of the documents, and rows 6
+to 9 are cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
      - 136 QPs at PMTU 256, with silent peers and their ACK timeouts off, each post a 16 KiB
        Read, whose 64 PSNs fill the window, and a Write behind it. 128 of them stop at their
        windows holding two slots each, which fills the pool, and the other 8 wait for slots.

@@ -779,7 +779,9 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected
 response PSN, an ACK past an incomplete Read, or an ACK timeout after at least T - 1 ticks
-without progress. The ACK timeout test also measures the expiry in scan ticks against T to
+without progress. A Read Request sent again at offset o makes the model expect that Read's
+responses from o again, because the earlier ones may have been dropped while its WQE was read
+again. The ACK timeout test also measures the expiry in scan ticks against T to
 T + 2.
 
 The test names of the design review and of the corner cases below are accepted as aliases

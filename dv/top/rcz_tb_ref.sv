@@ -78,6 +78,7 @@ package rcz_tb_ref_pkg;
     int unsigned requests_seen;
     int unsigned responses_seen;
     int unsigned rx_response_next;
+    bit reopened;
     bit response_job_open;
     bit response_last_sent;
     bit response_missing[int];
@@ -1257,6 +1258,7 @@ package rcz_tb_ref_pkg;
       // RETH of Write First or Only, and of every Read Request
       if (wqe.opcode == WQE_OP_READ) begin
         entry.wire_read_requests++;
+        reopen_read(entry, wqe, offset);
         if (info.reth_va != wqe.remote_address + longint'(offset) * longint'(entry.pmtu) ||
             info.reth_rkey != wqe.rkey ||
             info.reth_dma_length != 32'(wqe.length - offset * entry.pmtu))
@@ -1547,7 +1549,7 @@ package rcz_tb_ref_pkg;
       end
 
       // While a Read is incomplete, nothing from its expected response PSN on is acknowledged
-      read = open_read(entry);
+      read = held_read(entry);
       if (read != null) begin
         expected = psn_add(read.first_psn, int'(read.rx_response_next));
         if (!psn_before(covered, expected)) covered = psn_add(expected, -1);
@@ -1604,6 +1606,32 @@ package rcz_tb_ref_pkg;
       return entry.open_reads.size() > 0 ? entry.open_reads[0] : null;
     endfunction
 
+    // The oldest incomplete Read that has not been reopened, or null
+    function rcz_ref_wqe held_read(rcz_ref_qp entry);
+      void'(open_read(entry));
+      foreach (entry.open_reads[i])
+      if (!entry.open_reads[i].reopened && !entry.open_reads[i].completed &&
+          entry.open_reads[i].rx_response_next < entry.open_reads[i].packets)
+        return entry.open_reads[i];
+      return null;
+    endfunction
+
+    // A Read Request at offset o brings the Read's responses again from o (interface,
+    // "Go-back-N"), so they predict rewinds again. Responses counted past o were dropped if its
+    // WQE was being read again, or were taken before the request was built, so a reopened Read
+    // holds back no acknowledgement.
+    function void reopen_read(rcz_ref_qp entry, rcz_ref_wqe read, int unsigned offset);
+      int position = entry.open_reads.size();
+      if (read.completed || offset >= read.rx_response_next) return;
+      read.rx_response_next = offset;
+      read.reopened = 1'b1;
+      foreach (entry.open_reads[i]) begin
+        if (entry.open_reads[i] == read) return;
+        if (entry.open_reads[i].count > read.count && position > i) position = i;
+      end
+      entry.open_reads.insert(position, read);
+    endfunction
+
     // Lowest PSN a rewind for a cause at PSN p may return to: an incomplete Read before p moves it
     function bit [23:0] rewind_floor(rcz_ref_qp entry, bit [23:0] psn);
       rcz_ref_wqe read = open_read(entry);
@@ -1636,6 +1664,7 @@ package rcz_tb_ref_pkg;
     function void note_rewind_causes(rcz_ref_qp entry, frame_info_t info, int unsigned cycle);
       rcz_ref_wqe wqe;
       rcz_ref_wqe read;
+      bit reopened;
       int unsigned offset;
       bit [23:0] last_read_psn;
       if (entry == null || !check_wire) return;
@@ -1668,10 +1697,18 @@ package rcz_tb_ref_pkg;
       if (wqe == null || wqe.opcode != WQE_OP_READ) return;
       read = open_read(entry);
       if (read == null) return;
+      reopened = read.reopened;
       offset = psn_distance(read.first_psn, info.psn);
-      if (offset == read.rx_response_next) read.rx_response_next++;
-      else if (!psn_before(info.psn, psn_add(read.first_psn, int'(read.rx_response_next))))
+      if (offset == read.rx_response_next) begin
+        read.rx_response_next++;
+        if (read.rx_response_next >= read.packets) read.reopened = 1'b0;
+      end else if (!psn_before(info.psn, psn_add(read.first_psn, int'(read.rx_response_next))))
         allow_rewind(entry, read.first_psn, psn_add(info.psn, -1), "Read response gap");
+
+      // A reopened Read may be complete in the engine, so a later Read takes its own response
+      if (reopened && held_read(entry) == wqe &&
+          psn_distance(wqe.first_psn, info.psn) == wqe.rx_response_next)
+        wqe.rx_response_next++;
     endfunction
 
     // Restarts of the ACK timer seen from the ports: a new PSN acknowledged, or a send after idle
@@ -1809,6 +1846,7 @@ package rcz_tb_ref_pkg;
           entry.wire_rewinds++;
         end
       end
+      if (wqe.opcode == WQE_OP_READ) reopen_read(entry, wqe, psn_distance(wqe.first_psn, info.psn));
       note_wire_start(entry, frame.first_cycle);
       entry.wire_started = 1'b1;
       entry.wire_next = wqe.opcode == WQE_OP_READ ? psn_add(wqe.first_psn, int'(wqe.packets)) :

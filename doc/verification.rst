@@ -766,6 +766,15 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        list while no QP waits, then goes into RST and back to RTS, NUM_QP + 8 times. Two
        stopped QPs then fill the pool, and a third QP's 8 Writes complete within 5,000 cycles
      - passes at NUM_QP 64, the only size it runs at
+   * - reread_error_release
+     - QP A at PMTU 256 with timeout code 1 sends Writes 0 to 3 of 1, 4, 2 and 1 packets, and
+       the link drops the first copy of every request after WQE 0, so the ACK timeout rewinds
+       into WQE 1 after it has started and been sent. The read of 1 to 3 made to send them
+       again returns SLVERR on WQE 1 and is held 7,000 cycles, and the second timeout gives the
+       slots back while it is in flight. The next read is clean and no ACK covers WQE 1, so 0
+       completes with ``SUCCESS``, 1 with ``HOST_ERR`` and 2 and 3 with ``WR_FLUSH_ERR``, and
+       the QP ends in ERR
+     - fails at seeds 1 and 2: WQE 1 is sent again and all four complete with ``SUCCESS``
    * - txhold_modify_response_hold
      - as errq_modify_tx_hold, but the frame held on B's ``mac_tx`` is a Read response of QP R
        and software moves R into ERR. E's ``QP_ACCESS_ERR`` must be in the event FIFO within

@@ -25,6 +25,7 @@ tests/rcz_tb_tests_rev_pool_pkg.sv
 tests/rcz_tb_tests_rev_tagage_pkg.sv
 tests/rcz_tb_tests_rev_txhold_pkg.sv
 tests/rcz_tb_tests_rresp_wait_pkg.sv
+tests/rcz_tb_tests_probe1_pkg.sv
 tests/rcz_tb_tests_pkg.sv
 rcz_tb_frame_monitor.sv
 rcz_tb_rx_mux.sv

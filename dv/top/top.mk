@@ -109,7 +109,8 @@ TOP_TESTS := \
   tagage_fill_exceptions \
   txhold_modify_response_hold \
   txhold_create_tx_hold \
-  rresp_mac_hold_command
+  rresp_mac_hold_command \
+  reread_error_release
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -24,6 +24,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_rev_tagage_pkg::*;
   import rcz_tb_tests_rev_txhold_pkg::*;
   import rcz_tb_tests_rresp_wait_pkg::*;
+  import rcz_tb_tests_probe1_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -434,6 +435,10 @@ package rcz_tb_tests_pkg;
       end
       "give_back_window_walk": begin
         test_give_back_window_walk test = new();
+        return test;
+      end
+      "reread_error_release": begin
+        test_reread_error_release test = new();
         return test;
       end
       default: return null;

@@ -760,7 +760,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        and Reads, 40 per QP in each of three rounds, with random host latency, a few dropped,
        duplicated, delayed and corrupted frames, and every frame to one QP held for 500 to
        3,000 cycles every 1,000 to 2,000 cycles
-     - passes
+     - passes at seeds 1 to 8, of which ``make test`` runs 1 and 2
    * - give_back_reset_list
      - QP A at PMTU 256, with its peer in ERR, parks at its full ring and goes on the give-back
        list while no QP waits, then goes into RST and back to RTS, NUM_QP + 8 times. Two

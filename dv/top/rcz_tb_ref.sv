@@ -1673,10 +1673,12 @@ package rcz_tb_ref_pkg;
         read = open_read(entry);
         case (info.aeth_syndrome[6:5])
           AETH_TYPE_ACK: begin
-            if (read != null) begin
+            // A reopened Read may be complete in the engine, so the next Read counts as well
+            for (int pass = 0; pass < 2 && read != null; pass++) begin
               last_read_psn = psn_add(read.first_psn, int'(read.packets) - 1);
               if (!psn_before(info.psn, last_read_psn))
                 allow_rewind(entry, read.first_psn, last_read_psn, "ACK past a Read");
+              read = read.reopened ? held_read(entry) : null;
             end
           end
           AETH_TYPE_RNR:
@@ -1692,23 +1694,21 @@ package rcz_tb_ref_pkg;
       end
 
       // Read responses against the expected response PSN x of the oldest incomplete Read: at x,
-      // before it (a duplicate), or past it
+      // before it (a duplicate), or past it. A reopened Read may be complete in the engine, so
+      // the next Read takes the response too.
       wqe = entry.wqe_of_psn(info.psn);
       if (wqe == null || wqe.opcode != WQE_OP_READ) return;
       read = open_read(entry);
-      if (read == null) return;
-      reopened = read.reopened;
-      offset = psn_distance(read.first_psn, info.psn);
-      if (offset == read.rx_response_next) begin
-        read.rx_response_next++;
-        if (read.rx_response_next >= read.packets) read.reopened = 1'b0;
-      end else if (!psn_before(info.psn, psn_add(read.first_psn, int'(read.rx_response_next))))
-        allow_rewind(entry, read.first_psn, psn_add(info.psn, -1), "Read response gap");
-
-      // A reopened Read may be complete in the engine, so a later Read takes its own response
-      if (reopened && held_read(entry) == wqe &&
-          psn_distance(wqe.first_psn, info.psn) == wqe.rx_response_next)
-        wqe.rx_response_next++;
+      for (int pass = 0; pass < 2 && read != null; pass++) begin
+        reopened = read.reopened;
+        offset = psn_distance(read.first_psn, info.psn);
+        if (offset == read.rx_response_next) begin
+          read.rx_response_next++;
+          if (read.rx_response_next >= read.packets) read.reopened = 1'b0;
+        end else if (!psn_before(info.psn, psn_add(read.first_psn, int'(read.rx_response_next))))
+          allow_rewind(entry, read.first_psn, psn_add(info.psn, -1), "Read response gap");
+        read = reopened ? held_read(entry) : null;
+      end
     endfunction
 
     // Restarts of the ACK timer seen from the ports: a new PSN acknowledged, or a send after idle

@@ -219,6 +219,8 @@ TOP_KNOWN_FAIL := \
   give_back_mark_wrap.2 \
   give_back_read_late_peer.1 \
   give_back_read_late_peer.2 \
+  reread_error_release.1 \
+  reread_error_release.2 \
   errq_drained_error_query.1 \
   errq_drained_error_query.2 \
   unit/rresp_review_retire/default.1 \

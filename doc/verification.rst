@@ -786,7 +786,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        and Reads, 40 per QP in each of three rounds, with random host latency, a few dropped,
        duplicated, delayed and corrupted frames, and every frame to one QP held for 500 to
        3,000 cycles every 1,000 to 2,000 cycles
-     - passes
+     - passes at seeds 1 to 8, of which ``make test`` runs 1 and 2
    * - give_back_reset_list
      - QP A at PMTU 256, with its peer in ERR, parks at its full ring and goes on the give-back
        list while no QP waits, then goes into RST and back to RTS, NUM_QP + 8 times. Two
@@ -808,6 +808,15 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        +stopped_qps=N sets the number of stopped QPs
      - fails at seeds 1 and 2, known issue: C completes none of its Writes. Passes with 100
        stopped QPs
+   * - reread_error_release
+     - QP A at PMTU 256 with timeout code 1 sends Writes 0 to 3 of 1, 4, 2 and 1 packets, and
+       the link drops the first copy of every request after WQE 0, so the ACK timeout rewinds
+       into WQE 1 after it has started and been sent. The read of 1 to 3 made to send them
+       again returns SLVERR on WQE 1 and is held 7,000 cycles, and the second timeout gives the
+       slots back while it is in flight. The next read is clean and no ACK covers WQE 1, so 0
+       completes with ``SUCCESS``, 1 with ``HOST_ERR`` and 2 and 3 with ``WR_FLUSH_ERR``, and
+       the QP ends in ERR
+     - fails at seeds 1 and 2: WQE 1 is sent again and all four complete with ``SUCCESS``
    * - txhold_modify_response_hold
      - as errq_modify_tx_hold, but the frame held on B's ``mac_tx`` is a Read response of QP R
        and software moves R into ERR. E's ``QP_ACCESS_ERR`` must be in the event FIFO within
@@ -938,7 +947,9 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected
 response PSN, an ACK past an incomplete Read, or an ACK timeout after at least T - 1 ticks
-without progress. The ACK timeout test also measures the expiry in scan ticks against T to
+without progress. A Read Request sent again at offset o makes the model expect that Read's
+responses from o again, because the earlier ones may have been dropped while its WQE was read
+again. The ACK timeout test also measures the expiry in scan ticks against T to
 T + 2.
 
 The test names of the design review and of the corner cases below are accepted as aliases

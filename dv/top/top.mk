@@ -129,7 +129,8 @@ TOP_TESTS := \
   rhold_ack_build_race \
   rhold_cq_reset_fence \
   rhold_create_hold \
-  rhold_rq_fetch_hold
+  rhold_rq_fetch_hold \
+  reread_error_release
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

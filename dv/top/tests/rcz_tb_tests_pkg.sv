@@ -28,6 +28,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_probe2_pkg::*;
   import rcz_tb_tests_rev_small_pkg::*;
   import rcz_tb_tests_rev_hold_pkg::*;
+  import rcz_tb_tests_probe1_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -518,6 +519,10 @@ package rcz_tb_tests_pkg;
       end
       "rhold_rq_fetch_hold": begin
         test_rhold_rq_fetch_hold test = new();
+        return test;
+      end
+      "reread_error_release": begin
+        test_reread_error_release test = new();
         return test;
       end
       default: return null;

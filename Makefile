@@ -237,11 +237,7 @@ TOP_KNOWN_FAIL := \
   rsmall_ack_hold_command.1 \
   rsmall_ack_hold_command.2 \
   rhold_ack_fence_event.1 \
-  rhold_ack_fence_event.2 \
-  rhold_cq_reset_fence.1 \
-  rhold_cq_reset_fence.2 \
-  rhold_create_hold.1 \
-  rhold_create_hold.2
+  rhold_ack_fence_event.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -2327,10 +2327,10 @@ whose wording is fixed, and rows 3 to 9 are cases that hold.
        no command but a Modify into ERR or RST wait for traffic. The command engine's job, with
        every command and error event behind it, waits for the host.
      - medium
-     - Open on the design in this branch. The second change removes it if rcz_cq takes every
-       row reset at once, a Create's included, since only a parked command waits for
-       cq_qpc_cqe_busy. Listed in the README's known issues.
-     - rhold_create_hold, fails at seeds 1 and 2, and rhold_cq_reset_fence (its Creates)
+     - Fixed by the second change. rcz_cq takes every row reset at once, a Create's included,
+       and only a parked command waits for cq_qpc_cqe_busy.
+     - rhold_create_hold and rhold_cq_reset_fence (its Creates), fail before the change and
+       pass at seeds 1 and 2
    * - 2
      - "Command engine" in the architecture said that the write fence recorded after rcz_cq's
        report makes a Modify into RST complete only after every CQE of the old QP has been

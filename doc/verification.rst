@@ -929,15 +929,16 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        must each complete within 5,000 cycles, and while X goes from RST to RST a responder
        error of QP E2 must raise its event in time. No CQE of X may land in its rings after
        either ``DONE``, and X, Y and the new QPs then run past the end of their rings
-     - fails at seeds 1 and 2, known issue: E's event comes after the release, and the first
-       Create completes 28 to 32 cycles after it
+     - passes at seeds 1 and 2. It failed while rcz_cq took a row reset only once the CQEs ahead
+       of it had gone: E's event came after the release, and the first Create 28 to 32 cycles
+       after it
    * - rhold_create_hold
      - A's host holds AWREADY low, first behind the payload of B's 4 KiB Writes to A's QP P,
        then behind the CQEs of A's QP Y as well. Each time two Creates must complete within
        5,000 cycles, and the second time a Modify of P from RTS to RTS first
-     - fails at seeds 1 and 2, known issue: the Creates behind the payload and the Modify
-       complete in 44 to 74 cycles, but the Create behind Y's CQEs completes 28 cycles after
-       AWREADY is released
+     - passes at seeds 1 and 2. It failed while rcz_cq took a row reset only once the CQEs ahead
+       of it had gone: the Create behind Y's CQEs completed 28 cycles after AWREADY was
+       released
    * - rhold_rq_fetch_hold
      - B's host holds the fetch of a receive WQE of B's QP S for 30,000 cycles while A's Send to
        S waits for it. The commands of rsmall_ack_hold_command must complete within 5,000 cycles

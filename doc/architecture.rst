@@ -368,23 +368,24 @@ reset completion. The command waits parked beside the engine, with its QPN and t
 their own, and the engine goes on applying pending error events and SQ drained reports
 meanwhile. It takes no new command until the parked one has pushed CMD_DONE and responded.
 The builder also receives the broadcast, once the scheduler has taken it and moved
-the QP's send epoch on, and once the responder has applied it and handed over every ACK and NAK
-built before it. The builder takes every broadcast at once. After a command's row reset or change
-into ERR or RST it reports when every frame it started before the change has left on mac_tx.
-ACK and NAK descriptors it has queued count too, because they carry no epoch to drop them by, so
-it waits until the last of them has started and then until that frame has left. The parked
-command waits for that report and for the read-response engine's, so no frame of the QP follows
-the completion, and the engine's job never waits on mac_tx. A change made by an error event needs no completion and waits for
-no frame.
+the QP's send epoch on, and once the responder's op for it has passed the modify stage. The
+builder takes every broadcast at once. After a command's row reset or change into ERR or RST it
+reports when every frame it started before the change has left on mac_tx. ACK and NAK
+descriptors count too, because they carry no epoch to drop them by. These are the descriptors
+in the builder's ACK queue and those that the responder built before its op and has not handed
+over yet, whose number the responder gives the builder with the broadcast (see `Responder`_).
+The builder waits until the last of them has started and then until that frame has left. The
+parked command waits for that report and for the read-response engine's, so no frame of the QP
+follows the completion, and the engine's job never waits on mac_tx. A change made by an error
+event needs no completion and waits for no frame.
 
 An owner must never hold a change into ERR for room at its outputs, because that room can
 depend on host writes or frames that are held for as long as the host or the link likes, and
 the engine's job, with every command and error behind it, would wait as long. Each owner takes
 the change at once and does the work that needs room later, in ops of its own. The builder and
-rcz_rresp report their frames, and the tracker and the responder start the QP's flush when
-their outputs have room (see `Flush`_). The builder's wait for the responder's hand-over of the
-ACKs and NAKs built before a change does not follow this rule yet, because the hand-over needs
-room in the builder's ACK queue, which a held mac_tx fills.
+rcz_rresp report their frames, the responder leaves its waiting ACKs and NAKs to the builder's
+report, and the tracker and the responder start the QP's flush when their outputs have room (see
+`Flush`_).
 
 The owners of the flush completions (rcz_retx and rcz_resp) start a QP's flush only once they
 have taken every frame of their own up to the broadcast's tag. Each flush completion carries a
@@ -777,8 +778,10 @@ The builder takes every context broadcast at once. It counts the frames that wil
 a request frame once its epoch check has passed, and the frames that have left. When it takes a
 command's row reset or change into ERR or RST, it raises its report to the command engine
 (build_qpc_tx_busy) until the frames counted then have all left, which costs at most the frames
-already in the builder. A later such change moves the count on, so one report covers both. The
-QP's later request frames are dropped by epoch.
+already in the builder. The ACK and NAK descriptors that the responder still owes it at the take
+(see `Responder`_) must start first, and the count moves on until they have. A later such change
+moves the count on, so one report covers both. The QP's later request frames are dropped by
+epoch.
 
 A payload beat marked with a host read error also aborts the frame and counts in CNT_TX_ABORTS,
 but leaves the threshold alone, because a read error says nothing about the host's speed. For a
@@ -995,12 +998,19 @@ out of RTR, RTS and SQD and sends only an error NAK. A change into RST, a comman
 and a change from ERR into ERR clear that NAK as well. Only a change into ERR made by an error event
 keeps it, because no command waits on that change, and the NAK is how the peer learns of the error.
 A command's change into ERR that meets a responder error a few cycles earlier would otherwise let
-the NAK leave after ``DONE``. The responder holds the broadcast back from the builder until the op
-has passed the modify stage and every ACK and NAK built before it has gone to the builder. A
-response still held in the row behind read jobs does not delay the broadcast. The ACK or NAK of a
-frame classified just before a command's change into ERR or RST therefore either leaves before the
-command completes or is never sent. Receive completions carry the RQ ring index of their WQE, as
-send completions carry the SQ ring index.
+the NAK leave after ``DONE``.
+
+The responder takes a broadcast whatever the room at its outputs, and holds it back from the
+builder only until the op has passed the modify stage, a few cycles later. From then on it gives
+the builder the number of ACK and NAK descriptors built before the op that wait in its output
+queue (resp_build_ack_owed), at most its 8 entries, and counts it down as the builder takes them.
+Descriptors built after the op see the new state, and a QP that a command stopped builds none. A
+command's change into ERR or RST has the builder's report wait until the owed descriptors have
+started and left (see `Command engine`_). A response still held in the row behind read jobs is
+not owed, and a command's change clears it. The ACK or NAK of a frame classified just before a command's
+change into ERR or RST therefore either leaves before the command completes or is never sent.
+Receive completions carry the RQ ring index of their WQE, as send completions carry the SQ ring
+index.
 
 .. list-table::
    :header-rows: 1
@@ -1440,6 +1450,12 @@ and the producer holds the struct stable while valid is high and ready is low.
      - rcz_resp
      - rcz_tx_build
      - valid and ready, ACK and NAK queue
+   * - resp_build_ack_owed
+     - rcz_resp
+     - rcz_tx_build
+     - level, the ACK and NAK descriptors built before the responder's last broadcast op that
+       the builder has not taken by the start of the cycle. Valid whenever the builder is
+       offered a broadcast
    * - tx_rsp_desc_t
      - rcz_rresp
      - rcz_tx_build

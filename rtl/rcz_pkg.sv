@@ -48,6 +48,7 @@ package rcz_pkg;
   localparam int RD_TAG_W = 16;
   localparam int CNT_W = 32;
   localparam int WQE_PER_START = 4;
+  localparam int ACK_OWED_W = 8;
 
   typedef logic [QPN_W-1:0] qpn_t;
   typedef logic [PSN_W-1:0] psn_t;

@@ -28,6 +28,7 @@ module rcz_resp
     output logic                              resp_qpc_cfg_ready,
     input  qp_cfg_t                           qpc_resp_cfg,
     output logic                              resp_build_cfg_busy,
+    output logic           [  ACK_OWED_W-1:0] resp_build_ack_owed,
     input  logic                              qpc_resp_mr_valid,
     output logic                              resp_qpc_mr_ready,
     input  logic           [    MR_IDX_W-1:0] qpc_resp_mr_index,
@@ -70,6 +71,9 @@ module rcz_resp
   if (OUT_DEPTH < 8) begin : g_bad_out_depth
     $error("OUT_DEPTH below 8 leaves no room beside the ops in flight");
   end
+  if (OUT_DEPTH >= (1 << (ACK_OWED_W - 1))) begin : g_bad_owed_width
+    $error("OUT_DEPTH must stay below half the range of the owed ACK count");
+  end
 
   // One ACK queue entry
   typedef struct packed {
@@ -103,12 +107,10 @@ module rcz_resp
   // Context broadcast held until its op has run
   logic                                     cfg_busy_q;
   logic                                     cfg_waiting_q;
-  logic                                     cfg_applied_q;
-  logic           [         CountWidth-1:0] cfg_ahead_q;
+  logic           [         CountWidth-1:0] ack_owed_q;
   qp_cfg_t                                  cfg_q;
   logic                                     cfg_take;
   logic                                     cfg_applied;
-  logic                                     cfg_release;
   logic                                     ack_pop;
 
   // Queues of QPNs
@@ -346,24 +348,24 @@ module rcz_resp
 
   assign resp_rresp_done_ready = done_push_ready && init_done;
 
-  // Hold one broadcast until its op has passed the modify stage and every response made
-  // before it has gone to the builder
+  // Hold one broadcast until its op has passed the modify stage, whatever the room at the
+  // outputs
   // The builder is offered a broadcast only once this hold has ended, and counts the responses
-  // it already holds among the frames it waits for. Responses made after the op see the new
-  // state, so none of a stopped QP can reach the builder after it has taken the change.
+  // still owed to it among the frames it waits for. Responses made after the op see the new
+  // state, so none of a QP that a command stopped can follow them.
   assign resp_qpc_cfg_ready = init_done && !cfg_busy_q;
   assign cfg_take = qpc_resp_cfg_valid && resp_qpc_cfg_ready;
   assign cfg_applied = valid_s2_q && op_s2_q.kind == KIND_CONFIG;
   assign ack_pop = resp_build_ack_valid && build_resp_ack_ready;
-  assign cfg_release = cfg_applied_q && cfg_ahead_q == '0;
   assign resp_build_cfg_busy = cfg_busy_q;
+  assign resp_build_ack_owed = ACK_OWED_W'(ack_owed_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_busy_q <= 1'b0;
     end else if (cfg_take) begin
       cfg_busy_q <= 1'b1;
-    end else if (cfg_release) begin
+    end else if (cfg_applied) begin
       cfg_busy_q <= 1'b0;
     end
   end
@@ -384,19 +386,16 @@ module rcz_resp
     end
   end
 
-  // Count down the responses queued ahead of the op
+  // Count down the responses queued ahead of the op as the builder takes them
+  // The modify stage pushes a response in the cycle it builds it, and the op itself builds none,
+  // so the queue holds every response made before the op when the op is in that stage.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_applied_q <= 1'b0;
-      cfg_ahead_q   <= '0;
-    end else if (cfg_release) begin
-      cfg_applied_q <= 1'b0;
-      cfg_ahead_q   <= '0;
+      ack_owed_q <= '0;
     end else if (cfg_applied) begin
-      cfg_applied_q <= 1'b1;
-      cfg_ahead_q   <= ack_count - CountWidth'(ack_pop);
-    end else if (ack_pop && cfg_ahead_q != '0) begin
-      cfg_ahead_q <= cfg_ahead_q - 1'b1;
+      ack_owed_q <= ack_count - CountWidth'(ack_pop);
+    end else if (ack_pop && ack_owed_q != '0) begin
+      ack_owed_q <= ack_owed_q - 1'b1;
     end
   end
 

@@ -259,6 +259,7 @@ module rcz_top
   logic                                                    build_qpc_tx_busy;
   logic                                                    rresp_qpc_tx_busy;
   logic                                                    resp_build_cfg_busy;
+  logic           [     ACK_OWED_W-1:0]                    resp_build_ack_owed;
 
   // Receive path
   logic                                                    rx_resp_req_valid;
@@ -524,7 +525,7 @@ module rcz_top
   assign client_dma_rd_beat_ready[RD_CLIENT_RSP_PAY] = build_dma_beat_ready[2];
 
   // Offer the builder a broadcast once the scheduler has taken it and moved the send epoch on,
-  // and once the responder has applied it and handed over the responses made before it
+  // and once the responder's op has passed its modify stage
   assign build_cfg_valid = qpc_owner_cfg_valid[CfgBuild] && !qpc_owner_cfg_valid[CfgSched] &&
       !qpc_owner_cfg_valid[CfgResp] && !resp_build_cfg_busy;
 
@@ -536,6 +537,7 @@ module rcz_top
       .resp_build_ack_valid   (resp_build_ack_valid),
       .build_resp_ack_ready   (build_resp_ack_ready),
       .resp_build_ack         (resp_build_ack),
+      .resp_build_ack_owed    (resp_build_ack_owed),
       .sched_build_retx_valid (sched_build_retx_valid),
       .build_sched_retx_ready (build_sched_retx_ready),
       .sched_build_retx       (sched_build_retx_desc),
@@ -678,6 +680,7 @@ module rcz_top
       .resp_qpc_cfg_ready    (owner_qpc_cfg_ready[CfgResp]),
       .qpc_resp_cfg          (qpc_owner_cfg),
       .resp_build_cfg_busy   (resp_build_cfg_busy),
+      .resp_build_ack_owed   (resp_build_ack_owed),
       .qpc_resp_mr_valid     (qpc_resp_mr_valid),
       .resp_qpc_mr_ready     (resp_qpc_mr_ready),
       .qpc_resp_mr_index     (qpc_resp_mr_index),

@@ -14,6 +14,7 @@ module rcz_tx_fence
     // verilator lint_on UNUSEDSIGNAL
     input  logic    arb_fence_start,
     input  logic    ack_fence_take,
+    input  logic    [ACK_OWED_W-1:0] ack_fence_owed,
     input  logic    ack_fence_start,
     input  logic    epoch_fence_start,
     input  logic    out_fence_end,
@@ -94,10 +95,12 @@ module rcz_tx_fence
 
   assign fence_busy = waiting_q;
 
-  // Move the frame mark on until the last response taken before the change has started
+  // Move the frame mark on until the last response taken before the change, or still owed by
+  // the responder then, has started
+  // The responder's count includes a response taken in this cycle, unless it has reached zero.
   always_ff @(posedge clk) begin
     if (arm) begin
-      ack_mark_q <= ack_taken_now;
+      ack_mark_q <= ack_fence_owed == '0 ? ack_taken_now : ack_taken_q + COUNT_W'(ack_fence_owed);
     end
   end
 

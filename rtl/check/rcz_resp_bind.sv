@@ -2,7 +2,8 @@
 
 bind rcz_resp rcz_resp_chk #(
     .NUM_QP   (NUM_QP),
-    .FETCH_IDS(FETCH_IDS)
+    .FETCH_IDS(FETCH_IDS),
+    .OUT_DEPTH(OUT_DEPTH)
 ) u_rcz_resp_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -19,6 +20,9 @@ bind rcz_resp rcz_resp_chk #(
     .csr_resp_rq_db        (csr_resp_rq_db),
     .qpc_resp_cfg_valid    (qpc_resp_cfg_valid),
     .resp_qpc_cfg_ready    (resp_qpc_cfg_ready),
+    .resp_build_cfg_busy   (resp_build_cfg_busy),
+    .resp_build_ack_owed   (resp_build_ack_owed),
+    .ack_count             (ack_count),
     .resp_qpc_err_valid    (resp_qpc_err_valid),
     .qpc_resp_err_ready    (qpc_resp_err_ready),
     .resp_qpc_err          (resp_qpc_err),

@@ -5,81 +5,86 @@ module rcz_resp_chk
   import rcz_resp_pkg::*;
 #(
     parameter int NUM_QP = NUM_QP_DEFAULT,
-    parameter int FETCH_IDS = 16
+    parameter int FETCH_IDS = 16,
+    parameter int OUT_DEPTH = 8
 ) (
-    input logic                         clk,
+    input logic                                   clk,
     // The design resets asynchronously on rst_n and the properties only use it to disable.
     /* verilator lint_off SYNCASYNCNET */
-    input logic                         rst_n,
+    input logic                                   rst_n,
     /* verilator lint_on SYNCASYNCNET */
     // A checker reads only the fields its properties need
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                         init_done,
-    input logic                         rx_resp_req_valid,
-    input logic                         resp_rx_req_ready,
-    input rx_req_hdr_t                  rx_resp_req,
-    input tag_t                         rx_resp_arrival_next,
-    input logic                         resp_rx_disp_valid,
-    input logic                         rx_resp_disp_ready,
-    input disposition_t                 resp_rx_disp,
-    input logic                         csr_resp_rq_db_valid,
-    input logic                         resp_csr_rq_db_ready,
-    input doorbell_t                    csr_resp_rq_db,
-    input logic                         qpc_resp_cfg_valid,
-    input logic                         resp_qpc_cfg_ready,
-    input logic                         resp_qpc_err_valid,
-    input logic                         qpc_resp_err_ready,
-    input qp_err_t                      resp_qpc_err,
-    input logic                         resp_build_ack_valid,
-    input logic                         build_resp_ack_ready,
-    input tx_ack_desc_t                 resp_build_ack,
-    input logic                         resp_rresp_job_valid,
-    input logic                         rresp_resp_job_ready,
-    input read_job_t                    resp_rresp_job,
-    input logic                         resp_rresp_job_aged,
-    input logic                         rresp_resp_done_valid,
-    input logic                         resp_rresp_done_ready,
-    input logic                         resp_cq_cmp_valid,
-    input logic                         cq_resp_cmp_ready,
-    input completion_t                  resp_cq_cmp,
-    input logic                         resp_cq_cmp_aged,
-    input logic                         resp_dma_rd_req_valid,
-    input logic                         dma_rd_resp_req_ready,
-    input dma_rd_req_t                  resp_dma_rd_req,
-    input logic                         dma_rd_resp_beat_valid,
-    input logic                         resp_dma_rd_beat_ready,
-    input dma_rd_beat_t                 dma_rd_resp_beat,
-    input logic         [FETCH_IDS-1:0] fetch_ids_busy,
-    input logic                         pick_valid,
-    input logic                         op_fire,
-    input logic                         take_request,
-    input logic                         ring_stalled,
-    input logic                         valid_s2,
-    input resp_op_t                     op_s2,
-    input req_info_t                    info_s2,
-    input logic                         mod_valid,
-    input qpn_t                         mod_qpn,
-    input logic         [          2:0] mod_tag,
-    input resp_row_t                    row_s2,
-    input resp_row_t                    row_new_s2,
-    input logic                         row_write_s2,
-    input logic                         ring_commit,
-    input logic                         ring_squash,
-    input logic                         valid_s3,
-    input resp_fx_t                     fx_s3,
-    input resp_fx_t                     fx_s2,
-    input logic                         disp_push_ready,
-    input logic                         cmp_push_ready,
-    input logic                         job_push_ready,
-    input logic                         ack_push_ready,
-    input logic                         err_push_ready,
-    input logic                         fetch_push_ready,
-    input logic                         ack_queue_push_ready,
-    input logic                         flush_queue_push_ready
+    input logic                                   init_done,
+    input logic                                   rx_resp_req_valid,
+    input logic                                   resp_rx_req_ready,
+    input rx_req_hdr_t                            rx_resp_req,
+    input tag_t                                   rx_resp_arrival_next,
+    input logic                                   resp_rx_disp_valid,
+    input logic                                   rx_resp_disp_ready,
+    input disposition_t                           resp_rx_disp,
+    input logic                                   csr_resp_rq_db_valid,
+    input logic                                   resp_csr_rq_db_ready,
+    input doorbell_t                              csr_resp_rq_db,
+    input logic                                   qpc_resp_cfg_valid,
+    input logic                                   resp_qpc_cfg_ready,
+    input logic                                   resp_build_cfg_busy,
+    input logic         [         ACK_OWED_W-1:0] resp_build_ack_owed,
+    input logic         [$clog2(OUT_DEPTH+1)-1:0] ack_count,
+    input logic                                   resp_qpc_err_valid,
+    input logic                                   qpc_resp_err_ready,
+    input qp_err_t                                resp_qpc_err,
+    input logic                                   resp_build_ack_valid,
+    input logic                                   build_resp_ack_ready,
+    input tx_ack_desc_t                           resp_build_ack,
+    input logic                                   resp_rresp_job_valid,
+    input logic                                   rresp_resp_job_ready,
+    input read_job_t                              resp_rresp_job,
+    input logic                                   resp_rresp_job_aged,
+    input logic                                   rresp_resp_done_valid,
+    input logic                                   resp_rresp_done_ready,
+    input logic                                   resp_cq_cmp_valid,
+    input logic                                   cq_resp_cmp_ready,
+    input completion_t                            resp_cq_cmp,
+    input logic                                   resp_cq_cmp_aged,
+    input logic                                   resp_dma_rd_req_valid,
+    input logic                                   dma_rd_resp_req_ready,
+    input dma_rd_req_t                            resp_dma_rd_req,
+    input logic                                   dma_rd_resp_beat_valid,
+    input logic                                   resp_dma_rd_beat_ready,
+    input dma_rd_beat_t                           dma_rd_resp_beat,
+    input logic         [          FETCH_IDS-1:0] fetch_ids_busy,
+    input logic                                   pick_valid,
+    input logic                                   op_fire,
+    input logic                                   take_request,
+    input logic                                   ring_stalled,
+    input logic                                   valid_s2,
+    input resp_op_t                               op_s2,
+    input req_info_t                              info_s2,
+    input logic                                   mod_valid,
+    input qpn_t                                   mod_qpn,
+    input logic         [                    2:0] mod_tag,
+    input resp_row_t                              row_s2,
+    input resp_row_t                              row_new_s2,
+    input logic                                   row_write_s2,
+    input logic                                   ring_commit,
+    input logic                                   ring_squash,
+    input logic                                   valid_s3,
+    input resp_fx_t                               fx_s3,
+    input resp_fx_t                               fx_s2,
+    input logic                                   disp_push_ready,
+    input logic                                   cmp_push_ready,
+    input logic                                   job_push_ready,
+    input logic                                   ack_push_ready,
+    input logic                                   err_push_ready,
+    input logic                                   fetch_push_ready,
+    input logic                                   ack_queue_push_ready,
+    input logic                                   flush_queue_push_ready
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int IdWidth = $clog2(FETCH_IDS);
+  localparam int CfgHoldLimit = 16;
 
   // Tags accepted and not yet given a disposition, oldest first
   tag_t pending_tags[$];
@@ -430,6 +435,15 @@ module rcz_resp_chk
   cfg_one_at_a_time_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     qpc_resp_cfg_valid && resp_qpc_cfg_ready |=> !resp_qpc_cfg_ready);
+
+  // A broadcast reaches the builder a few cycles after its take, whatever the room at the
+  // outputs, and owes it no more responses than wait at its port
+  cfg_hold_bounded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qpc_resp_cfg_valid && resp_qpc_cfg_ready |-> ##[1:CfgHoldLimit] !resp_build_cfg_busy);
+  ack_owed_waiting_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resp_build_ack_owed <= ACK_OWED_W'(ack_count));
 
   // An op is offered only when the slice can see it
   op_fire_a :

@@ -11,6 +11,8 @@ module tb
   localparam longint CycleLimit = 3000000;
   // Cycles a change may stay held from the builder once the responder has taken it
   localparam int HandOverLimit = 64;
+  // QPs whose ACKs wait behind a stalled builder when another change reaches the responder
+  localparam int OwedSlots = 5;
   localparam int MaxErrors = 30;
   localparam longint PsnSpace = longint'(1) << PSN_W;
   localparam longint PsnHalf = PsnSpace / 2;
@@ -148,6 +150,7 @@ module tb
   logic                              qpc_resp_cfg_valid;
   logic                              resp_qpc_cfg_ready;
   logic                              resp_build_cfg_busy;
+  logic           [  ACK_OWED_W-1:0] resp_build_ack_owed;
   qp_cfg_t                           qpc_resp_cfg;
   logic                              qpc_resp_mr_valid;
   logic                              resp_qpc_mr_ready;
@@ -200,6 +203,7 @@ module tb
       .resp_qpc_cfg_ready    (resp_qpc_cfg_ready),
       .qpc_resp_cfg          (qpc_resp_cfg),
       .resp_build_cfg_busy   (resp_build_cfg_busy),
+      .resp_build_ack_owed   (resp_build_ack_owed),
       .qpc_resp_mr_valid     (qpc_resp_mr_valid),
       .resp_qpc_mr_ready     (resp_qpc_mr_ready),
       .qpc_resp_mr_index     (qpc_resp_mr_index),
@@ -257,12 +261,28 @@ module tb
   int                 active_slots;
 
   // Responses a QP may still send after its last change was taken: 0 any, 1 error NAKs, 2 none
+  // (besides the responses owed to the builder when the change's hold ended)
   int                 stop_level        [       Slots];
   int                 late_responses;
   int                 held_responses;
   bit                 stop_armed;
   qp_cfg_t            stop_cfg;
   qp_state_e          stop_prev;
+
+  // Responses owed to the builder, as numbers of responses handed over. A response numbered
+  // below owed_until of its QP was built before the QP's last change and may still follow it,
+  // and one below reset_until was built before a row reset, so only the stop rule applies to it.
+  longint             acks_handed;
+  longint             owed_end;
+  longint             owed_until        [       Slots];
+  longint             reset_until       [       Slots];
+  int                 handed_per_slot   [       Slots];
+  int                 owed_log          [           $];
+  bit                 hold_armed;
+  longint             hold_start;
+  qpn_t               hold_qpn;
+  logic               hold_reset;
+  int                 hold_longest;
 
   // Receive side model, one entry per slot
   int                 slot_qpn          [       Slots];
@@ -871,9 +891,10 @@ module tb
     endfunction
 
     // Record what a QP may still send once the builder may take a change into ERR or RST, which
-    // is when the responder's hold after the handshake has ended. An error event's change from a
-    // serving state may be the engine's reaction to an error NAK that has yet to leave, and
-    // every other change into ERR or RST silences the QP at once.
+    // is when the responder's hold after the handshake has ended. Responses built before the
+    // change and owed to the builder then may still follow (see note_owed). An error event's
+    // change from a serving state may be the engine's reaction to an error NAK that has yet to
+    // leave, and every other change into ERR or RST silences the QP at once.
     function automatic void note_stop(input qp_cfg_t cfg, input qp_state_e prev);
       int slot;
       slot = slot_of(cfg.qpn);
@@ -886,6 +907,20 @@ module tb
       end else begin
         stop_level[slot] = 0;
       end
+    endfunction
+
+    // End the hold of a change: the responses the responder owes the builder now were built
+    // before the change and are the next ones it hands over
+    function automatic void note_owed(input longint handed_before);
+      int slot;
+      owed_end = handed_before + longint'(resp_build_ack_owed);
+      owed_log.push_back(int'(resp_build_ack_owed));
+      if (cycle - hold_start > hold_longest) hold_longest = int'(cycle - hold_start);
+      hold_armed = 0;
+      slot = slot_of(hold_qpn);
+      if (slot < 0) return;
+      owed_until[slot] = owed_end;
+      if (hold_reset) reset_until[slot] = owed_end;
     endfunction
 
     // Check that a response handed to the builder is still allowed
@@ -1344,14 +1379,21 @@ module tb
       int slot;
       longint wqe;
       bit just_armed;
+      longint handed_before;
       just_armed = 0;
+      handed_before = acks_handed;
 
       // Configuration and MR commands
       if (qpc_resp_cfg_valid && resp_qpc_cfg_ready) begin
         // A handshake comes only once the hold of the one before has ended
         if (stop_armed) note_stop(stop_cfg, stop_prev);
+        if (hold_armed) note_owed(handed_before);
         stop_armed = 0;
         just_armed = 1;
+        hold_armed = 1;
+        hold_start = cycle;
+        hold_qpn   = cfg_q[0].qpn;
+        hold_reset = cfg_q[0].kind == CFG_ROW_RESET;
         if (slot_of(cfg_q[0].qpn) >= 0) begin
           stop_armed = 1;
           stop_cfg   = cfg_q[0];
@@ -1404,7 +1446,14 @@ module tb
 
       // Responses
       if (resp_build_ack_valid && build_resp_ack_ready) begin
-        check_stopped(resp_build_ack);
+        bit owed;
+        bit before_reset;
+        slot = slot_of(resp_build_ack.qpn);
+        owed = slot >= 0 && acks_handed < owed_until[slot];
+        before_reset = slot >= 0 && acks_handed < reset_until[slot];
+        if (slot >= 0) handed_per_slot[slot]++;
+        acks_handed++;
+        if (!owed) check_stopped(resp_build_ack);
         case (resp_build_ack.syndrome[7:5])
           AETH_ACK: seen_acks++;
           AETH_RNR_NAK: seen_rnr_naks++;
@@ -1418,9 +1467,11 @@ module tb
             end
           end
         endcase
-        // A response made before a row reset can leave while the responder holds the reset, after
-        // the model has started the new history, so only the stop rule applies to it
-        if (stop_armed && stop_cfg.kind == CFG_ROW_RESET && resp_build_ack.qpn == stop_cfg.qpn) begin
+        // A response made before a row reset can leave after the model has started the new
+        // history, while the responder holds the reset or once it owes the response, so only the
+        // stop rule applies to it
+        if ((stop_armed && stop_cfg.kind == CFG_ROW_RESET && resp_build_ack.qpn == stop_cfg.qpn) ||
+            before_reset) begin
           held_responses++;
         end else begin
           check_ack(resp_build_ack);
@@ -1440,10 +1491,29 @@ module tb
         end
       end
 
-      // The builder may take the change once the responder's hold has ended
+      // The builder may take the change once the responder's hold has ended, which takes a few
+      // cycles whether or not the builder takes responses
       if (stop_armed && !just_armed && !resp_build_cfg_busy) begin
         note_stop(stop_cfg, stop_prev);
         stop_armed = 0;
+      end
+      if (hold_armed && !just_armed && !resp_build_cfg_busy) note_owed(handed_before);
+      if (hold_armed && !just_armed && cycle - hold_start == HandOverLimit) begin
+        fail($sformatf(
+             "change of QP %0d held from the builder for %0d cycles", hold_qpn, HandOverLimit));
+      end
+
+      // The owed count names responses waiting at the port, one fewer for each one taken
+      if (resp_build_ack_owed != '0 && !resp_build_ack_valid) begin
+        fail($sformatf("%0d responses owed to the builder, none offered", resp_build_ack_owed));
+      end
+      if (longint'(resp_build_ack_owed) != (owed_end > handed_before ? owed_end - handed_before : 0))
+      begin
+        fail($sformatf(
+             "%0d responses owed to the builder, expected %0d",
+             resp_build_ack_owed,
+             owed_end > handed_before ? owed_end - handed_before : 0
+             ));
       end
 
       // Read jobs
@@ -3169,7 +3239,7 @@ module tb
       post_wqes(slot, 2, wqe_length[slot], -1);
       while (db_q.size() > 0) @(negedge clk);
       settle("response and stop end");
-      $display("[%0d] phase response and stop: %0d responses handed over after their QP stopped, %0d during a row reset's hold",
+      $display("[%0d] phase response and stop: %0d responses handed over after their QP stopped, %0d built before a row reset",
                cycle, late_responses - late_before, held_responses);
     endtask
 
@@ -3385,6 +3455,87 @@ module tb
       end
       $display("[%0d] phase held responses and hand-over: longest hold of a change %0d cycles",
                cycle, longest);
+    endtask
+
+    // With the builder taking no response, the ACKs of duplicate Writes to OwedSlots QPs wait at
+    // the port when a command's change into ERR, a row reset or an error event's change reaches
+    // the responder, each on the QP whose ACK was built last. Every change must reach the builder
+    // within HandOverLimit cycles and owe it exactly the waiting ACKs, and the stopped QP's ACK
+    // must then leave among them. bench_step holds every later response to the stop rule.
+    task automatic phase_owed_hand_over();
+      int target;
+      int handed;
+      phase = "owed responses";
+      finish_messages();
+      settle("owed responses start");
+      $display(
+          "[%0d] phase owed responses: changes into ERR or RST while the builder takes no response",
+          cycle);
+      target = OwedSlots - 1;
+      for (int variant = 0; variant < 3; variant++) begin
+        // Open the QPs and mark each for one ACK behind a stalled builder
+        for (int slot = 0; slot < OwedSlots; slot++) begin
+          open_qp(slot, slot_qpn[slot], m_pmtu[slot], $urandom_range(1000, 0), m_rq_log[slot],
+                  m_max_rd[slot]);
+        end
+        settle("owed responses opened");
+        ack_hold = 1;
+        for (int slot = 0; slot < OwedSlots; slot++) begin
+          pkt_t pkt;
+          pkt = '{
+              psn: psn_wrap(m_epsn[slot] - 1),
+              opcode: OP_WRITE_ONLY,
+              payload: 4,
+              va: va_base[slot],
+              rkey: slot_rkey[slot],
+              reth_length: 4
+          };
+          queue_request(slot, pkt, m_gen[slot]);
+        end
+        while (req_q.size() > 0 || drain_next != tag_next) @(negedge clk);
+        wait_cycles(60);
+
+        // Stop the QP whose ACK was built last while the builder still takes nothing
+        handed = handed_per_slot[target];
+        owed_log.delete();
+        case (variant)
+          0: change_to_err(target, 1'b1);
+          1: begin
+            open_qp(target, slot_qpn[target], m_pmtu[target], $urandom_range(1000, 0),
+                    m_rq_log[target], m_max_rd[target]);
+          end
+          default: error_qp(target);
+        endcase
+        wait_cycles(HandOverLimit);
+        if (owed_log.size() == 0)
+          fail($sformatf("variant %0d: the change was never handed over", variant));
+        foreach (owed_log[index]) begin
+          if (owed_log[index] != OwedSlots) begin
+            fail($sformatf(
+                 "variant %0d: change %0d owed %0d responses to the builder, expected %0d",
+                 variant,
+                 index,
+                 owed_log[index],
+                 OwedSlots
+                 ));
+          end
+        end
+        wait_cycles(200);
+        ack_hold = 0;
+        settle("owed responses released");
+        if (handed_per_slot[target] != handed + 1) begin
+          fail($sformatf(
+               "variant %0d: %0d responses of the stopped QP handed over, expected 1",
+               variant,
+               handed_per_slot[target] - handed
+               ));
+        end
+      end
+      open_qp(target, slot_qpn[target], m_pmtu[target], $urandom_range(1000, 0), m_rq_log[target],
+              m_max_rd[target]);
+      settle("owed responses end");
+      $display("[%0d] phase owed responses: longest hold of a change %0d cycles", cycle,
+               hold_longest);
     endtask
 
     // Request and ACK rates with always-ready neighbours
@@ -3606,6 +3757,12 @@ module tb
       drain_next = '0;
       ack_hold   = 0;
       stop_armed = 0;
+      hold_armed = 0;
+      owed_end   = acks_handed;
+      for (int slot = 0; slot < Slots; slot++) begin
+        owed_until[slot]  = acks_handed;
+        reset_until[slot] = acks_handed;
+      end
       cq_model   = 0;
       cq_frozen  = 0;
       cq_intake.delete();
@@ -3649,6 +3806,8 @@ module tb
     errors = 0;
     late_responses = 0;
     held_responses = 0;
+    acks_handed = 0;
+    hold_longest = 0;
     cycle = 0;
     accepted_requests = 0;
     first_accept = -1;
@@ -3700,6 +3859,7 @@ module tb
     steps.phase_cmp_tag_age();
     steps.phase_ack_tag_age();
     steps.phase_held_hand_over();
+    steps.phase_owed_hand_over();
     steps.phase_rate();
     steps.phase_random("random again", 10000, 30, 20, 20, 10);
 

@@ -114,6 +114,7 @@ module tb
       .resp_build_ack_valid   (ack_valid),
       .build_resp_ack_ready   (ack_ready),
       .resp_build_ack         (ack_desc),
+      .resp_build_ack_owed    ('0),
       .sched_build_retx_valid (retx_valid),
       .build_sched_retx_ready (retx_ready),
       .sched_build_retx       (retx_desc),

@@ -112,7 +112,8 @@ TOP_TESTS := \
   rresp_mac_hold_command \
   send_epoch_wrap \
   tracker_err_hold_query \
-  resp_ack_hold_command
+  resp_ack_hold_command \
+  resp_ack_owed_modify
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

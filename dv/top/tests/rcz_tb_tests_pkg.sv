@@ -449,6 +449,10 @@ package rcz_tb_tests_pkg;
         test_resp_ack_hold_command test = new();
         return test;
       end
+      "resp_ack_owed_modify": begin
+        test_resp_ack_owed_modify test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

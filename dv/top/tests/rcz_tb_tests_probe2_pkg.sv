@@ -525,8 +525,8 @@ package rcz_tb_tests_probe2_pkg;
     localparam int Ackers = 8;
     localparam int unsigned ArriveLimit = 3000;
 
-    function new();
-      super.new("resp_ack_hold_command");
+    function new(string test_name = "resp_ack_hold_command");
+      super.new(test_name);
     endfunction
 
     // Wait until B has received a request frame for a QP since a cycle
@@ -609,6 +609,102 @@ package rcz_tb_tests_probe2_pkg;
       check_state(1, victim.qpn[1], "bad rkey responder");
       check_state(0, victim.qpn[0], "bad rkey requester");
       check_state(1, sender.qpn[1], "held sender");
+      foreach (ackers[i]) check_state(1, ackers[i].qpn[1], "acknowledging responder");
+    endtask
+  endclass
+
+  // As resp_ack_hold_command, but software on B moves the acknowledging QP whose ACK was built
+  // last into ERR while mac_tx is held, so that ACK still waits in B's responder, beyond the
+  // builder's ACK queue, when the builder takes the change. mac_tx is then released for a few
+  // percent of the cycles, so the waiting ACKs leave one by one. "Ordering" in the interface
+  // specification sends an ACK owed at the change before DONE or never, and the reference
+  // model fails any frame of the QP that ends after DONE was read.
+  class test_resp_ack_owed_modify extends test_resp_ack_hold_command;
+    localparam int unsigned ReleasePermille = 950;
+    localparam int unsigned ModifyLimit = 200000;
+
+    function new();
+      super.new("resp_ack_owed_modify");
+    endfunction
+
+    virtual task run();
+      pair_t sender;
+      pair_t ackers[Ackers];
+      pair_t stopped;
+      int unsigned since;
+      int unsigned sent;
+      int unsigned start;
+      int unsigned acks_before;
+      int unsigned acks_sent;
+      bit finished;
+      bit ok;
+      bit [2:0] code = pmtu_code(env.pmtu_max);
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
+      setup_pair(quiet_attributes(code), quiet_attributes(code), 5, 5, sender);
+      foreach (ackers[i]) begin
+        setup_pair(quiet_attributes(code), quiet_attributes(code), 5, 5, ackers[i]);
+      end
+      note_pair(sender);
+      foreach (ackers[i]) note_pair(ackers[i]);
+      stopped = ackers[Ackers-1];
+
+      // B starts a Write frame of P into a held mac_tx
+      env.tx_ready_gap(1, 1000);
+      post_op(1, sender, WQE_OP_WRITE, 4 * sender.pmtu);
+      ring(1, sender);
+      env.wait_cycles(StartWait);
+      sent = env.tx_frames(1);
+
+      // Writes to the other QPs, whose ACKs wait behind the hold
+      since = env.cycle();
+      foreach (ackers[i]) begin
+        post_op(0, ackers[i], WQE_OP_WRITE, 64, 1'b1);
+        ring(0, ackers[i]);
+      end
+      foreach (ackers[i]) begin
+        wait_arrival(ackers[i].qpn[1], since, $sformatf("the Write to B qpn %0d", ackers[i].qpn[1]),
+                     ok);
+        if (!ok) begin
+          env.tx_ready_gap(1, 0);
+          return;
+        end
+      end
+      env.wait_cycles(200);
+      tb_check(env.tx_frames(1) == sent, $sformatf(
+               "%s: test setup: B sent %0d frames under the hold", name, env.tx_frames(1) - sent));
+      acks_before = frames_to(1, 1'b1, stopped.qpn[0]).size();
+
+      // Move the last acknowledging QP into ERR, then let mac_tx through slowly
+      finished = 1'b0;
+      fork
+        begin
+          env.sw[1].modify_ok(stopped.qpn[1], MASK_STATE, QPS_ERR,
+                              env.sw[1].qps[stopped.qpn[1]].attr);
+          finished = 1'b1;
+        end
+      join_none
+      env.wait_cycles(500);
+      tb_note($sformatf("%s: Modify of B qpn %0d into ERR %s after 500 cycles of the hold", name,
+                        stopped.qpn[1], finished ? "done" : "waiting"));
+      env.tx_ready_gap(1, ReleasePermille);
+      start = env.cycle();
+      while (!finished && env.cycle() - start < ModifyLimit) env.wait_cycles(16);
+      env.tx_ready_gap(1, 0);
+      released = 1'b1;
+      tb_check(finished, $sformatf("%s: the Modify of B qpn %0d never completed", name,
+                                   stopped.qpn[1]));
+      acks_sent = frames_to(1, 1'b1, stopped.qpn[0]).size() - acks_before;
+      tb_note($sformatf("%s: Modify done %0d cycles after the release, %0d frames of the QP since",
+                        name, env.cycle() - start, acks_sent));
+
+      // A's Write is flushed if its ACK was never sent
+      if (acks_sent == 0) begin
+        env.sw[0].modify_ok(stopped.qpn[0], MASK_STATE, QPS_ERR,
+                            env.sw[0].qps[stopped.qpn[0]].attr);
+      end
+      wait_complete(name, 100000);
+      check_state(1, sender.qpn[1], "held sender");
+      check_state(1, stopped.qpn[1], "modified responder");
       foreach (ackers[i]) check_state(1, ackers[i].qpn[1], "acknowledging responder");
     endtask
   endclass

@@ -223,9 +223,7 @@ TOP_KNOWN_FAIL := \
   unit/rresp_review_retire/default.2 \
   unit/rresp_review_retire/default.3 \
   send_epoch_wrap.1 \
-  send_epoch_wrap.2 \
-  resp_ack_hold_command.1 \
-  resp_ack_hold_command.2
+  send_epoch_wrap.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

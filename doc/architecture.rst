@@ -1002,15 +1002,15 @@ the NAK leave after ``DONE``.
 
 The responder takes a broadcast whatever the room at its outputs, and holds it back from the
 builder only until the op has passed the modify stage, a few cycles later. From then on it gives
-the builder the number of ACK and NAK descriptors built before the op that wait in its output
-queue (resp_build_ack_owed), at most its 8 entries, and counts it down as the builder takes them.
+the builder the number of ACK and NAK descriptors built before the op that wait in its output queue
+(resp_build_ack_owed), at most its 8 entries, and counts it down as the builder takes them.
 Descriptors built after the op see the new state, and a QP that a command stopped builds none. A
 command's change into ERR or RST has the builder's report wait until the owed descriptors have
-started and left (see `Command engine`_). A response still held in the row behind read jobs is
-not owed, and a command's change clears it. The ACK or NAK of a frame classified just before a command's
-change into ERR or RST therefore either leaves before the command completes or is never sent.
-Receive completions carry the RQ ring index of their WQE, as send completions carry the SQ ring
-index.
+started and left (see `Command engine`_). A response still held in the row behind read jobs is not
+owed, and a command's change clears it. The ACK or NAK of a frame classified just before a
+command's change into ERR or RST therefore either leaves before the command completes or is never
+sent. Receive completions carry the RQ ring index of their WQE, as send completions carry the SQ
+ring index.
 
 .. list-table::
    :header-rows: 1

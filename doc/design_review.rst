@@ -377,15 +377,16 @@ test. The first was a fault and was fixed. The second was already handled, and i
        backpressure an ACK queued in the builder can trail CMD_DONE by any amount.
      - medium
      - The responder holds the broadcast from the builder until its op has passed the modify
-       stage and every ACK made before it has gone to the builder. Later ACK ops send nothing
-       but an error NAK, and a change into RST or from ERR into ERR clears that too. The
-       builder waits for the ACK and NAK descriptors it had queued to start and leave.
+       stage, and gives the builder the number of ACKs made before it that it has not handed
+       over yet. Later ACK ops send nothing but an error NAK, and a change into RST or from ERR
+       into ERR clears that too. The builder waits for the ACK and NAK descriptors it had
+       queued, and for those the responder still owes it, to start and leave.
      - dv/unit/resp phase "response and stop" (24 duplicate and zero-length Writes just
        before a change into ERR or RST, with the ACK held at the builder port or not, and a
-       check on every run that no response of a stopped QP reaches the builder), its phase
-       "error NAK and stop" (an error NAK held behind a Read job meets ERR to ERR), and
-       dv/unit/tx_build phase fence_ack (four ACKs queued behind a long frame under MAC
-       backpressure)
+       check on every run that no response of a stopped QP reaches the builder past those
+       owed at the change), its phase "error NAK and stop" (an error NAK held behind a Read
+       job meets ERR to ERR), and dv/unit/tx_build phase fence_ack (four ACKs queued behind a
+       long frame under MAC backpressure)
    * - 2
      - Two events of one counter from one unit in one cycle count once, because each source
        has one strobe per counter. The scheduler could drop a stale fetch return and a stale
@@ -746,6 +747,29 @@ reviews above, and are kept here with the unit case that now covers each one.
        the completion writer's model holds completions and the outputs are full), passes at
        every seed and parameter set and fails on the design before the fix. Top-level
        tracker_err_hold_query passes at seeds 1 and 2
+   * - 7
+     - B's ``mac_tx_tready`` is held low under a Write frame, and inline Writes from A to eight
+       more QPs of B leave their ACKs waiting in B's responder, more than the builder's
+       two-entry ACK queue takes. A Write with a bad rkey then finds a responder error on B's QP
+       E. The responder held every broadcast from the builder until it had handed over the ACKs
+       and NAKs built before the broadcast's op, which needed room in the builder's queue, so
+       E's change into ERR held the command engine until mac_tx was released. A NOP written
+       after the error completed 80 cycles after the release, 5,080 cycles after its
+       ``CMD_CTRL`` write.
+     - medium
+     - Fixed. The responder holds a broadcast from the builder only until its op has passed the
+       modify stage, and gives the builder the number of ACKs and NAKs built before the op that
+       it has not handed over yet. After a command's change into ERR or RST the builder's
+       report waits until those have started and left, so the parked command still completes
+       after them. The rcz_resp checker asserts that a broadcast reaches the builder within 16
+       cycles of its take and that the count never exceeds the responses waiting at the port.
+     - dv/unit/resp (phase owed responses: a command's change into ERR, a row reset and an
+       error event's change while the builder takes no response, each owing the five waiting
+       ACKs, and checks on every run that the count names waiting responses and that a stopped
+       QP's later responses are among them), passes at every seed and parameter set and fails
+       on the design before the fix. Top-level resp_ack_hold_command passes at seeds 1 and 2,
+       and resp_ack_owed_modify (a Modify into ERR of the QP whose ACK waits in the responder,
+       with no frame of it after DONE) at seeds 1 and 2
 
 Review of the read jobs kept in ERR and the visit list place taken at pop
 -------------------------------------------------------------------------
@@ -1465,11 +1489,10 @@ of the documents, and rows 5 to 8 are cases that hold.
        into ERR no longer holds the engine behind mac_tx (row 1). The Query still returns ERR.
        The tracker, which held a change made by an error event for room at its outputs, now
        takes it with room for a drained report alone (row 6 of "Faults found by the top-level
-       tests"). The responder's hand-over of waiting ACKs to a full builder queue
-       (resp_ack_hold_command, a known issue) is still a hold in which X can drain, but the
-       test's traffic leaves too few ACKs waiting for it. A command cannot be the hold, because the
-       Query's write to ``CMD_CTRL`` would get SLVERR, and a parked command lets the engine take
-       X's row
+       tests"), and the responder no longer holds a broadcast for room in the builder's ACK
+       queue (row 7 there), so no hold is left in which X can drain. A command cannot be the
+       hold, because the Query's write to ``CMD_CTRL`` would get SLVERR, and a parked command
+       lets the engine take X's row
    * - 6
      - Every QP errs at once. All 1,022 QPNs of both engines are connected, and A posts one
        inline Write with a bad rkey on each, held on the link until every doorbell is rung.

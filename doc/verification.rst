@@ -171,20 +171,21 @@ output.
        drain writes, exception frames, counters, latency
      - NUM_QP 64 and 1,024, two seeds
    * - rcz_resp (dv/unit/resp)
-     - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch
-       returns at 17 offsets around a Send, WQE read errors, stale events, a command's change
-       into ERR 0 to 23 cycles after a request that draws an error NAK, an error NAK held behind
-       a Read job across an error event's change into ERR, a Write ACK and an error NAK held
-       behind a Read job while changes into ERR reach the builder, a change into ERR while a model
-       of the completion writer holds completions and Sends to other QPs wait, receive WQEs
-       flushed 40,000 frames after the change and again once the tags have wrapped, receive
-       completions held by that model while 65,536 frames pass one per cycle, responses held
-       at the builder while as many frames pass and a stalled Send takes the number of the
-       oldest queued one, rates
-     - responder model in the testbench (PSN class, NAK once per gap, ACK state judged by
-       arrival numbers, MSN and credits, read jobs, completions, dispositions, counters). Each
-       directed error case is also held to the specification's AETH syndrome byte, error cause
-       and receive completion codes, written as literals
+     - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch returns
+       at 17 offsets around a Send, WQE read errors, stale events, a command's change into ERR 0 to
+       23 cycles after a request that draws an error NAK, an error NAK held behind a Read job across
+       an error event's change into ERR, a Write ACK and an error NAK held behind a Read job while
+       changes into ERR reach the builder, changes into ERR and RST while the builder takes no
+       response and ACKs of five QPs wait, a change into ERR while a model of the completion writer
+       holds completions and Sends to other QPs wait, receive WQEs flushed 40,000 frames after the
+       change and again once the tags have wrapped, receive completions held by that model while
+       65,536 frames pass one per cycle, responses held at the builder while as many frames pass and
+       a stalled Send takes the number of the oldest queued one, rates
+     - responder model in the testbench (PSN class, NAK once per gap, ACK state judged by arrival
+       numbers, MSN and credits, read jobs, completions, dispositions, counters, the hold of each
+       change and the responses owed to the builder after it). Each directed error case is also held
+       to the specification's AETH syndrome byte, error cause and receive completion codes, written
+       as literals
      - NUM_QP 64, 1,024 and 4,096, 8 banks, six seeds
    * - rcz_retx (dv/unit/retx)
      - a peer and link model with loss and delay, mid-message NAK, RNR waits, lost ACK and Read
@@ -803,9 +804,16 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - as errq_command_tx_hold, with inline Writes from A to eight more QPs of B under the hold,
        whose ACKs wait in B's responder. A Write with a bad rkey then finds a responder error on
        B's QP E, and a NOP on B must complete within 5,000 cycles while the hold lasts
-     - fails at seeds 1 and 2: the NOP completes 80 cycles after ``mac_tx`` is released, 5,080
-       cycles after its ``CMD_CTRL`` write, because the builder takes E's change only once the
-       responder has handed it the waiting ACKs
+     - passes at seeds 1 and 2, the NOP within 18 cycles. It failed before the responder
+       handed the builder a broadcast without handing over the waiting ACKs first: the NOP
+       completed 80 cycles after ``mac_tx`` was released, 5,080 cycles after its ``CMD_CTRL``
+       write
+   * - resp_ack_owed_modify
+     - as resp_ack_hold_command without E, and software on B moves the QP whose ACK was built
+       last into ERR while the hold lasts, so that ACK waits in B's responder beyond the
+       builder's ACK queue. ``mac_tx`` is then released for 5% of the cycles. No frame of the
+       QP may end after the Modify's ``DONE`` is read
+     - passes at seeds 1 and 2, with the QP's ACK sent before ``DONE``
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -226,8 +226,6 @@ TOP_KNOWN_FAIL := \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
   unit/rresp_review_retire/default.3 \
-  resp_ack_hold_command.1 \
-  resp_ack_hold_command.2 \
   rsmall_stale_error_generation.1 \
   rsmall_stale_error_generation.2 \
   rsmall_retx_epoch_wrap.1 \

@@ -130,7 +130,8 @@ TOP_TESTS := \
   rhold_cq_reset_fence \
   rhold_create_hold \
   rhold_rq_fetch_hold \
-  reread_error_release
+  reread_error_release \
+  resp_ack_owed_modify
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -231,11 +231,7 @@ TOP_KNOWN_FAIL := \
   rsmall_retx_epoch_wrap.1 \
   rsmall_retx_epoch_wrap.2 \
   rsmall_epoch_wrap_idle.1 \
-  rsmall_epoch_wrap_idle.2 \
-  rsmall_ack_hold_command.1 \
-  rsmall_ack_hold_command.2 \
-  rhold_ack_fence_event.1 \
-  rhold_ack_fence_event.2
+  rsmall_epoch_wrap_idle.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -2087,13 +2087,11 @@ owners, row 3 is a gap in the documents, and rows 4 to 7 are cases that hold.
        hold a change into ERR for such room, and "Modify" in the interface specification lets
        no other command wait for traffic.
      - medium
-     - Open. The tracker's change does not touch it. A sound mend has the builder take the
-       broadcast from the command engine at once, and the responder pass the builder, in place
-       of the held broadcast, the count of ACK and NAK descriptors it had built when the
-       broadcast's op passed its modify stage, so that the builder's report of a command's
-       change waits until those have left. Listed in the README's known issues.
-     - rsmall_ack_hold_command, fails at seeds 1 and 2. Passes with +ackers=2, 8 and 16 and
-       fails with 24 and 32 (seed 2)
+     - Fixed, as suggested. The responder holds a broadcast only until its op has passed the
+       modify stage and passes the builder the count of ACK and NAK descriptors still owed
+       (resp_build_ack_owed), and the builder's report of a fenced change waits until those
+       have left (see "Command engine" and "Responder" in the architecture).
+     - rsmall_ack_hold_command, failed at seeds 1 and 2 before the fix and passes at both
    * - 2
      - A's host holds AWREADY low after the 16 inline Writes of A's QP X have been acknowledged,
        so their CQEs wait between the completion writer and the write DMA. A WQE fetch error
@@ -2377,8 +2375,8 @@ whose wording is fixed, and rows 3 to 9 are cases that hold.
        this branch E's ``QP_ACCESS_ERR`` is not raised in 5,000 cycles and comes 40 cycles
        after the release, as in ``rsmall_ack_hold_command``. X's ACK leaves 29 cycles before
        ``DONE`` is read (seed 1) and 31 (seed 2).
-     - rhold_ack_fence_event, fails at seeds 1 and 2 on the design in this branch, and is to
-       pass on the changed design
+     - rhold_ack_fence_event, failed at seeds 1 and 2 on the design before the change and
+       passes at both on the changed design
    * - 4
      - An ACK built in the cycle of the broadcast. In 48 rounds B's ``mac_tx`` is held while the
        ACKs of four filler QPs fill the builder, and B's QP X is moved into ERR one cycle later

@@ -880,8 +880,9 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        Query after a WQE fetch error has moved B's QP F to ERR, and in a second round a Modify
        of QP Q from RTS to RTS, must each complete within 5,000 cycles while the hold lasts.
        +ackers=N sets the number of QPs
-     - fails at seeds 1 and 2, known issue: both complete 20 to 36 cycles after ``mac_tx`` is
-       released. Passes with 16 QPs and fails with 24
+     - passes at seeds 1 and 2. It failed while the responder handed the builder a broadcast
+       only after the ACKs built before it: both completed 20 to 36 cycles after ``mac_tx`` was
+       released
    * - rsmall_recv_cqe_hold_command
      - B's host holds BVALID low while A sends 64-byte Sends on 8 QPs until B's receive
        completions back up. The commands of rsmall_ack_hold_command must complete within 5,000
@@ -916,7 +917,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        X, whose ACK waits in the responder, is moved into ERR. A responder error of QP E must
        raise ``QP_ACCESS_ERR`` within 5,000 cycles while the Modify waits, and no frame of X may
        end after ``DONE`` is read. +ackers=N sets the number of QPs
-     - fails at seeds 1 and 2, known issue: E's event comes 40 to 46 cycles after ``mac_tx`` is
+     - passes at seeds 1 and 2. It failed while the responder handed the builder a broadcast
+       only after the ACKs built before it: E's event came 40 to 46 cycles after ``mac_tx`` was
        released
    * - rhold_ack_build_race
      - in 48 rounds B's ``mac_tx`` is held while the ACKs of four filler QPs fill the builder,

@@ -31,6 +31,7 @@ module rcz_sq_emit_proof
     input logic                epoch_valid,
     input qpn_t                epoch_qpn,
     input epoch_t              epoch,
+    input logic                epoch_reset,
     input logic                pay_ready,
     input logic                retx_pay_ready,
     input logic                start_ready
@@ -58,9 +59,11 @@ module rcz_sq_emit_proof
   logic         build_new_valid;
   tx_req_desc_t build_new_desc;
   logic         build_new_stale;
+  logic         build_new_reset;
   logic         build_retx_valid;
   tx_req_desc_t build_retx_desc;
   logic         build_retx_stale;
+  logic         build_retx_reset;
   logic         pay_valid;
   dma_rd_req_t  pay_req;
   logic         retx_pay_valid;
@@ -148,13 +151,16 @@ module rcz_sq_emit_proof
       .build_sched_new_ready       (new_ready),
       .sched_build_new_desc        (build_new_desc),
       .sched_build_new_stale       (build_new_stale),
+      .sched_build_new_reset       (build_new_reset),
       .sched_build_retx_valid      (build_retx_valid),
       .build_sched_retx_ready      (retx_ready),
       .sched_build_retx_desc       (build_retx_desc),
       .sched_build_retx_stale      (build_retx_stale),
+      .sched_build_retx_reset      (build_retx_reset),
       .sched_emit_epoch_valid      (epoch_valid),
       .sched_emit_epoch_qpn        (epoch_qpn),
       .sched_emit_epoch            (epoch),
+      .sched_emit_epoch_reset      (epoch_reset),
       .sched_dma_pay_req_valid     (pay_valid),
       .dma_sched_pay_req_ready     (pay_ready),
       .sched_dma_pay_req           (pay_req),

@@ -92,6 +92,7 @@ module rcz_sq_lsn_proof
   flush_job_t                  flush_push;
   logic                        epoch_valid;
   epoch_t                      epoch;
+  logic                        row_reset;
   logic                        event_push;
   logic                        err_push;
   qp_err_t                     err_data;
@@ -269,6 +270,7 @@ module rcz_sq_lsn_proof
       .modify_flush_push            (flush_push),
       .modify_epoch_valid           (epoch_valid),
       .modify_epoch                 (epoch),
+      .modify_row_reset             (row_reset),
       .modify_event_push            (event_push),
       .modify_err_push              (err_push),
       .modify_err                   (err_data),

@@ -86,6 +86,7 @@ module rcz_sq_post_proof
   flush_job_t                           flush_push;
   logic                                 epoch_valid;
   epoch_t                               epoch;
+  logic                                 row_reset;
   logic                                 err_push;
   qp_err_t                              err_data;
   logic                                 emit_abort_valid;
@@ -241,6 +242,7 @@ module rcz_sq_post_proof
       .modify_flush_push            (flush_push),
       .modify_epoch_valid           (epoch_valid),
       .modify_epoch                 (epoch),
+      .modify_row_reset             (row_reset),
       .modify_event_push            (event_push),
       .modify_err_push              (err_push),
       .modify_err                   (err_data),
@@ -266,6 +268,7 @@ module rcz_sq_post_proof
       .modify_lists_err_data      (err_data),
       .modify_lists_epoch         (epoch_valid),
       .modify_lists_epoch_data    (epoch),
+      .modify_lists_epoch_reset   (row_reset),
       .modify_lists_stale         (stale),
       .sched_lists_active_pop     (active_pop),
       .sched_lists_visit_pop      (visit_pop),

@@ -769,9 +769,11 @@ package rcz_pkg;
     data_t inline_data;
   } tx_req_desc_t;
 
+  // Send epoch move, flagged when a row reset made it
   typedef struct packed {
     qpn_t   qpn;
     epoch_t epoch;
+    logic   row_reset;
   } epoch_update_t;
 
   // ACK or NAK from the responder

@@ -47,13 +47,16 @@ module rcz_sq_emit
     input  logic                build_sched_new_ready,
     output tx_req_desc_t        sched_build_new_desc,
     output logic                sched_build_new_stale,
+    output logic                sched_build_new_reset,
     output logic                sched_build_retx_valid,
     input  logic                build_sched_retx_ready,
     output tx_req_desc_t        sched_build_retx_desc,
     output logic                sched_build_retx_stale,
+    output logic                sched_build_retx_reset,
     input  logic                sched_emit_epoch_valid,
     input  qpn_t                sched_emit_epoch_qpn,
     input  epoch_t              sched_emit_epoch,
+    input  logic                sched_emit_epoch_reset,
     output logic                sched_dma_pay_req_valid,
     input  logic                dma_sched_pay_req_ready,
     output dma_rd_req_t         sched_dma_pay_req,
@@ -456,13 +459,19 @@ module rcz_sq_emit
       .push_qpn    (desc.qpn),
       .push_epoch  (desc.epoch),
       .push_stale  (1'b0),
+      .push_reset  (1'b0),
       .pop_valid   (sched_build_new_valid),
       .pop_ready   (build_sched_new_ready),
       .pop_data    (sched_build_new_desc),
       .pop_stale   (sched_build_new_stale),
+      .pop_reset   (sched_build_new_reset),
       .count       (new_count),
       .update_valid(sched_emit_epoch_valid),
-      .update      ('{qpn: sched_emit_epoch_qpn, epoch: sched_emit_epoch})
+      .update      ('{
+          qpn: sched_emit_epoch_qpn,
+          epoch: sched_emit_epoch,
+          row_reset: sched_emit_epoch_reset
+      })
   );
 
   rcz_tx_mark_fifo #(
@@ -477,13 +486,19 @@ module rcz_sq_emit
       .push_qpn    (desc.qpn),
       .push_epoch  (desc.epoch),
       .push_stale  (1'b0),
+      .push_reset  (1'b0),
       .pop_valid   (sched_build_retx_valid),
       .pop_ready   (build_sched_retx_ready),
       .pop_data    (sched_build_retx_desc),
       .pop_stale   (sched_build_retx_stale),
+      .pop_reset   (sched_build_retx_reset),
       .count       (retx_count),
       .update_valid(sched_emit_epoch_valid),
-      .update      ('{qpn: sched_emit_epoch_qpn, epoch: sched_emit_epoch})
+      .update      ('{
+          qpn: sched_emit_epoch_qpn,
+          epoch: sched_emit_epoch,
+          row_reset: sched_emit_epoch_reset
+      })
   );
 
   rcz_fifo #(

@@ -18,6 +18,7 @@ module rcz_sq_lists
     input  qp_err_t                              modify_lists_err_data,
     input  logic                                 modify_lists_epoch,
     input  epoch_t                               modify_lists_epoch_data,
+    input  logic                                 modify_lists_epoch_reset,
     input  logic                                 modify_lists_stale,
     input  logic                                 sched_lists_active_pop,
     input  logic                                 sched_lists_visit_pop,
@@ -267,7 +268,11 @@ module rcz_sq_lists
 
   always_ff @(posedge clk) begin
     if (modify_lists_epoch) begin
-      sched_build_epoch <= '{qpn: modify_lists_qpn, epoch: modify_lists_epoch_data};
+      sched_build_epoch <= '{
+          qpn: modify_lists_qpn,
+          epoch: modify_lists_epoch_data,
+          row_reset: modify_lists_epoch_reset
+      };
     end
   end
 

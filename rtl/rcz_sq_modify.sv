@@ -57,6 +57,7 @@ module rcz_sq_modify
     output flush_job_t                    modify_flush_push,
     output logic                          modify_epoch_valid,
     output epoch_t                        modify_epoch,
+    output logic                          modify_row_reset,
     output logic                          modify_event_push,
     output logic                          modify_err_push,
     output qp_err_t                       modify_err,
@@ -200,6 +201,7 @@ module rcz_sq_modify
     modify_flush_push_valid = 1'b0;
     modify_flush_push = '0;
     modify_epoch_valid = 1'b0;
+    modify_row_reset = 1'b0;
     modify_event_push = 1'b0;
     modify_err_push = 1'b0;
     modify_err = '0;
@@ -254,6 +256,7 @@ module rcz_sq_modify
               row.epoch = row.epoch + 1'b1;
               row.bind_epoch = '0;
               modify_epoch_valid = 1'b1;
+              modify_row_reset = 1'b1;
             end
             CFG_ATTR: begin
               row.pmtu = qpc_sched_cfg.attr.pmtu;

@@ -44,10 +44,12 @@ module rcz_sq_sched
     input  logic          build_sched_new_ready,
     output tx_req_desc_t  sched_build_new_desc,
     output logic          sched_build_new_stale,
+    output logic          sched_build_new_reset,
     output logic          sched_build_retx_valid,
     input  logic          build_sched_retx_ready,
     output tx_req_desc_t  sched_build_retx_desc,
     output logic          sched_build_retx_stale,
+    output logic          sched_build_retx_reset,
     output logic          sched_build_epoch_valid,
     output epoch_update_t sched_build_epoch,
     output logic          sched_retx_start_valid,
@@ -251,6 +253,7 @@ module rcz_sq_sched
   qpn_t acc_qpn;
   logic epoch_valid;
   epoch_t epoch;
+  logic row_reset;
   logic cfg_done;
   logic stale;
   logic progress_s2;
@@ -557,6 +560,7 @@ module rcz_sq_sched
       .modify_flush_push            (flush_push),
       .modify_epoch_valid           (epoch_valid),
       .modify_epoch                 (epoch),
+      .modify_row_reset             (row_reset),
       .modify_event_push            (event_push),
       .modify_err_push              (err_push),
       .modify_err                   (err_data),
@@ -585,6 +589,7 @@ module rcz_sq_sched
       .modify_lists_err_data      (err_data),
       .modify_lists_epoch         (epoch_valid),
       .modify_lists_epoch_data    (epoch),
+      .modify_lists_epoch_reset   (row_reset),
       .modify_lists_stale         (stale),
       .sched_lists_active_pop     (issue && source == SRC_VISIT),
       .sched_lists_visit_pop      (issue && source == SRC_LOAD && !load_rewind),
@@ -758,13 +763,16 @@ module rcz_sq_sched
       .build_sched_new_ready       (build_sched_new_ready),
       .sched_build_new_desc        (sched_build_new_desc),
       .sched_build_new_stale       (sched_build_new_stale),
+      .sched_build_new_reset       (sched_build_new_reset),
       .sched_build_retx_valid      (sched_build_retx_valid),
       .build_sched_retx_ready      (build_sched_retx_ready),
       .sched_build_retx_desc       (sched_build_retx_desc),
       .sched_build_retx_stale      (sched_build_retx_stale),
+      .sched_build_retx_reset      (sched_build_retx_reset),
       .sched_emit_epoch_valid      (sched_build_epoch_valid),
       .sched_emit_epoch_qpn        (sched_build_epoch.qpn),
       .sched_emit_epoch            (sched_build_epoch.epoch),
+      .sched_emit_epoch_reset      (sched_build_epoch.row_reset),
       .sched_dma_pay_req_valid     (sched_dma_pay_req_valid),
       .dma_sched_pay_req_ready     (dma_sched_pay_req_ready),
       .sched_dma_pay_req           (sched_dma_pay_req),

@@ -16,10 +16,12 @@ module rcz_tx_arbiter
     output logic                                               build_sched_retx_ready,
     input  tx_req_desc_t                                       sched_build_retx,
     input  logic                                               sched_build_retx_stale,
+    input  logic                                               sched_build_retx_reset,
     input  logic                                               sched_build_req_valid,
     output logic                                               build_sched_req_ready,
     input  tx_req_desc_t                                       sched_build_req,
     input  logic                                               sched_build_req_stale,
+    input  logic                                               sched_build_req_reset,
     input  logic                                               rresp_build_rsp_valid,
     output logic                                               build_rresp_rsp_ready,
     input  tx_rsp_desc_t                                       rresp_build_rsp,
@@ -38,6 +40,7 @@ module rcz_tx_arbiter
     output tx_job_t                                            arb_seq_job,
     output data_t                                              arb_seq_inline,
     output logic                                               arb_seq_marked,
+    output logic                                               arb_seq_reset,
     output logic                                               arb_raised
 );
 
@@ -61,6 +64,7 @@ module rcz_tx_arbiter
   logic    [   TX_PORTS-1:0]             pop;
   data_t                                 req_head_inline;
   logic                                  req_head_stale;
+  logic                                  req_head_reset;
 
   // Retransmit descriptor seen at its port but not taken yet
   logic                                  retx_seen_q;
@@ -182,10 +186,12 @@ module rcz_tx_arbiter
       .push_qpn    (sched_build_req.qpn),
       .push_epoch  (sched_build_req.epoch),
       .push_stale  (sched_build_req_stale),
+      .push_reset  (sched_build_req_reset),
       .pop_valid   (head_valid[PORT_REQ]),
       .pop_ready   (pop[PORT_REQ]),
       .pop_data    ({head_job[PORT_REQ], req_head_inline}),
       .pop_stale   (req_head_stale),
+      .pop_reset   (req_head_reset),
       .count       (queue_count[PORT_REQ]),
       .update_valid(sched_arb_epoch_valid),
       .update      (sched_arb_epoch)
@@ -300,13 +306,16 @@ module rcz_tx_arbiter
     end
   end
 
-  // Pass on the stale mark of a granted request, which a retransmit keeps at its port
+  // Pass on the marks of a granted request, which a retransmit keeps at its port
   always_comb begin
     arb_seq_marked = 1'b0;
+    arb_seq_reset  = 1'b0;
     if (grant[PORT_REQ]) begin
       arb_seq_marked = head_valid[PORT_REQ] ? req_head_stale : sched_build_req_stale;
+      arb_seq_reset  = head_valid[PORT_REQ] ? req_head_reset : sched_build_req_reset;
     end else if (grant[PORT_RETX]) begin
       arb_seq_marked = sched_build_retx_stale;
+      arb_seq_reset  = sched_build_retx_reset;
     end
   end
 

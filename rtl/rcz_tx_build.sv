@@ -16,10 +16,12 @@ module rcz_tx_build
     output logic                                               build_sched_retx_ready,
     input  tx_req_desc_t                                       sched_build_retx,
     input  logic                                               sched_build_retx_stale,
+    input  logic                                               sched_build_retx_reset,
     input  logic                                               sched_build_req_valid,
     output logic                                               build_sched_req_ready,
     input  tx_req_desc_t                                       sched_build_req,
     input  logic                                               sched_build_req_stale,
+    input  logic                                               sched_build_req_reset,
     input  logic                                               rresp_build_rsp_valid,
     output logic                                               build_rresp_rsp_ready,
     input  tx_rsp_desc_t                                       rresp_build_rsp,
@@ -63,10 +65,12 @@ module rcz_tx_build
 
   // Selection
   logic                               epoch_busy;
+  logic                               epoch_reset_valid;
   logic                               arb_seq_valid;
   tx_job_t                            arb_seq_job;
   data_t                              arb_seq_inline;
   logic                               arb_seq_marked;
+  logic                               arb_seq_reset;
   logic                               seq_arb_free;
   logic                               seq_arb_underrun;
   logic                               former_arb_clean;
@@ -135,13 +139,16 @@ module rcz_tx_build
       .seq_epoch_check        (arb_seq_valid && arb_seq_job.check_epoch),
       .seq_epoch_qpn          (arb_seq_job.qpn),
       .seq_epoch_epoch        (arb_seq_job.epoch),
-      .seq_epoch_marked       (arb_seq_marked),
+      .seq_epoch_marked       (arb_seq_marked || arb_seq_reset),
       .epoch_stale            (epoch_stale),
       .epoch_fresh            (epoch_fresh),
       .epoch_busy             (epoch_busy)
   );
 
   assign build_csr_tx_stale_drop = epoch_stale;
+
+  // Tell the frames and discards that a row reset has made old
+  assign epoch_reset_valid = sched_build_epoch_valid && sched_build_epoch.row_reset;
 
   // Take every broadcast as it is offered, and report when the frames started before a
   // command's change that stops a QP have left
@@ -179,10 +186,12 @@ module rcz_tx_build
       .build_sched_retx_ready(build_sched_retx_ready),
       .sched_build_retx      (sched_build_retx),
       .sched_build_retx_stale(sched_build_retx_stale),
+      .sched_build_retx_reset(sched_build_retx_reset),
       .sched_build_req_valid (sched_build_req_valid),
       .build_sched_req_ready (build_sched_req_ready),
       .sched_build_req       (sched_build_req),
       .sched_build_req_stale (sched_build_req_stale),
+      .sched_build_req_reset (sched_build_req_reset),
       .rresp_build_rsp_valid (rresp_build_rsp_valid),
       .build_rresp_rsp_ready (build_rresp_rsp_ready),
       .rresp_build_rsp       (rresp_build_rsp),
@@ -201,6 +210,7 @@ module rcz_tx_build
       .arb_seq_job           (arb_seq_job),
       .arb_seq_inline        (arb_seq_inline),
       .arb_seq_marked        (arb_seq_marked),
+      .arb_seq_reset         (arb_seq_reset),
       .arb_raised            (arb_raised)
   );
 
@@ -209,6 +219,8 @@ module rcz_tx_build
       .clk                   (clk),
       .rst_n                 (rst_n),
       .epoch_pay_busy        (epoch_busy),
+      .sched_pay_reset_valid (epoch_reset_valid),
+      .sched_pay_reset_qpn   (sched_build_epoch.qpn),
       .dma_build_beat_valid  (dma_build_beat_valid),
       .build_dma_beat_ready  (build_dma_beat_ready),
       .dma_build_beat        (dma_build_beat),
@@ -246,6 +258,9 @@ module rcz_tx_build
       .arb_seq_valid         (arb_seq_valid),
       .arb_seq_job           (arb_seq_job),
       .arb_seq_inline        (arb_seq_inline),
+      .arb_seq_reset         (arb_seq_reset),
+      .sched_seq_reset_valid (epoch_reset_valid),
+      .sched_seq_reset_qpn   (sched_build_epoch.qpn),
       .seq_arb_free          (seq_arb_free),
       .out_seq_credit        (out_credit),
       .pay_seq_valid         (pay_seq_valid),

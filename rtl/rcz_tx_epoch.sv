@@ -8,7 +8,10 @@ module rcz_tx_epoch
     input  logic          clk,
     input  logic          rst_n,
     input  logic          sched_build_epoch_valid,
+    // The table keeps the epoch alone, whatever move made it
+    /* verilator lint_off UNUSEDSIGNAL */
     input  epoch_update_t sched_build_epoch,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          seq_epoch_check,
     input  qpn_t          seq_epoch_qpn,
     input  epoch_t        seq_epoch_epoch,
@@ -31,7 +34,8 @@ module rcz_tx_epoch
   epoch_t                    check_epoch_q;
   logic                      check_marked_q;
   logic                      update_q;
-  epoch_update_t             update_data_q;
+  qpn_t                      update_qpn_q;
+  epoch_t                    update_epoch_q;
   epoch_t                    current;
 
   // Clear every row after reset
@@ -87,12 +91,12 @@ module rcz_tx_epoch
 
   always_ff @(posedge clk) begin
     if (sched_build_epoch_valid) begin
-      update_data_q <= sched_build_epoch;
+      update_qpn_q   <= sched_build_epoch.qpn;
+      update_epoch_q <= sched_build_epoch.epoch;
     end
   end
 
-  assign current = (update_q && update_data_q.qpn == check_qpn_q) ? update_data_q.epoch :
-      table_epoch;
+  assign current = (update_q && update_qpn_q == check_qpn_q) ? update_epoch_q : table_epoch;
   // A marked descriptor saw its epoch move while it waited, even if the epoch has come round
   assign epoch_stale = check_q && (check_marked_q || current != check_epoch_q);
   assign epoch_fresh = check_q && !check_marked_q && current == check_epoch_q;

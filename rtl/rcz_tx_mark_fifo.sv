@@ -14,10 +14,12 @@ module rcz_tx_mark_fifo
     input  qpn_t                                push_qpn,
     input  epoch_t                              push_epoch,
     input  logic                                push_stale,
+    input  logic                                push_reset,
     output logic                                pop_valid,
     input  logic                                pop_ready,
     output logic          [          WIDTH-1:0] pop_data,
     output logic                                pop_stale,
+    output logic                                pop_reset,
     output logic          [$clog2(DEPTH+1)-1:0] count,
     input  logic                                update_valid,
     input  epoch_update_t                       update
@@ -32,11 +34,13 @@ module rcz_tx_mark_fifo
   logic                      push_fire;
   logic                      pop_fire;
   logic                      push_hit;
+  logic                      push_reset_hit;
   logic   [PointerWidth-1:0] wr_ptr_q;
   logic   [PointerWidth-1:0] rd_ptr_q;
   qpn_t                      qpn_q     [DEPTH];
   epoch_t                    epoch_q   [DEPTH];
   logic   [       DEPTH-1:0] stale_q;
+  logic   [       DEPTH-1:0] reset_q;
 
   // Step a ring pointer as the FIFO does
   function automatic logic [PointerWidth-1:0] pointer_next(input logic [PointerWidth-1:0] pointer);
@@ -107,8 +111,28 @@ module rcz_tx_mark_fifo
     end
   end
 
+  // Mark each descriptor of a QP that a row reset finds, whatever its epoch. A row reset leaves
+  // its QP in RST, so every descriptor queued then was built before it.
+  assign push_reset_hit = update_valid && update.row_reset && update.qpn == push_qpn;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_q <= '0;
+    end else begin
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        if (push_fire && wr_ptr_q == PointerWidth'(slot)) begin
+          reset_q[slot] <= push_reset || push_reset_hit;
+        end else if (update_valid && update.row_reset && update.qpn == qpn_q[slot]) begin
+          reset_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Pointers stay below DEPTH, so the read is guarded only to keep it within the array
   assign pop_stale = ((DEPTH == (1 << PointerWidth)) || (32'(rd_ptr_q) < DEPTH)) ?
       stale_q[rd_ptr_q] : 1'b0;
+  assign pop_reset = ((DEPTH == (1 << PointerWidth)) || (32'(rd_ptr_q) < DEPTH)) ?
+      reset_q[rd_ptr_q] : 1'b0;
 
 endmodule

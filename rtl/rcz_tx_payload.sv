@@ -9,6 +9,8 @@ module rcz_tx_payload
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic                                epoch_pay_busy,
+    input  logic                                sched_pay_reset_valid,
+    input  qpn_t                                sched_pay_reset_qpn,
     input  logic         [PAY_CLIENTS-1:0]      dma_build_beat_valid,
     output logic         [PAY_CLIENTS-1:0]      build_dma_beat_ready,
     input  dma_rd_beat_t [PAY_CLIENTS-1:0]      dma_build_beat,
@@ -56,6 +58,7 @@ module rcz_tx_payload
   logic [PAY_CLIENTS-1:0] armed_q;
   logic [PAY_CLIENTS-1:0] found;
   logic [PAY_CLIENTS-1:0] direct;
+  logic [PAY_CLIENTS-1:0] reset_hit;
   logic response_sent_q;
   host_error_t [PAY_CLIENTS-1:0] discard_fault_q;
   job_t [PAY_CLIENTS-1:0] discard_job_q;
@@ -105,13 +108,19 @@ module rcz_tx_payload
       end
     end
 
-    // Keep the frame a discard belongs to, and whether a read error in it is still unreported
+    // Keep the frame a discard belongs to, and whether a read error in it is still unreported.
+    // A row reset of the frame's QP disarms it, because the frame's WQE or read job is gone, and
+    // the generation of the report may have come round by the time the rest arrives.
+    assign reset_hit[client] = sched_pay_reset_valid &&
+        sched_pay_reset_qpn == (add ? seq_pay_discard_fault.qpn : discard_fault_q[client].qpn);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         armed_q[client] <= 1'b0;
-      end else if (add || found[client] || pay_discard_pop[client]) begin
-        armed_q[client] <= add ? seq_pay_discard_arm :
-            armed_q[client] && !found[client] && discard_q[client] != DiscardW'(1);
+      end else if (add || found[client] || pay_discard_pop[client] || reset_hit[client]) begin
+        armed_q[client] <= add ? seq_pay_discard_arm && !reset_hit[client] :
+            armed_q[client] && !found[client] && !reset_hit[client] &&
+            discard_q[client] != DiscardW'(1);
       end
     end
 
@@ -123,7 +132,8 @@ module rcz_tx_payload
     end
 
     // Hold one read error report until the output has a free report cycle
-    assign found[client]  = pay_discard_pop[client] && pay_seq_error[client] && armed_q[client];
+    assign found[client] = pay_discard_pop[client] && pay_seq_error[client] && armed_q[client] &&
+        !reset_hit[client];
     assign direct[client] = seq_pay_fault_valid && seq_pay_fault_client == pay_client_e'(client);
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -9,6 +9,9 @@ module rcz_tx_sequencer
     input  logic                          arb_seq_valid,
     input  tx_job_t                       arb_seq_job,
     input  data_t                         arb_seq_inline,
+    input  logic                          arb_seq_reset,
+    input  logic                          sched_seq_reset_valid,
+    input  qpn_t                          sched_seq_reset_qpn,
     output logic                          seq_arb_free,
     input  logic                          out_seq_credit,
     input  logic        [PAY_CLIENTS-1:0] pay_seq_valid,
@@ -47,6 +50,7 @@ module rcz_tx_sequencer
   logic                       kill_q;
   logic                       pre_fault_q;
   logic                       start_fault_q;
+  logic                       reset_q;
 
   // This cycle's step
   logic                       start;
@@ -74,6 +78,9 @@ module rcz_tx_sequencer
   logic                       aborted;
   logic                       popped;
   logic                       frame_done;
+  logic                       reset_hit;
+  logic                       frame_reset;
+  logic                       kept_reset;
   logic                       last_beat;
   logic                       active_next;
   pos_t                       icrc_pos;
@@ -155,19 +162,28 @@ module rcz_tx_sequencer
     end
   end
 
+  // Note a row reset of the frame's QP since its descriptor was built, from the mark of a
+  // request or an update while the frame starts or runs. The frame's WQE or read job is gone
+  // then, so no read error of its discarded payload is reported.
+  assign reset_hit = sched_seq_reset_valid && sched_seq_reset_qpn == job.qpn;
+  assign frame_reset = (active_q ? reset_q : arb_seq_reset) || reset_hit;
+
+  // The last frame started, also one that ended in its first step
+  assign kept_reset = reset_q || (sched_seq_reset_valid && sched_seq_reset_qpn == job_q.qpn);
+
   // Hand the rest of a cut payload to the discard
   always_comb begin
     seq_pay_discard_valid  = 1'b0;
     seq_pay_discard_client = job_q.client;
     seq_pay_discard_beats  = pops_left_q;
-    seq_pay_discard_arm    = job_q.check_epoch && !pre_fault_q;
+    seq_pay_discard_arm    = job_q.check_epoch && !pre_fault_q && !kept_reset;
     if (terminate) begin
       seq_pay_discard_valid = job_q.host && pops_left_q != '0;
     end else if (beat_step && aborted) begin
       seq_pay_discard_client = job.client;
       seq_pay_discard_beats  = pops_left - SRC_BEATS_W'(taken);
       seq_pay_discard_valid  = seq_pay_discard_beats != '0;
-      seq_pay_discard_arm    = !source_fault;
+      seq_pay_discard_arm    = !source_fault && !frame_reset;
     end
   end
 
@@ -176,7 +192,7 @@ module rcz_tx_sequencer
   assign seq_pay_discard_job = job.job;
 
   // Report a read error taken by a request frame that is found stale, which never leaves
-  assign seq_pay_fault_valid = epoch_seq_stale &&
+  assign seq_pay_fault_valid = epoch_seq_stale && !kept_reset &&
       (start_fault_q || (active_q && taken && source_error));
   assign seq_pay_fault_client = job_q.client;
   assign seq_pay_fault = '{qpn: job_q.qpn, gen: job_q.gen, psn: job_q.psn};
@@ -250,8 +266,12 @@ module rcz_tx_sequencer
       kill_q        <= 1'b0;
       pre_fault_q   <= 1'b0;
       start_fault_q <= 1'b0;
+      reset_q       <= 1'b0;
     end else begin
       active_q <= active_next;
+      if (start || active_q) begin
+        reset_q <= frame_reset;
+      end
       kill_q <= epoch_seq_stale && active_q && active_next;
       start_fault_q <= start && job.host && source_error && (pre_step || taken);
       if (pre_step || beat_step || terminate) begin

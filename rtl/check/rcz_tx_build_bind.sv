@@ -60,5 +60,6 @@ bind rcz_tx_build rcz_tx_build_chk u_tx_build_chk (
     .grant               (u_arbiter.grant),
     .raised              (arb_raised),
     .marked              (arb_seq_marked),
+    .reset_marked        (arb_seq_reset),
     .stale               (epoch_stale)
 );

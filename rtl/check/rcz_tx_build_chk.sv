@@ -75,6 +75,7 @@ module rcz_tx_build_chk
     input logic         [   TX_PORTS-1:0]                    grant,
     input logic                                              raised,
     input logic                                              marked,
+    input logic                                              reset_marked,
     input logic                                              stale
 );
 
@@ -356,6 +357,12 @@ module rcz_tx_build_chk
                    grant_valid && (grant[PORT_REQ] || grant[PORT_RETX]) && marked |=> stale)
   else $error("request descriptor marked stale started as current");
 
+  // A request built before a row reset of its QP is dropped too
+  assert_reset_marked_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant_valid && (grant[PORT_REQ] || grant[PORT_RETX]) && reset_marked |=> stale)
+  else $error("request descriptor built before a row reset started as current");
+
   assert_no_update_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_valid |-> !init_busy)
   else $error("epoch update during the initial sweep");
@@ -404,6 +411,9 @@ module rcz_tx_build_chk
 
   cover_marked :
   cover property (@(posedge clk) disable iff (!rst_n) grant_valid && marked);
+
+  cover_reset_marked :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_valid && reset_marked);
 
   cover_spill_beat :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -10,9 +10,11 @@ bind rcz_tx_mark_fifo rcz_tx_mark_fifo_chk #(
     .push_qpn    (push_qpn),
     .push_epoch  (push_epoch),
     .push_stale  (push_stale),
+    .push_reset  (push_reset),
     .pop_valid   (pop_valid),
     .pop_ready   (pop_ready),
     .pop_stale   (pop_stale),
+    .pop_reset   (pop_reset),
     .update_valid(update_valid),
     .update      (update)
 );

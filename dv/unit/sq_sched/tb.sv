@@ -118,10 +118,12 @@ module tb
   logic build_sched_new_ready;
   tx_req_desc_t sched_build_new_desc;
   logic sched_build_new_stale;
+  logic sched_build_new_reset;
   logic sched_build_retx_valid;
   logic build_sched_retx_ready;
   tx_req_desc_t sched_build_retx_desc;
   logic sched_build_retx_stale;
+  logic sched_build_retx_reset;
   logic sched_build_epoch_valid;
   epoch_update_t sched_build_epoch;
   logic sched_retx_start_valid;
@@ -179,10 +181,12 @@ module tb
       .build_sched_new_ready       (build_sched_new_ready),
       .sched_build_new_desc        (sched_build_new_desc),
       .sched_build_new_stale       (sched_build_new_stale),
+      .sched_build_new_reset       (sched_build_new_reset),
       .sched_build_retx_valid      (sched_build_retx_valid),
       .build_sched_retx_ready      (build_sched_retx_ready),
       .sched_build_retx_desc       (sched_build_retx_desc),
       .sched_build_retx_stale      (sched_build_retx_stale),
+      .sched_build_retx_reset      (sched_build_retx_reset),
       .sched_build_epoch_valid     (sched_build_epoch_valid),
       .sched_build_epoch           (sched_build_epoch),
       .sched_retx_start_valid      (sched_retx_start_valid),

@@ -229,9 +229,9 @@ class Generator:
         self.psn[key] = (psn + 1 + self.rng.randrange(3)) & 0xFFFFFF
         return psn
 
-    def update_epoch(self, qpn):
+    def update_epoch(self, qpn, row_reset=0):
         self.epoch[qpn] = (self.epoch[qpn] + 1) & 0xF
-        self.events.append(("E", qpn, self.epoch[qpn]))
+        self.events.append(("E", qpn, self.epoch[qpn], row_reset))
 
     def random_beats(self, count):
         return [self.rng.getrandbits(8 * BEAT).to_bytes(BEAT, "big").hex() for _ in range(count)]
@@ -259,6 +259,7 @@ class Generator:
         desc["host"] = host
         desc["shift"] = shift
         desc["drop"] = stale
+        desc["silent"] = False
         desc["fault_beat"] = None
         if desc["error_beat"] != 255:
             desc["fault_beat"] = fault_beat_of(desc["error_beat"], shift)
@@ -497,7 +498,7 @@ class Generator:
             qpn = self.fresh_qpn()
             stale_epoch = self.epoch[qpn]
             self.epoch[qpn] = (self.epoch[qpn] + 1) & 0xF
-            self.events.append(("U", qpn, self.epoch[qpn]))
+            self.events.append(("U", qpn, self.epoch[qpn], 0))
             self.epoch[qpn] = stale_epoch
             desc = self.request(PORT_REQ, qpn, opcode, plen, inline=inline)
             desc["drop"] = True
@@ -542,6 +543,69 @@ class Generator:
             self.request(port, owner, opcode, plen, inline=inline,
                          arrive=-1)["expect"] = "complete"
         self.wait_idle()
+        self.phases[-1]["checks"] = {"held": [desc["id"] for desc in held]}
+
+    def row_reset_phase(self):
+        """Requests built before a row reset of their QP are dropped, and no read error in their
+        payload is reported, because their WQEs are gone and the generation of a report could
+        have come round. This covers a new request waiting in the builder's queue and a
+        retransmit waiting at its port when the row reset's update comes, requests that the
+        scheduler marked before handing them over (one with a current epoch), a request offered
+        in the cycle of the update, and the discarded rest of a request frame cut by an underrun
+        with the update before or after the cut. Every one has error beats in its payload."""
+        self.phase("row_reset", "row_reset")
+        qpn = self.fresh_qpn()
+        retx_qpn = self.fresh_qpn()
+        held = [self.request(PORT_REQ, qpn, WRITE_MIDDLE, 700, hold=1, error_beat=3),
+                self.request(PORT_RETX, retx_qpn, WRITE_MIDDLE, 500, hold=1, error_beat=0)]
+        self.delay(20)
+        self.update_epoch(qpn, row_reset=1)
+        self.update_epoch(retx_qpn, row_reset=1)
+        for desc in held:
+            desc["drop"] = True
+            desc["silent"] = True
+            self.release(desc)
+        self.wait_idle()
+
+        # Marks set by the scheduler's queues: 3 for stale and reset, 2 for reset alone
+        for port, marked in ((PORT_REQ, 3), (PORT_RETX, 3), (PORT_REQ, 2), (PORT_RETX, 2)):
+            owner = qpn if port == PORT_REQ else retx_qpn
+            desc = self.request(port, owner, WRITE_MIDDLE, 900, arrive=-1, marked=marked,
+                                error_beat=2)
+            desc["drop"] = True
+            desc["silent"] = True
+            self.request(port, owner, WRITE_MIDDLE, 300, arrive=-1)["expect"] = "complete"
+        self.wait_idle()
+
+        # A row reset's update in the cycle a request is first offered
+        for port in (PORT_REQ, PORT_RETX):
+            owner = self.fresh_qpn()
+            old = self.epoch[owner]
+            self.events.append(("U", owner, (old + 1) & 0xF, 1))
+            desc = self.request(port, owner, WRITE_MIDDLE, 600, arrive=-1, error_beat=1)
+            desc["drop"] = True
+            desc["silent"] = True
+            self.epoch[owner] = (old + 1) & 0xF
+            self.wait_idle()
+
+        # A frame cut by an underrun, with the row reset's update while it runs or after the
+        # cut, and error beats in the rest that arrives 400 cycles later
+        for port in (PORT_REQ, PORT_RETX, PORT_RSP):
+            for stall, wait in ((30, 5), (10, 30)):
+                owner = self.fresh_qpn()
+                if port == PORT_RSP:
+                    desc = self.response(owner, READ_MIDDLE, MAX_PAYLOAD, offset=0, stall=stall,
+                                         error_beat=stall + 10, job_last=1)
+                else:
+                    desc = self.request(port, owner, WRITE_MIDDLE, MAX_PAYLOAD, offset=0,
+                                        stall=stall, error_beat=stall + 10)
+                self.predict_alone(desc)
+                desc["silent"] = True
+                self.wait_start()
+                self.delay(wait)
+                self.update_epoch(owner, row_reset=1)
+                self.wait_idle()
+                self.step_back()
         self.phases[-1]["checks"] = {"held": [desc["id"] for desc in held]}
 
     def random_phase(self, name, count, tready, gap, arrive_max, start_beats, stale_share,
@@ -767,6 +831,7 @@ class Generator:
         self.fence_phase()
         self.fence_ack_phase()
         self.epoch_wrap_phase()
+        self.row_reset_phase()
         self.events.append(("W",))
         self.events.append(("X",))
 
@@ -1020,6 +1085,8 @@ class Checker:
                                     f"error beat or underrun")
             elif kind == "epoch_wrap":
                 self.check_epoch_wrap(phase, descs)
+            elif kind == "row_reset":
+                self.check_row_reset(phase, descs, matched)
             elif kind == "random":
                 aborted = sum(1 for desc in descs if desc["id"] in matched
                               and matched[desc["id"]]["aborted"])
@@ -1227,6 +1294,20 @@ class Checker:
                                 f"updates of their QPs, {marked} dropped for the scheduler's "
                                 f"mark")
 
+    def check_row_reset(self, phase, descs, matched):
+        queued = phase["checks"]["held"][0]
+        cut = [desc for desc in descs if desc["silent"] and not desc["drop"]]
+        if queued not in self.accepts or queued not in self.releases or \
+                self.accepts[queued] >= self.releases[queued]:
+            self.error(f"row reset: descriptor {queued} was not in the builder's queue at the "
+                       f"row reset")
+        elif any(desc["id"] not in matched or not matched[desc["id"]]["aborted"] for desc in cut):
+            self.error("row reset: a frame cut by an underrun was not sent aborted")
+        else:
+            dropped = sum(1 for desc in descs if desc["silent"] and desc["drop"])
+            self.results.append(f"row reset: {dropped} requests built before a row reset "
+                                f"dropped, {len(cut)} frames cut by an underrun around one")
+
     def check_round_robin(self, descs, matched):
         sent = sorted((desc for desc in descs if desc["id"] in matched),
                       key=lambda desc: matched[desc["id"]]["start"])
@@ -1288,8 +1369,11 @@ class Checker:
         # underrun is reported once, later, naming the frame's job, and the builder holds the
         # engine's retirement from the frame's report until then. A request frame is not
         # reported there.
+        # A response frame whose QP had a row reset before its rest was discarded reports no
+        # error from that rest.
         expected = []
         late = []
+        silent = []
         underruns = 0
         for desc in self.descs:
             if desc["port"] != PORT_RSP or desc["id"] not in matched:
@@ -1299,7 +1383,7 @@ class Checker:
             if frame["aborted"] and desc["stall"] != 255 and \
                     frame["beats"] - 1 == desc["stall_beat"] and \
                     desc["stall"] <= desc["error_beat"] < beats:
-                late.append(desc)
+                (silent if desc["silent"] else late).append(desc)
             elif desc["fault_beat"] is not None:
                 expected.append((frame["end"] + 1, desc["qpn"], desc["gen"], desc["job"]))
             elif frame["aborted"]:
@@ -1328,22 +1412,25 @@ class Checker:
         elif unheld:
             self.error(f"retirement not held until the off-frame read error of descriptors "
                        f"{unheld[:4]}")
-        elif not expected or not underruns or not late:
+        elif not expected or not underruns or not late or not silent:
             self.error(f"read error reports not exercised: {len(expected)} error aborts, "
                        f"{len(late)} off-frame errors, {underruns} other underrun aborts of "
-                       f"response frames")
+                       f"response frames, {len(silent)} after a row reset")
         else:
             self.results.append(f"read error reports: {len(expected)}, each one cycle after its "
                                 f"aborted response frame, {len(late)} for error beats discarded "
                                 f"after an underrun, each under the hold, none for {underruns} "
-                                f"other response frames cut by an underrun")
+                                f"other response frames cut by an underrun, none for "
+                                f"{len(silent)} whose QP had a row reset")
 
         # A request frame aborted by an error beat is reported to the tracker with its PSN one
         # cycle after the frame. An error beat that no frame takes, in the rest of a request cut
         # by an underrun or in a stale request, is reported once, at any time after the
         # descriptor was accepted.
+        # A request built before a row reset of its QP reports no read error at all.
         expected = []
         late = []
+        silent = []
         underruns = 0
         for desc in self.descs:
             if desc["port"] not in (PORT_REQ, PORT_RETX):
@@ -1351,7 +1438,7 @@ class Checker:
             host, beats, _, _ = placement(desc)
             if desc["drop"]:
                 if host and desc["error_beat"] < beats:
-                    late.append(desc)
+                    (silent if desc["silent"] else late).append(desc)
                 continue
             if desc["id"] not in matched:
                 continue
@@ -1359,7 +1446,7 @@ class Checker:
             if frame["aborted"] and desc["stall"] != 255 and \
                     frame["beats"] - 1 == desc["stall_beat"] and \
                     desc["stall"] <= desc["error_beat"] < beats:
-                late.append(desc)
+                (silent if desc["silent"] else late).append(desc)
             elif desc["fault_beat"] is not None:
                 expected.append((frame["end"] + 1, desc["qpn"], desc["gen"], desc["psn"]))
             elif frame["aborted"]:
@@ -1384,15 +1471,18 @@ class Checker:
                        f"for example {missing[:2]}, off-frame reports missing for descriptors "
                        f"{late_missing[:4]}, {len(reports)} unexpected, for example {reports[:2]}")
         elif not expected or not any(desc["drop"] for desc in late) or \
-                all(desc["drop"] for desc in late):
+                all(desc["drop"] for desc in late) or not any(desc["drop"] for desc in silent) or \
+                all(desc["drop"] for desc in silent):
             self.error(f"request error reports not exercised: {len(expected)} frames cut by an "
-                       f"error, {len(late)} off-frame errors")
+                       f"error, {len(late)} off-frame errors, {len(silent)} after a row reset")
         else:
             stale = sum(1 for desc in late if desc["drop"])
             self.results.append(f"request error reports: {len(expected)}, each one cycle after "
                                 f"its aborted request frame, {len(late) - stale} for error beats "
                                 f"discarded after an underrun, {stale} for stale requests, none "
-                                f"for {underruns} other request frames cut by an underrun")
+                                f"for {underruns} other request frames cut by an underrun, none "
+                                f"for {len(silent)} requests with error beats made old by a row "
+                                f"reset")
 
     def held(self, first, last):
         """True if the retirement hold was high in every cycle from first to last."""

@@ -47,11 +47,13 @@ module tb
     bit          update_with;
     int          update_qpn;
     int          update_epoch;
+    int          update_reset;
   } desc_t;
 
   typedef struct {
     int qpn;
     int epoch;
+    int row_reset;
   } update_t;
 
   logic                                           clk;
@@ -63,10 +65,12 @@ module tb
   logic                                           retx_ready;
   tx_req_desc_t                                   retx_desc;
   logic                                           retx_stale;
+  logic                                           retx_reset;
   logic                                           req_valid;
   logic                                           req_ready;
   tx_req_desc_t                                   req_desc;
   logic                                           req_stale;
+  logic                                           req_reset;
   logic                                           rsp_valid;
   logic                                           rsp_ready;
   tx_rsp_desc_t                                   rsp_desc;
@@ -121,10 +125,12 @@ module tb
       .build_sched_retx_ready (retx_ready),
       .sched_build_retx       (retx_desc),
       .sched_build_retx_stale (retx_stale),
+      .sched_build_retx_reset (retx_reset),
       .sched_build_req_valid  (req_valid),
       .build_sched_req_ready  (req_ready),
       .sched_build_req        (req_desc),
       .sched_build_req_stale  (req_stale),
+      .sched_build_req_reset  (req_reset),
       .rresp_build_rsp_valid  (rsp_valid),
       .build_rresp_rsp_ready  (rsp_ready),
       .rresp_build_rsp        (rsp_desc),
@@ -286,9 +292,11 @@ module tb
       rsp_valid  <= 1'b0;
       retx_stale <= 1'b0;
       req_stale  <= 1'b0;
+      retx_reset <= 1'b0;
+      req_reset  <= 1'b0;
     end else begin
       // Mark an offered request as the scheduler's queue does, one cycle after an update of its
-      // QP to another epoch
+      // QP to another epoch, or after any row reset of its QP
       if (epoch_valid && retx_valid && !retx_ready && epoch_update.qpn == retx_desc.qpn &&
           epoch_update.epoch != retx_desc.epoch) begin
         retx_stale <= 1'b1;
@@ -296,6 +304,14 @@ module tb
       if (epoch_valid && req_valid && !req_ready && epoch_update.qpn == req_desc.qpn &&
           epoch_update.epoch != req_desc.epoch) begin
         req_stale <= 1'b1;
+      end
+      if (epoch_valid && epoch_update.row_reset && retx_valid && !retx_ready &&
+          epoch_update.qpn == retx_desc.qpn) begin
+        retx_reset <= 1'b1;
+      end
+      if (epoch_valid && epoch_update.row_reset && req_valid && !req_ready &&
+          epoch_update.qpn == req_desc.qpn) begin
+        req_reset <= 1'b1;
       end
       for (int port = 0; port < Ports; port++) begin
         bit free;
@@ -328,7 +344,8 @@ module tb
             if (descs[id].update_with) begin
               epoch_update <= '{
                   qpn: qpn_t'(descs[id].update_qpn),
-                  epoch: epoch_t'(descs[id].update_epoch)
+                  epoch: epoch_t'(descs[id].update_epoch),
+                  row_reset: descs[id].update_reset != 0
               };
               epoch_fire = 1'b1;
             end
@@ -340,12 +357,14 @@ module tb
               1: begin
                 retx_desc  <= req_of(descs[id]);
                 retx_valid <= 1'b1;
-                retx_stale <= descs[id].marked != 0;
+                retx_stale <= (descs[id].marked & 1) != 0;
+                retx_reset <= (descs[id].marked & 2) != 0;
               end
               2: begin
                 req_desc  <= req_of(descs[id]);
                 req_valid <= 1'b1;
-                req_stale <= descs[id].marked != 0;
+                req_stale <= (descs[id].marked & 1) != 0;
+                req_reset <= (descs[id].marked & 2) != 0;
               end
               default: begin
                 rsp_desc  <= rsp_of(descs[id]);
@@ -365,7 +384,11 @@ module tb
       if (!epoch_fire && epoch_queue.size() > 0) begin
         update_t update;
         update = epoch_queue.pop_front();
-        epoch_update <= '{qpn: qpn_t'(update.qpn), epoch: epoch_t'(update.epoch)};
+        epoch_update <= '{
+            qpn: qpn_t'(update.qpn),
+            epoch: epoch_t'(update.epoch),
+            row_reset: update.row_reset != 0
+        };
         epoch_fire = 1'b1;
       end
     end
@@ -535,6 +558,7 @@ module tb
     desc.update_with = update_next;
     desc.update_qpn = update_pending.qpn;
     desc.update_epoch = update_pending.epoch;
+    desc.update_reset = update_pending.row_reset;
     update_next = 1'b0;
     for (int index = 0; index < desc.beats; index++) begin
       string beat_line;
@@ -583,12 +607,14 @@ module tb
     ack_desc = '0;
     retx_desc = '0;
     retx_stale = 1'b0;
+    retx_reset = 1'b0;
     req_desc = '0;
     req_stale = 1'b0;
+    req_reset = 1'b0;
     rsp_desc = '0;
     epoch_update = '0;
     update_next = 1'b0;
-    update_pending = '{qpn: 0, epoch: 0};
+    update_pending = '{qpn: 0, epoch: 0, row_reset: 0};
     cfg = '0;
     tready = 1'b0;
     beat_valid = '0;
@@ -678,12 +704,13 @@ module tb
         "D": read_desc(fd, line);
         "E": begin
           update_t update;
-          void'($sscanf(line, "E %d %d", update.qpn, update.epoch));
+          void'($sscanf(line, "E %d %d %d", update.qpn, update.epoch, update.row_reset));
           epoch_queue.push_back(update);
           do @(posedge clk); while (epoch_queue.size() > 0);
         end
         "U": begin
-          void'($sscanf(line, "U %d %d", update_pending.qpn, update_pending.epoch));
+          void'($sscanf(line, "U %d %d %d", update_pending.qpn, update_pending.epoch,
+                        update_pending.row_reset));
           update_next = 1'b1;
         end
         "R": begin

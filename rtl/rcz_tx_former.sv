@@ -166,7 +166,6 @@ module rcz_tx_former
     beat.report = seq_former_step.report;
     beat.fault = seq_former_step.fault;
     beat.qpn = seq_former_job.qpn;
-    beat.epoch = seq_former_job.epoch;
     beat.gen = seq_former_job.gen;
     beat.psn = seq_former_job.psn;
     beat.job = seq_former_job.job;

@@ -104,7 +104,6 @@ package rcz_tx_pkg;
     logic            report;
     logic            fault;
     qpn_t            qpn;
-    epoch_t          epoch;
     gen_t            gen;
     wire_psn_t       psn;
     job_t            job;

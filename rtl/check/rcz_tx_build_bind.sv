@@ -20,6 +20,7 @@ bind rcz_tx_build rcz_tx_build_chk u_tx_build_chk (
     .done_gen            (build_rresp_done_gen),
     .done_job            (build_rresp_done_job),
     .epoch_valid         (sched_build_epoch_valid),
+    .epoch_update        (sched_build_epoch),
     .cfg_valid           (qpc_build_cfg_valid),
     .cfg_ready           (build_qpc_cfg_ready),
     .cfg                 (qpc_build_cfg),
@@ -61,5 +62,8 @@ bind rcz_tx_build rcz_tx_build_chk u_tx_build_chk (
     .raised              (arb_raised),
     .marked              (arb_seq_marked),
     .reset_marked        (arb_seq_reset),
-    .stale               (epoch_stale)
+    .grant_qpn           (arb_seq_job.qpn),
+    .grant_request       (arb_seq_job.check_epoch),
+    .stale               (epoch_stale),
+    .fresh               (epoch_fresh)
 );

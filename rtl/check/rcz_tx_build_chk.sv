@@ -29,6 +29,10 @@ module rcz_tx_build_chk
     input gen_t                                              done_gen,
     input job_t                                              done_job,
     input logic                                              epoch_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the QP of an epoch update is counted.
+    input epoch_update_t                                     epoch_update,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                                              cfg_valid,
     input logic                                              cfg_ready,
     // verilator lint_off UNUSEDSIGNAL
@@ -76,12 +80,24 @@ module rcz_tx_build_chk
     input logic                                              raised,
     input logic                                              marked,
     input logic                                              reset_marked,
-    input logic                                              stale
+    input qpn_t                                              grant_qpn,
+    input logic                                              grant_request,
+    input logic                                              stale,
+    input logic                                              fresh
 );
 
   localparam int PsnLane = 51;
   localparam int RspSlotW = 6;
   localparam int RspSlots = 1 << RspSlotW;
+
+  // A count of epoch moves wider than the epoch field, which comes round after 16
+  typedef logic [31:0] moves_t;
+
+  // A request frame past its epoch check, with the moves of its QP before it started
+  typedef struct packed {
+    qpn_t   qpn;
+    moves_t moves;
+  } era_t;
 
   // The job of one response descriptor taken
   typedef struct packed {
@@ -105,7 +121,15 @@ module rcz_tx_build_chk
   logic cfg_stop;
   logic cfg_live;
   logic [WIRE_PSN_W-1:0] last_psn[1<<QPN_W];
-  epoch_t last_epoch[1<<QPN_W];
+  logic request_start;
+  moves_t moves[1<<QPN_W];
+  moves_t grant_moves_q;
+  qpn_t grant_qpn_q;
+  logic grant_request_q;
+  era_t started[$];
+  era_t started_head;
+  int started_size;
+  moves_t last_moves[1<<QPN_W];
   rsp_frame_t rsp_frames_q[RspSlots];
   logic [RspSlotW:0] rsp_taken_q;
   logic [RspSlotW:0] rsp_reported_q;
@@ -125,25 +149,81 @@ module rcz_tx_build_chk
     end
   end
 
-  // Check request PSN order per QP within one send epoch
+  // Count the epoch moves of each QP. An update in the cycle a frame starts applies to it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int qpn = 0; qpn < (1 << QPN_W); qpn++) begin
+        moves[qpn] <= '0;
+      end
+    end else if (epoch_valid) begin
+      moves[epoch_update.qpn] <= moves[epoch_update.qpn] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_request_q <= 1'b0;
+    end else begin
+      grant_request_q <= grant_valid && grant_request;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_valid && grant_request) begin
+      grant_qpn_q <= grant_qpn;
+      grant_moves_q <= moves[grant_qpn] + moves_t'(epoch_valid && epoch_update.qpn == grant_qpn);
+    end
+  end
+
+  // Follow the request frames that passed their epoch check to the MAC port, in start order
+  assign request_start = frame_start && head.request;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started.delete();
+    end else begin
+      if (request_start && started.size() != 0) begin
+        void'(started.pop_front());
+      end
+      if (fresh) begin
+        started.push_back('{qpn: grant_qpn_q, moves: grant_moves_q});
+      end
+    end
+  end
+
+  always_comb begin
+    started_size = started.size();
+    started_head = (started_size != 0) ? started[0] : '0;
+  end
+
+  assert_fresh_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) fresh |-> grant_request_q)
+  else $error("epoch check passed without a request frame started");
+
+  assert_request_followed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   request_start |-> started_size != 0 && started_head.qpn == head.qpn)
+  else $error("request frame of QP %0d on the MAC port out of its start order", head.qpn);
+
+  // Check request PSN order per QP between two frames with no epoch move between their starts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen <= '0;
-    end else if (frame_start && head.request && !(tlast && tuser)) begin
+    end else if (request_start && !(tlast && tuser)) begin
       seen[head.qpn] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (frame_start && head.request && !(tlast && tuser)) begin
-      if (seen[head.qpn] && last_epoch[head.qpn] == head.epoch) begin
+    if (request_start && !(tlast && tuser)) begin
+      if (seen[head.qpn] && last_moves[head.qpn] == started_head.moves) begin
         assert (psn_lt(psn_t'(last_psn[head.qpn]), psn_t'(frame_psn)))
         else
           $error(
               "QP %0d sent PSN %0h after %0h in one epoch", head.qpn, frame_psn, last_psn[head.qpn]
           );
       end
-      last_epoch[head.qpn] <= head.epoch;
+      last_moves[head.qpn] <= started_head.moves;
       last_psn[head.qpn]   <= frame_psn;
     end
   end

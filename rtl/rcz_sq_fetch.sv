@@ -10,6 +10,7 @@ module rcz_sq_fetch
     input  qpn_t                           modify_fetch_qpn,
     output logic                           fetch_modify_held,
     input  logic                           modify_fetch_release_valid,
+    input  logic                           modify_fetch_row_reset,
     input  logic                           modify_fetch_free_valid,
     input  fetch_tag_t                     modify_fetch_free_tag,
     output logic                           fetch_sched_request_space,
@@ -57,6 +58,7 @@ module rcz_sq_fetch
   logic [FETCH_ENTRIES-1:0] entry_error_q;
   batch_count_t entry_error_index_q[FETCH_ENTRIES];
   logic [FETCH_ENTRIES-1:0] entry_stale_q;
+  logic [FETCH_ENTRIES-1:0] entry_reset_q;
   logic [FETCH_ENTRIES-1:0] entry_qpn_match;
   fetch_tag_t free_tag;
   wqe_idx_t issue_started;
@@ -132,7 +134,7 @@ module rcz_sq_fetch
   assign beat_fire = dma_sched_wqe_beat_valid && sched_dma_wqe_beat_ready;
   assign beat_received = entry_received_q[beat_tag] + 1'b1;
   assign beat_last = beat_received == {entry_count_q[beat_tag], 1'b0};
-  assign beat_hold = entry_error_q[beat_tag] || beat_error_unstarted;
+  assign beat_hold = (entry_error_q[beat_tag] || beat_error_unstarted) && !entry_reset_q[beat_tag];
 
   // Keep the earliest WQE of the batch with an error beat that had not started at the issue, as
   // beats may land out of order. The error of a WQE started before is only marked in its slot,
@@ -143,7 +145,7 @@ module rcz_sq_fetch
       (!entry_error_q[beat_tag] || beat_wqe < entry_error_index_q[beat_tag]);
   assign beat_error_index = beat_error_first ? beat_wqe : entry_error_index_q[beat_tag];
   assign beat_wake_error = '{
-          valid: entry_error_q[beat_tag] || beat_error_unstarted,
+          valid: (entry_error_q[beat_tag] || beat_error_unstarted) && !entry_reset_q[beat_tag],
           gen: entry_gen_q[beat_tag],
           wqe: entry_first_q[beat_tag] + wqe_idx_t'(beat_error_index)
       };
@@ -196,18 +198,23 @@ module rcz_sq_fetch
     end
   end
 
-  // Track read errors per entry, and the reads a release gave back
+  // Track read errors per entry, and the reads a release gave back. A read that a row reset gave
+  // back records no error, because its WQEs are gone and its generation may have come round by
+  // the time it lands.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_error_q <= '0;
       entry_stale_q <= '0;
+      entry_reset_q <= '0;
     end else begin
       for (int index = 0; index < FETCH_ENTRIES; index++) begin
         if (modify_fetch_issue_valid && free_tag == fetch_tag_t'(index)) begin
           entry_stale_q[index] <= 1'b0;
+          entry_reset_q[index] <= 1'b0;
         end else if (modify_fetch_release_valid && entry_valid_q[index] &&
                      entry_qpn_match[index]) begin
           entry_stale_q[index] <= 1'b1;
+          entry_reset_q[index] <= entry_reset_q[index] || modify_fetch_row_reset;
         end
         if (modify_fetch_issue_valid && free_tag == fetch_tag_t'(index)) begin
           entry_error_q[index] <= 1'b0;

@@ -677,6 +677,7 @@ module rcz_sq_sched
       .modify_fetch_qpn          (stage_s2_q.op.qpn),
       .fetch_modify_held         (fetch_held),
       .modify_fetch_release_valid(fetch_release_valid),
+      .modify_fetch_row_reset    (row_reset),
       .modify_fetch_free_valid   (fetch_free_valid),
       .modify_fetch_free_tag     (fetch_free_tag),
       .fetch_sched_request_space (fetch_space),

@@ -478,6 +478,10 @@ package rcz_tb_tests_pkg;
         test_rsmall_epoch_wrap_idle test = new();
         return test;
       end
+      "rsmall_fetch_error_generation": begin
+        test_rsmall_fetch_error_generation test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

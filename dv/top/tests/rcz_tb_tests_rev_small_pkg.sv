@@ -1063,5 +1063,148 @@ package rcz_tb_tests_rev_small_pkg;
     endtask
   endclass
 
+  // The host holds the fetch of A's WQE W on QP X for 40,000 cycles and returns SLVERR on it,
+  // while X goes to ERR and through 256 Modifies into RST, none of which waits for the fetch, so
+  // X's 8-bit generation ("Generations and stale events" in the architecture) comes round. The
+  // fetch's record of the read error carries W's generation. X is connected again and its new
+  // inline Write W2 at W's SQ index waits for its own fetch behind the held one. The error belongs
+  // to the old QP ("Host errors" and "QP states" in the interface specification), so W2 must
+  // complete with SUCCESS and X stay in RTS. +resets=N sets the number of Modifies into RST.
+  class test_rsmall_fetch_error_generation extends rcz_tb_error_test;
+    localparam int unsigned Hold = 40000;
+    localparam int unsigned FireLimit = 5000;
+    localparam int unsigned DrainEvery = 32;
+    localparam int unsigned Margin = 3000;
+    int unsigned resets = 256;
+    int hold;
+    int arm;
+
+    function new();
+      super.new("rsmall_fetch_error_generation");
+    endfunction
+
+    virtual task run();
+      pair_t pair;
+      qp_attr_t attr = default_attributes();
+      qp_attr_t attr_a;
+      qp_attr_t attr_b;
+      bit [2:0] code = 3'd3;
+      bit [31:0] value;
+      int unsigned first;
+      int unsigned start;
+      int unsigned held_at;
+      qp_state_e state;
+      if ($value$plusargs("resets=%d", value)) resets = value;
+      host_errors_injected[0] = 1'b1;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
+      attr_a = attributes(code, random_psn());
+      attr_a.timeout = 5'd0;
+      attr_b = attributes(code, random_psn());
+      attr_b.timeout = 5'd0;
+      setup_pair(attr_a, attr_b, 5, 5, pair);
+      note_pair(pair);
+
+      // W's fetch held, its data returned with SLVERR
+      first = next_count(0, pair);
+      hold = env.mem_arm_read_hold(0, sq_slot(0, pair, first), 1, Hold);
+      arm = env.mem_arm_read_beats(0, sq_slot(0, pair, first), SQ_WQE_BYTES, AXI_RESP_SLVERR);
+      post_op(0, pair, WQE_OP_WRITE, 64, 1'b1);
+      ring(0, pair);
+      start = env.cycle();
+      while (env.mem_read_hold_fired(
+          0, hold
+      ) == 0 && env.cycle() - start < FireLimit)
+        env.wait_cycles(16);
+      held_at = env.mem_read_hold_fired(0, hold);
+      if (held_at == 0) begin
+        tb_fail($sformatf("%s: test setup: W's fetch was never held", name));
+        return;
+      end
+      tb_note($sformatf(
+              "%s: W of A qpn %0d at SQ index %0d, its fetch held at cycle %0d for %0d cycles",
+              name,
+              pair.qpn[0],
+              first,
+              held_at,
+              Hold
+              ));
+
+      // X into ERR, W flushes, then X through its Modifies into RST while the fetch is held
+      env.sw[0].modify_ok(pair.qpn[0], MASK_STATE, QPS_ERR, attr);
+      wait_complete({name, " flush of W"}, 20000);
+      for (int unsigned n = 0; n < resets; n++) begin
+        env.sw[0].modify_ok(pair.qpn[0], MASK_STATE, QPS_RST, attr);
+        if ((n + 1) % DrainEvery == 0) env.sw[0].drain_events();
+      end
+      env.sw[0].drain_events();
+      tb_note($sformatf(
+              "%s: %0d Modifies of A qpn %0d into RST done by cycle %0d",
+              name,
+              resets,
+              pair.qpn[0],
+              env.cycle()
+              ));
+
+      // Connected again, with new inline Writes up to W's SQ index
+      env.sw[1].modify_ok(pair.qpn[1], MASK_STATE, QPS_RST, attr);
+      attr_a = attributes(code, random_psn());
+      attr_a.timeout = 5'd0;
+      attr_b = attributes(code, random_psn());
+      attr_b.timeout = 5'd0;
+      connect_pair(env.sw[0], env.sw[1], pair.qpn[0], pair.qpn[1], attr_a, attr_b);
+      for (int unsigned n = 0; n <= first; n++) post_op(0, pair, WQE_OP_WRITE, 64, 1'b1);
+      ring(0, pair);
+      tb_note($sformatf(
+              "%s: A qpn %0d connected again, W2 posted at SQ index %0d at cycle %0d",
+              name,
+              pair.qpn[0],
+              first,
+              env.cycle()
+              ));
+      if (env.cycle() + Margin > held_at + Hold) begin
+        tb_fail($sformatf(
+                "%s: test setup: W2 posted at cycle %0d, too close to the end of the hold at cycle %0d",
+                name,
+                env.cycle(),
+                held_at + Hold
+                ));
+        return;
+      end
+
+      // The held fetch returns with its error, and W2 is fetched after it
+      while (env.cycle() < held_at + Hold + Margin) env.wait_cycles(256);
+      tb_check(env.mem_error_fired(0, arm), $sformatf(
+               "%s: test setup: W's fetch error never fired", name));
+      env.sw[0].query(pair.qpn[0], state);
+      tb_note($sformatf("%s: A qpn %0d is %s at cycle %0d", name, pair.qpn[0], state.name(),
+                        env.cycle()));
+      tb_check(state == QPS_RTS, $sformatf(
+               "%s: A qpn %0d is %s after %0d Modifies into RST and a fetch error of its first life, expected RTS",
+               name,
+               pair.qpn[0],
+               state.name(),
+               resets
+               ));
+
+      // More traffic both ways
+      if (state == QPS_RTS) begin
+        for (int n = 0; n < 4; n++) post_op(0, pair, WQE_OP_WRITE, rng.range(1, 3000));
+        ring(0, pair);
+        post_op(1, pair, WQE_OP_WRITE, rng.range(1, 3000));
+        ring(1, pair);
+      end
+      wait_complete(name, 100000);
+      check_state(0, pair.qpn[0], "X after the old fetch error");
+      expect_counter(0, CNT_HOST_RD_ERRS, 1, 1);
+      expect_counter(1, CNT_HOST_RD_ERRS, 0, 0);
+    endtask
+
+    virtual function void check_final();
+      super.check_final();
+      tb_check(env.mem_read_hold_fired(0, hold) != 0, "W's fetch was never held");
+      tb_check(env.mem_error_fired(0, arm), "W's fetch error never fired");
+    endfunction
+  endclass
+
 endpackage
 /* verilator lint_on DECLFILENAME */

@@ -1206,5 +1206,165 @@ package rcz_tb_tests_rev_small_pkg;
     endfunction
   endclass
 
+  // B's response data for A's 4 KiB Read on QP Y stops after 2 KiB, and the rest is held in the
+  // host for 100,000 cycles and then returns SLVERR. B's mac_tx is held while the response frame
+  // runs, and software moves B's QP Y into ERR, which waits for the frame. Once mac_tx is released
+  // the frame aborts for the missing beat, and Y, stopped by the Modify, sends it no second time.
+  // Y then goes through 256 Modifies into RST, none of which waits for the discarded rest, so its
+  // 8-bit generation comes round to the one the held error carries. The error belongs to the old
+  // QP ("Host errors" and "QP states" in the interface specification), so Y, connected again,
+  // must stay in RTS and complete new traffic. +resets=N sets the number of Modifies into RST.
+  class test_rsmall_response_error_generation extends rcz_tb_error_test;
+    localparam int unsigned Hold = 100000;
+    localparam int unsigned ArriveLimit = 5000;
+    localparam int unsigned MacHold = 400;
+    localparam int unsigned DrainEvery = 32;
+    localparam int unsigned Margin = 3000;
+    int unsigned resets = 256;
+    int hold;
+    int arm;
+
+    function new();
+      super.new("rsmall_response_error_generation");
+    endfunction
+
+    virtual task run();
+      pair_t pair;
+      rcz_sw_wqe wqe;
+      longint unsigned remote_host;
+      qp_attr_t attr = default_attributes();
+      qp_attr_t attr_a;
+      qp_attr_t attr_b;
+      bit [2:0] code = 3'd5;
+      bit [31:0] value;
+      frame_q_t frames;
+      int unsigned start;
+      int unsigned held_at;
+      int unsigned aborted_at = 0;
+      qp_state_e state;
+      if ($value$plusargs("resets=%d", value)) resets = value;
+      if (env.pmtu_max < 4096) begin
+        tb_fail($sformatf("%s needs PMTU_MAX 4096", name));
+        return;
+      end
+      host_errors_injected[1] = 1'b1;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
+      attr_a = attributes(code, random_psn());
+      attr_a.timeout = 5'd0;
+      attr_b = attributes(code, random_psn());
+      attr_b.timeout = 5'd0;
+      setup_pair(attr_a, attr_b, 5, 5, pair);
+      note_pair(pair);
+
+      // B's data held after 2 KiB, with an error at byte 3072, and B's mac_tx held
+      wqe = make_wqe(0, WQE_OP_READ, 4096);
+      remote_host = env.sw[1].alloc_buffer(4096, 4096, 1'b1);
+      wqe.remote_address = env.sw[1].remote_va(remote_host);
+      hold = env.mem_arm_read_hold(1, remote_host + 2048, 1, Hold);
+      arm = env.mem_arm_read_beats(1, remote_host + 3072, 1, AXI_RESP_SLVERR);
+      env.tx_ready_gap(1, 1000);
+      post(0, pair, wqe);
+      ring(0, pair);
+      start = env.cycle();
+      while (env.mem_read_hold_fired(
+          1, hold
+      ) == 0 && env.cycle() - start < ArriveLimit)
+        env.wait_cycles(16);
+      held_at = env.mem_read_hold_fired(1, hold);
+      if (held_at == 0) begin
+        tb_fail($sformatf("%s: test setup: B's response data was never held", name));
+        env.tx_ready_gap(1, 0);
+        return;
+      end
+
+      // Y into ERR behind its running frame, and mac_tx released while the Modify waits
+      fork
+        env.sw[1].modify_ok(pair.qpn[1], MASK_STATE, QPS_ERR, attr);
+        begin
+          env.wait_cycles(MacHold);
+          env.tx_ready_gap(1, 0);
+        end
+      join
+      frames = frames_to(1, 1'b1, pair.qpn[0]);
+      foreach (frames[i]) if (frames[i].user[0] && aborted_at == 0) aborted_at = frames[i].last_cycle;
+      tb_note($sformatf(
+              "%s: B's data held at cycle %0d for %0d cycles, response frame to A qpn %0d aborted at cycle %0d, Y in ERR at cycle %0d",
+              name,
+              held_at,
+              Hold,
+              pair.qpn[0],
+              aborted_at,
+              env.cycle()
+              ));
+      if (aborted_at == 0) begin
+        tb_fail($sformatf("%s: test setup: the response frame was not aborted", name));
+        return;
+      end
+
+      // A gives up the Read, and Y goes through its Modifies into RST
+      env.sw[0].modify_ok(pair.qpn[0], MASK_STATE, QPS_ERR, attr);
+      wait_complete({name, " flush of the Read"}, 20000);
+      env.sw[0].modify_ok(pair.qpn[0], MASK_STATE, QPS_RST, attr);
+      for (int unsigned n = 0; n < resets; n++) begin
+        env.sw[1].modify_ok(pair.qpn[1], MASK_STATE, QPS_RST, attr);
+        if ((n + 1) % DrainEvery == 0) env.sw[1].drain_events();
+      end
+      env.sw[1].drain_events();
+      tb_note($sformatf(
+              "%s: %0d Modifies of B qpn %0d into RST done by cycle %0d",
+              name,
+              resets,
+              pair.qpn[1],
+              env.cycle()
+              ));
+
+      // Connected again before the held data returns
+      connect_pair(env.sw[0], env.sw[1], pair.qpn[0], pair.qpn[1], attributes(code, random_psn()),
+                   attributes(code, random_psn()));
+      tb_note($sformatf("%s: connection up again at cycle %0d", name, env.cycle()));
+      if (env.cycle() + Margin > held_at + Hold) begin
+        tb_fail($sformatf(
+                "%s: test setup: the hold ends at cycle %0d, before the QPs were up again",
+                name,
+                held_at + Hold
+                ));
+        return;
+      end
+
+      // The held data returns with its error
+      while (env.cycle() < held_at + Hold + Margin) env.wait_cycles(256);
+      tb_check(env.mem_error_fired(1, arm), $sformatf(
+               "%s: test setup: the discarded data's error never fired", name));
+      env.sw[1].query(pair.qpn[1], state);
+      tb_note($sformatf("%s: B qpn %0d is %s at cycle %0d", name, pair.qpn[1], state.name(),
+                        env.cycle()));
+      tb_check(state == QPS_RTS, $sformatf(
+               "%s: B qpn %0d is %s after %0d Modifies into RST and a read error of its first life, expected RTS",
+               name,
+               pair.qpn[1],
+               state.name(),
+               resets
+               ));
+      env.sw[1].drain_events();
+      if (state != QPS_RTS) return;
+
+      // New traffic on the QP
+      for (int n = 0; n < 4; n++) post_op(0, pair, WQE_OP_WRITE, rng.range(1, 3000));
+      post_op(0, pair, WQE_OP_READ, rng.range(1, 3000));
+      ring(0, pair);
+      post_op(1, pair, WQE_OP_WRITE, rng.range(1, 3000));
+      ring(1, pair);
+      wait_complete(name, 100000);
+      expect_counter(1, CNT_HOST_RD_ERRS, 1, 1);
+      expect_counter(0, CNT_HOST_RD_ERRS, 0, 0);
+    endtask
+
+    virtual function void check_final();
+      super.check_final();
+      tb_check(env.mem_read_hold_fired(1, hold) != 0, "B's response data read was never held");
+      tb_check(env.mem_error_fired(1, arm), "the discarded response data error never fired");
+    endfunction
+  endclass
+
 endpackage
 /* verilator lint_on DECLFILENAME */

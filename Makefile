@@ -233,7 +233,9 @@ TOP_KNOWN_FAIL := \
   rsmall_ack_hold_command.1 \
   rsmall_ack_hold_command.2 \
   rsmall_cq_reset_hold.1 \
-  rsmall_cq_reset_hold.2
+  rsmall_cq_reset_hold.2 \
+  rsmall_recv_fetch_error_generation.1 \
+  rsmall_recv_fetch_error_generation.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

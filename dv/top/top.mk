@@ -121,7 +121,8 @@ TOP_TESTS := \
   rsmall_retx_epoch_wrap \
   rsmall_epoch_wrap_idle \
   rsmall_fetch_error_generation \
-  rsmall_response_error_generation
+  rsmall_response_error_generation \
+  rsmall_recv_fetch_error_generation
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

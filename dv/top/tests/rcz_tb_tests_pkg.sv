@@ -486,6 +486,10 @@ package rcz_tb_tests_pkg;
         test_rsmall_response_error_generation test = new();
         return test;
       end
+      "rsmall_recv_fetch_error_generation": begin
+        test_rsmall_recv_fetch_error_generation test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -1366,5 +1366,153 @@ package rcz_tb_tests_rev_small_pkg;
     endfunction
   endclass
 
+  // B's host holds the read of receive WQE R on QP Y for 40,000 cycles and returns SLVERR on it,
+  // while Y goes to ERR and through 256 Modifies into RST, so that Y's 8-bit generation comes
+  // round to the one the read carries. Y is connected again and posts a new receive WQE at R's
+  // RQ index, whose read the host holds until after the first one has returned. The error
+  // belongs to the old QP ("Host errors" and "QP states" in the interface specification), so Y
+  // must stay in RTS, and a Send from A must then complete with SUCCESS on both sides and land in
+  // the new receive buffer. +resets=N sets the number of Modifies into RST, and +error=0 returns
+  // R's read without the error.
+  class test_rsmall_recv_fetch_error_generation extends rcz_tb_error_test;
+    localparam int unsigned Hold = 40000;
+    localparam int unsigned FireLimit = 5000;
+    localparam int unsigned DrainEvery = 32;
+    localparam int unsigned Margin = 3000;
+    int unsigned resets = 256;
+    bit with_error = 1'b1;
+    int hold;
+    int hold_again;
+    int arm;
+
+    function new();
+      super.new("rsmall_recv_fetch_error_generation");
+    endfunction
+
+    virtual task run();
+      pair_t pair;
+      qp_attr_t attr = default_attributes();
+      qp_attr_t attr_a;
+      qp_attr_t attr_b;
+      bit [2:0] code = 3'd3;
+      bit [31:0] value;
+      longint unsigned slot;
+      int unsigned start;
+      int unsigned held_at;
+      int unsigned held_again_at;
+      qp_state_e state;
+      rcz_sw_qp entry;
+      if ($value$plusargs("resets=%d", value)) resets = value;
+      if ($value$plusargs("error=%d", value)) with_error = value != 0;
+      host_errors_injected[1] = with_error;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
+      attr_a = attributes(code, random_psn());
+      attr_a.timeout = 5'd0;
+      attr_b = attributes(code, random_psn());
+      attr_b.timeout = 5'd0;
+      setup_pair(attr_a, attr_b, 5, 5, pair);
+      note_pair(pair);
+
+      // R's read held, its data returned with SLVERR, and the next read of its slot held longer
+      entry = env.sw[1].qps[pair.qpn[1]];
+      slot = entry.rq_base + longint'(RQ_WQE_BYTES) * longint'(entry.rq_written % entry.rq_entries());
+      hold = env.mem_arm_read_hold(1, slot, 1, Hold);
+      hold_again = env.mem_arm_read_hold(1, slot, 2, Hold);
+      if (with_error) arm = env.mem_arm_read_beats(1, slot, RQ_WQE_BYTES, AXI_RESP_SLVERR);
+      post_receives(1, pair, 1, 256);
+      start = env.cycle();
+      while (env.mem_read_hold_fired(
+          1, hold
+      ) == 0 && env.cycle() - start < FireLimit)
+        env.wait_cycles(16);
+      held_at = env.mem_read_hold_fired(1, hold);
+      if (held_at == 0) begin
+        tb_fail($sformatf("%s: test setup: R's read was never held", name));
+        return;
+      end
+      tb_note($sformatf(
+              "%s: R of B qpn %0d, its read held at cycle %0d for %0d cycles",
+              name,
+              pair.qpn[1],
+              held_at,
+              Hold
+              ));
+
+      // Y into ERR, R flushes, then Y through its Modifies into RST while the read is held
+      env.sw[1].modify_ok(pair.qpn[1], MASK_STATE, QPS_ERR, attr);
+      wait_complete({name, " flush of R"}, 20000);
+      for (int unsigned n = 0; n < resets; n++) begin
+        env.sw[1].modify_ok(pair.qpn[1], MASK_STATE, QPS_RST, attr);
+        if ((n + 1) % DrainEvery == 0) env.sw[1].drain_events();
+      end
+      env.sw[1].drain_events();
+      tb_note($sformatf(
+              "%s: %0d Modifies of B qpn %0d into RST done by cycle %0d",
+              name,
+              resets,
+              pair.qpn[1],
+              env.cycle()
+              ));
+
+      // Connected again, with a new receive WQE at R's index
+      env.sw[0].modify_ok(pair.qpn[0], MASK_STATE, QPS_RST, attr);
+      attr_a = attributes(code, random_psn());
+      attr_a.timeout = 5'd0;
+      attr_b = attributes(code, random_psn());
+      attr_b.timeout = 5'd0;
+      connect_pair(env.sw[0], env.sw[1], pair.qpn[0], pair.qpn[1], attr_a, attr_b);
+      post_receives(1, pair, 1, 256);
+      start = env.cycle();
+      while (env.mem_read_hold_fired(
+          1, hold_again
+      ) == 0 && env.cycle() - start < FireLimit)
+        env.wait_cycles(16);
+      held_again_at = env.mem_read_hold_fired(1, hold_again);
+      tb_note($sformatf("%s: connected again, the new receive WQE's read held at cycle %0d", name,
+                        held_again_at));
+      if (held_again_at == 0 || held_again_at + Margin > held_at + Hold) begin
+        tb_fail($sformatf(
+                "%s: test setup: the new receive WQE's read held at cycle %0d, the first hold ends at cycle %0d",
+                name,
+                held_again_at,
+                held_at + Hold
+                ));
+        return;
+      end
+
+      // Both held reads return, the first with its error, and then A sends a Send
+      while (env.cycle() < held_again_at + Hold + Margin) env.wait_cycles(256);
+      if (with_error)
+        tb_check(env.mem_error_fired(1, arm), $sformatf(
+                 "%s: test setup: R's read error never fired", name));
+      env.sw[1].query(pair.qpn[1], state);
+      tb_note($sformatf("%s: B qpn %0d is %s at cycle %0d", name, pair.qpn[1], state.name(),
+                        env.cycle()));
+      tb_check(state == QPS_RTS, $sformatf(
+               "%s: B qpn %0d is %s after %0d Modifies into RST and a read error of its first life, expected RTS",
+               name,
+               pair.qpn[1],
+               state.name(),
+               resets
+               ));
+      env.sw[1].drain_events();
+      if (state == QPS_RTS) begin
+        post_op(0, pair, WQE_OP_SEND, 64);
+        ring(0, pair);
+      end
+      wait_complete(name, 100000);
+      check_state(1, pair.qpn[1], "Y after the old read error");
+      expect_counter(1, CNT_HOST_RD_ERRS, int'(with_error), int'(with_error));
+      expect_counter(0, CNT_HOST_RD_ERRS, 0, 0);
+    endtask
+
+    virtual function void check_final();
+      super.check_final();
+      tb_check(env.mem_read_hold_fired(1, hold) != 0, "R's read was never held");
+      tb_check(env.mem_read_hold_fired(1, hold_again) != 0, "the new receive WQE's read was never held");
+      if (with_error) tb_check(env.mem_error_fired(1, arm), "R's read error never fired");
+    endfunction
+  endclass
+
 endpackage
 /* verilator lint_on DECLFILENAME */

@@ -224,12 +224,6 @@ TOP_KNOWN_FAIL := \
   unit/rresp_review_retire/default.3 \
   resp_ack_hold_command.1 \
   resp_ack_hold_command.2 \
-  rsmall_stale_error_generation.1 \
-  rsmall_stale_error_generation.2 \
-  rsmall_retx_epoch_wrap.1 \
-  rsmall_retx_epoch_wrap.2 \
-  rsmall_epoch_wrap_idle.1 \
-  rsmall_epoch_wrap_idle.2 \
   rsmall_ack_hold_command.1 \
   rsmall_ack_hold_command.2 \
   rsmall_cq_reset_hold.1 \

@@ -287,6 +287,40 @@ CNT_STALE_EVENTS counts it.
 
 Nothing waits for stale events, and none can touch the new context.
 
+The generation comes round after 256 row resets, and a host read can be held longer than those
+take, because no command waits for a request payload read, for a send WQE fetch, or for the rest
+of a frame that an underrun cut and the builder discards. An error in such a read would then
+carry the generation of the new QP. A read of these kinds that a row reset of its QP has made
+stale therefore reports no read error, whatever generation it carries. Its holder keeps a reset
+mark, which the row reset sets and nothing clears.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 32 32
+
+   * - Holder of the read
+     - Mark set by
+     - Effect
+   * - request descriptor in the segmenter's new-request or retransmit queue or in the
+       builder's new-request queue
+     - the row reset's epoch update (see `Rewinds and the send epoch`_)
+     - the builder drops the descriptor and reports no read error of its payload
+   * - frame that the builder starts or runs, and the discard of the rest of a cut frame
+     - the same update, while the frame starts or runs or while the discard waits
+     - no read error of the discarded payload is reported, and for a Read response frame the
+       builder's retirement hold ends
+   * - WQE fetch in flight
+     - the row reset's release of the QP's fetches (see `WQE pool`_)
+     - the wake carries no read error, and the fetch entry is freed when its last beat lands
+
+``HOST_RD_ERRS`` still counts every such error, because the read DMA counts each error
+response. A Read response descriptor carries no reset mark, so its frame does not see a row
+reset that finds it queued in the builder. That reset alone makes the frame's reports stale by
+generation, and every later row reset of the QP comes after the frame has been reported (see
+`Read-response engine`_), so it finds the frame's discard waiting. The responder's receive WQE
+fetch keeps no reset mark yet, so a receive WQE read held across 256 row resets still acts on
+the new QP (row 9 of "Faults found by the top-level tests" in the design review).
+
 Command engine
 --------------
 
@@ -574,6 +608,8 @@ batch had a read error on an unstarted WQE stays taken until the scheduler has a
 batch's wake. While the QP has such an entry, the fetch plan gives it a batch of zero, as for a
 full fetch table, and the QP waits on the slot-wait list. A WQE read again after a release is
 thus never read before an earlier read of it has landed and its error, if any, is in the row.
+A release made by a row reset also sets a reset mark on those fetches, and a marked fetch reports
+no error with its wake (see `Generations and stale events`_), because its WQEs are gone.
 No visit of the QP can hold an older copy of the row meanwhile, because a release aborts the
 visit and clears the send slot, so no visit loads until the new fetch lands.
 
@@ -709,15 +745,18 @@ before a reset are dropped in the same way.
 
 The epoch alone cannot find every stale descriptor, because it comes round after 16 moves and a
 descriptor waits for its payload as long as the host takes to return it. Each queue between the
-segmenter and the builder's epoch check therefore keeps a stale mark beside every descriptor.
-These are the segmenter's new-request and retransmit queues and the builder's new-request queue.
-Every epoch update that goes to the builder's table also goes to these queues, and it marks each
-queued descriptor of its QP whose epoch differs from the new one. A mark is never cleared, and
-the builder drops a marked descriptor like one of an older epoch. A descriptor that moves from
-the segmenter's queue into the builder's in the cycle of an update is marked as it enters. The
-retransmit head stays in the segmenter's queue until its frame starts, so the builder reads its
-mark there. A move aborts the QP's visit in the cycle the scheduler makes it, and its update
-reaches the queues one cycle later, so by then every descriptor of the old epoch has either
+segmenter and the builder's epoch check therefore keeps a stale mark beside every descriptor. These
+are the segmenter's new-request and retransmit queues and the builder's new-request queue. Every
+epoch update that goes to the builder's table also goes to these queues, and it marks each queued
+descriptor of its QP whose epoch differs from the new one. A mark is never cleared, and the builder
+drops a marked descriptor like one of an older epoch. An update made by a row reset carries a flag,
+and it also sets a reset mark on every queued descriptor of its QP, whatever its epoch, because a
+row reset leaves the QP in RST, so every descriptor then queued was built before it (see
+`Generations and stale events`_). The builder drops a descriptor with either mark. A descriptor that
+moves from the segmenter's queue into the builder's in the cycle of an update is marked as it
+enters. The retransmit head stays in the segmenter's queue until its frame starts, so the builder
+reads its mark there. A move aborts the QP's visit in the cycle the scheduler makes it, and its
+update reaches the queues one cycle later, so by then every descriptor of the old epoch has either
 started or is marked. No move waits for a descriptor, so neither a rewind nor a Modify into RST
 waits for a request frame that has not started.
 
@@ -800,18 +839,19 @@ read-response frame the builder reports the abort to rcz_rresp, which moves the 
 cause HOST_READ. For a request frame it reports the abort to the tracker (see `Host read errors
 of requests`_).
 
-A read error can also come on a beat that no frame takes: in the rest of a payload that the
-builder discards after an underrun, or in the payload of a request frame found stale as it
-starts. The builder reports the first such error of a frame in the same form as above, with the
-QPN, generation and PSN of a request frame to the tracker, and with the QPN, generation and job
-of a Read response frame to rcz_rresp. A frame that ended on a read error of its own gets no
-second report. The report waits in a register of its payload client until a cycle in which no
-frame of its kind is reported, and the client starts no frame while it waits, so a second report
-of the client cannot overwrite it. A response error comes after its frame's report, so the
-builder raises build_rresp_error_hold from the underrun abort of a response frame until the
-discard of its rest has ended without a read error, or, if one is found, up to and including the
-cycle in which rcz_rresp receives it. rcz_rresp retires no job meanwhile (see `Read-response
-engine`_).
+A read error can also come on a beat that no frame takes: in the rest of a payload that the builder
+discards after an underrun, or in the payload of a request frame found stale as it starts. The
+builder reports the first such error of a frame in the same form as above, with the QPN, generation
+and PSN of a request frame to the tracker, and with the QPN, generation and job of a Read response
+frame to rcz_rresp. A frame that ended on a read error of its own gets no second report, and neither
+does one whose QP has had a row reset since its descriptor was built (see `Generations and stale
+events`_). The report waits in a register of its payload client until a cycle in which no frame of
+its kind is reported, and the client starts no frame while it waits, so a second report of the
+client cannot overwrite it. A response error comes after its frame's report, so the builder raises
+build_rresp_error_hold from the underrun abort of a response frame until the discard of its rest has
+ended without a read error or a row reset of its QP has disarmed it, or, if an error is found, up to
+and including the cycle in which rcz_rresp receives it. rcz_rresp retires no job meanwhile (see
+`Read-response engine`_).
 
 For each frame the builder reads the TX header table (destination MAC, IPv4 address, UDP source
 port, destination QPN), builds the headers, computes the IPv4 checksum, shifts the payload behind
@@ -1153,16 +1193,15 @@ its restart, and by T + 2 ticks when it meets a drain.
 Host read errors of requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When a payload read of a request frame returns an error, the builder ends the frame with abort
-and reports the QPN, generation and PSN of the frame (host_error_t) to the tracker. An error on a
-beat that the builder discards, or on the payload of a stale frame, is reported the same way
-(see `Transmit builder`_). The report
-has no backpressure, so the tracker queues it (8 entries) and takes it ahead of timers,
-responses and starts. If the PSN is still unacknowledged, the WQE that holds it fails with
-HOST_ERR and the tracker sends the command engine a QP error with cause HOST_READ. The flush
-that follows completes that WQE with HOST_ERR and the others with WC_WR_FLUSH_ERR, in SSN order.
-A report for an acknowledged PSN, for a QP that has already failed, or of an older generation
-changes nothing.
+When a payload read of a request frame returns an error, the builder ends the frame with abort and
+reports the QPN, generation and PSN of the frame (host_error_t) to the tracker. An error on a beat
+that the builder discards, or on the payload of a stale frame, is reported the same way (see
+`Transmit builder`_), unless a row reset of the QP has come since the frame's descriptor was built.
+The report has no backpressure, so the tracker queues it (8 entries) and takes it ahead of timers,
+responses and starts. If the PSN is still unacknowledged, the WQE that holds it fails with HOST_ERR
+and the tracker sends the command engine a QP error with cause HOST_READ. The flush that follows
+completes that WQE with HOST_ERR and the others with WC_WR_FLUSH_ERR, in SSN order. A report for an
+acknowledged PSN, for a QP that has already failed, or of an older generation changes nothing.
 
 Flush
 ~~~~~
@@ -1216,7 +1255,8 @@ holds its error NAK until the jobs that the error found have sent every response
 rcz_rresp marks the frame's job slot, and the mark becomes a QP error with cause HOST_READ to the
 command engine. The builder cannot be held, so the mark is kept in the slot, and the slot is not
 retired until the error has been queued. An error on discarded payload of a response frame comes
-after that frame's report and names its job. While the builder holds the retirement
+after that frame's report and names its job, unless a row reset of the QP has come first (see
+`Generations and stale events`_). While the builder holds the retirement
 (build_rresp_error_hold, see `Transmit builder`_), rcz_rresp offers no job to the responder unless
 the offer had already begun. At most one mark per slot can wait, so no error is lost while the
 command engine is busy with a long command. A marked slot is handed on into a two-entry error
@@ -1435,9 +1475,9 @@ and the producer holds the struct stable while valid is high and ready is low.
      - rcz_sq_sched
      - rcz_tx_build
      - valid and ready, new-request and retransmit queues, carrying the generation. Inline
-       payload starts at byte 0 of inline_data. The stale mark beside the descriptor (see
-       `Rewinds and the send epoch`_) can rise while it is offered, and the builder reads it in
-       the cycle it takes the descriptor. The descriptor itself stays as it was offered
+       payload starts at byte 0 of inline_data. The stale and reset marks beside the descriptor
+       (see `Rewinds and the send epoch`_) can rise while it is offered, and the builder reads
+       them in the cycle it takes the descriptor. The descriptor itself stays as it was offered
    * - host_error_t
      - rcz_tx_build
      - rcz_retx
@@ -1447,8 +1487,8 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - epoch_update_t
      - rcz_sq_sched
      - rcz_tx_build
-     - valid, written into the epoch table and the stale marks of the queued descriptors
-       before any descriptor of the new epoch
+     - valid, with a flag on the update of a row reset, written into the epoch table and the
+       marks of the queued descriptors before any descriptor of the new epoch
    * - slot address table
      - rcz_sq_sched
      - rcz_retx

@@ -746,6 +746,50 @@ reviews above, and are kept here with the unit case that now covers each one.
        the completion writer's model holds completions and the outputs are full), passes at
        every seed and parameter set and fails on the design before the fix. Top-level
        tracker_err_hold_query passes at seeds 1 and 2
+   * - 7
+     - The host holds the fetch of A's WQE W on QP X for 40,000 cycles and returns SLVERR on
+       it, while X goes to ERR and through 256 Modifies into RST, none of which waits for the
+       fetch. The fetch's wake carried the read error with W's generation, which had come round,
+       so the scheduler kept it as the row's read error record. X's new Write at W's SQ index,
+       fetched after the held read, completed with ``HOST_ERR`` and X went to ERR with
+       ``QP_FATAL``.
+     - low
+     - Fixed. A release made by a row reset sets a reset mark on the QP's fetches in flight,
+       and a marked fetch reports no error with its wake and frees its entry at its last beat.
+       "Generations and stale events" in the architecture states the rule.
+     - top-level rsmall_fetch_error_generation, passes at seeds 1 and 2 and failed at seed 1
+       before the fix. No unit case, because the scheduler's testbench holds no fetch across
+       row resets
+   * - 8
+     - B holds ``mac_tx_tready`` low under the 4 KiB Read response frame of QP Y, whose data
+       after 2 KiB the host holds for 100,000 cycles and returns with SLVERR. Software moves Y
+       into ERR, which waits for the frame. Once ``mac_tx`` is released the frame aborts for the
+       missing beat, Y, stopped by the Modify, does not send it again, and the Modify completes.
+       Y's 256 Modifies into RST then wait for nothing. The error in the discarded rest came
+       back with Y's generation, which had come round, and Y went to ERR with ``QP_FATAL`` after
+       it was connected again.
+     - low
+     - Fixed with row 1 of the review of the stale marks. A row reset's epoch update disarms the
+       discard of a frame of its QP, Read responses included, which also ends the builder's
+       retirement hold.
+     - top-level rsmall_response_error_generation, passes at seeds 1 and 2 and failed at seed 1
+       before the fix. dv/unit/tx_build (phase row_reset, Read response frames cut by an
+       underrun around a row reset) passes at seeds 1 to 3
+   * - 9
+     - B's host holds the read of receive WQE R on QP Y for 40,000 cycles and returns SLVERR on
+       it, while Y goes to ERR and through 256 Modifies into RST. Y is connected again and posts
+       a receive WQE at R's index, whose read the host holds longer. The responder's fetch op of
+       R carries a generation that has come round, finds the new slot waiting for its read, and
+       marks it in error, so Y goes to ERR with ``QP_FATAL``. Without the error the op fills the
+       slot with R's buffer, and A's next Send to Y lands there, where the model expects the new
+       buffer (seed 1, run by hand with +error=0). With 254 Modifies the run passes.
+     - high
+     - Open. A sound mend keeps a reset mark beside each queued fetch command and each read ID
+       of the responder's fetch unit, set by the row reset of its QP in the modify stage, and
+       the modify stage drops a marked fetch op as stale. The command queue needs the mark as
+       well, because a command can wait there behind 16 held reads. Listed in the README's
+       known issues.
+     - top-level rsmall_recv_fetch_error_generation, fails at seeds 1 and 2
 
 Review of the read jobs kept in ERR and the visit list place taken at pop
 -------------------------------------------------------------------------
@@ -1942,13 +1986,16 @@ that hold.
        same way. This is the route of stale request payload that the known issue of
        ``errq_generation_wrap`` left untried.
      - low
-     - Open. A wider generation only raises the count. A sound mend has an update made by a row
-       reset set a second mark beside the descriptors it marks, and beside a payload client's
-       discard of its QP's aborted frame, and the builder then reports no read error of that
-       payload, because the WQE it belongs to no longer exists. Listed in the README's known
-       issues.
-     - rsmall_stale_error_generation, fails at seeds 1 and 2 on the design without the marks.
-       Passes with +resets=254 (seed 2)
+     - Fixed. A wider generation would only raise the count. An update made by a row reset
+       carries a flag and sets a reset mark beside every queued descriptor of its QP. The
+       builder drops a descriptor with either mark and reports no read error of its payload,
+       nor of the discarded rest of a frame whose QP has a row reset while the frame runs or
+       its rest waits. ``HOST_RD_ERRS`` still counts the error. "Generations and stale events"
+       in the architecture states the rule, which also covers WQE fetches and Read response
+       frames (rows 7 and 8 of "Faults found by the top-level tests").
+     - rsmall_stale_error_generation, passes at seeds 1 and 2, and failed on the marked design
+       without the reset mark. dv/unit/tx_build (phase row_reset) passes at seeds 1 to 3 and
+       reports the errors without the fix
    * - 2
      - "Events between units" in the architecture has the producer hold a transfer's struct
        stable while valid is high and ready is low, and the row of tx_req_desc_t makes no
@@ -1982,9 +2029,13 @@ that hold.
        frames of a QP a normal case. With 15 Modifies, or with a new PSN ahead of the old one,
        the run passes. The same report ends row 5 with a rewind and 15 Modifies.
      - low
-     - Open. The checker should forget a QP's last PSN at every epoch update of the QP instead
-       of comparing epoch values. Listed in the README's known issues.
-     - rsmall_epoch_wrap_idle, fails at seeds 1 and 2. Passes with +resets=15 (seed 2)
+     - Fixed in the checker, which counts each QP's epoch updates in 32 bits and follows every
+       request frame from its epoch check to the MAC port. It compares the PSNs of two frames
+       of a QP only when no update of the QP came between their starts, and it now also asserts
+       that request frames reach the MAC port in the order they passed the check. Forgetting
+       the last PSN at each update would have compared a frame of the new epoch with one that
+       passed its check before the update and left after it.
+     - rsmall_epoch_wrap_idle, passes at seeds 1 and 2, and failed before
    * - 5
      - The case of ``send_epoch_wrap`` in the retransmit queue. A's three-packet Write at PMTU
        256 loses its first packet on the link, B's sequence NAK rewinds X, and the host holds the
@@ -1997,8 +2048,8 @@ that hold.
        the design without the marks the three re-sent packets leave after the first ``DONE``,
        as in ``send_epoch_wrap``. With 15 Modifies none leaves and all three are counted as
        stale.
-     - rsmall_retx_epoch_wrap, fails at seeds 1 and 2 on the design without the marks, and is
-       to be run on the marked design
+     - rsmall_retx_epoch_wrap, passes at seeds 1 and 2 on the marked design, and failed at both
+       on the design without the marks
    * - 6
      - Updates and descriptors that move between queues in the same cycle, a row reset and a
        rewind of one QP in consecutive cycles, and descriptors of many QPs in one queue.

@@ -162,9 +162,11 @@ output.
        a frame of the QP is on the MAC port and while ACKs of the QP wait behind a stalled MAC,
        an error event's change, which raises no report, a new request and a retransmit held for
        their payload while 16 epoch updates bring their QPs' epochs round, requests that the
-       scheduler marked stale
+       scheduler marked stale, and requests and frames cut by an underrun whose QP has a row
+       reset while they wait, every one with error beats in its payload
      - frames predicted with scapy by the testbench's model and checked in the capture, latency,
-       frame rates, queue order, abort reports with the PSN and the underrun mark
+       frame rates, queue order, abort reports with the PSN and the underrun mark, no read
+       error report after a row reset
      - one seed
    * - rcz_rx (dv/unit/rx)
      - scapy frames of every classification, minimum frames, drain rate, stalled write queue,
@@ -814,22 +816,44 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        connected again with the Write's send PSN, and a new inline Write waits for its ACK,
        which the link holds, when the data returns. The new Write must complete with
        ``SUCCESS`` and X stay in RTS. +resets=N sets the number of Modifies
-     - fails at seeds 1 and 2, known issue: the new Write completes with ``HOST_ERR`` and X
-       goes to ERR. Passes with 254 Modifies
+     - passes at seeds 1 and 2. Before the reset mark the new Write completed with
+       ``HOST_ERR`` and X went to ERR
    * - rsmall_retx_epoch_wrap
      - A's three-packet Write at PMTU 256 loses its first packet, and the host holds the
        re-send's payload read for 30,000 cycles while X goes through 16 Modifies into RST. No
        frame of X may leave after the first ``DONE``, and ``TX_STALE_DROPS`` counts the three
        re-sent packets. +resets=N sets the number of Modifies
-     - fails at seeds 1 and 2, known issue: the three re-sent packets leave when the data
-       returns. With 15 Modifies none leaves, and the builder's checker fails the run as in
-       rsmall_epoch_wrap_idle
+     - passes at seeds 1 and 2. Before the stale marks the three re-sent packets left when the
+       data returned
    * - rsmall_epoch_wrap_idle
      - A's QP X sends four Writes, goes through 16 Modifies into RST with nothing queued, and is
        connected again with a send PSN 4,096 behind its old one for four more Writes. No
        checker may fire. +resets=N sets the number of Modifies
-     - fails at seeds 1 and 2, known issue: the builder's checker reports the new PSN as out of
-       order within one send epoch. Passes with 15 Modifies
+     - passes at seeds 1 and 2. Before the builder's checker counted epoch moves it reported
+       the new PSN as out of order within one send epoch
+   * - rsmall_fetch_error_generation
+     - the host holds the fetch of A's WQE W on QP X for 40,000 cycles and returns SLVERR on it,
+       while X goes to ERR and through 256 Modifies into RST. X is connected again and a new
+       inline Write at W's SQ index is fetched after the held read. It must complete with
+       ``SUCCESS`` and X stay in RTS. +resets=N sets the number of Modifies
+     - passes at seeds 1 and 2. Before the fetch's reset mark the new Write completed with
+       ``HOST_ERR`` and X went to ERR
+   * - rsmall_response_error_generation
+     - B's data for a 4 KiB Read response frame of QP Y is held after 2 KiB for 100,000 cycles
+       with SLVERR in the rest, and B's ``mac_tx`` is held while software moves Y into ERR. Once
+       it is released the frame aborts, and Y goes through 256 Modifies into RST and is
+       connected again. When the held data returns, Y must be in RTS, raise no ``QP_FATAL``,
+       and complete new Writes and a Read. +resets=N sets the number of Modifies
+     - passes at seeds 1 and 2. Before a row reset disarmed the discard of a response frame Y
+       went to ERR with ``QP_FATAL``
+   * - rsmall_recv_fetch_error_generation
+     - B's host holds the read of receive WQE R on QP Y for 40,000 cycles with SLVERR, while Y
+       goes to ERR and through 256 Modifies into RST. Y is connected again, and the read of its
+       new receive WQE at R's index is held until after R's has returned. Y must stay in RTS,
+       and a Send from A must then complete with ``SUCCESS`` into the new buffer. +resets=N sets
+       the number of Modifies, and +error=0 returns R's read without the error
+     - fails at seeds 1 and 2, known issue: R's error marks the new slot and Y goes to ERR.
+       With +error=0 the Send lands in R's buffer. Passes with 254 Modifies
    * - rsmall_ack_hold_command
      - B holds ``mac_tx_tready`` low while one inline Write of A reaches B on each of 48 QPs. A
        Query after a WQE fetch error has moved B's QP F to ERR, and in a second round a Modify
@@ -955,8 +979,8 @@ the whole design.
      - occupancy bounds, head word held until taken, known outputs
      - exists
    * - rcz_tx_mark_fifo_chk
-     - stale mark of each popped descriptor against a queue model, a mark kept while its
-       descriptor waits
+     - stale and reset marks of each popped descriptor against a queue model, each mark kept
+       while its descriptor waits
      - exists
    * - rcz_icrc_chk
      - input controls, result timing
@@ -969,10 +993,12 @@ the whole design.
      - input handshakes, request shapes, address and data channels, responses, error reports
      - exists
    * - rcz_tx_build_chk
-     - MAC stream rules, per-QP PSN order within a send epoch, output queue and ICRC results,
-       ready-beat counts, queue selection, retransmit descriptors taken only as their frames
-       start, no request beat of a QP after the builder took a change that stops it, a marked
-       request dropped
+     - MAC stream rules, per-QP PSN order between request frames with no epoch update of the QP
+       between their starts, counted in 32 bits, request frames on the MAC port in the order
+       they passed their epoch check, output queue and ICRC results, ready-beat counts, queue
+       selection, retransmit descriptors taken only as their frames start, no request beat of a
+       QP after the builder took a change that stops it, a request with a stale or reset mark
+       dropped
      - exists
    * - rcz_rx_chk
      - known controls, output handshakes, no queue overflow, exactly one disposition per tag,

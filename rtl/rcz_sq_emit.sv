@@ -447,6 +447,14 @@ module rcz_sq_emit
 
   // Mark queued descriptors on each epoch update of their QP, because a descriptor can wait
   // here behind a held payload read until its 4-bit epoch has come round
+  epoch_update_t epoch_update;
+
+  assign epoch_update = '{
+          qpn: sched_emit_epoch_qpn,
+          epoch: sched_emit_epoch,
+          row_reset: sched_emit_epoch_reset
+      };
+
   rcz_tx_mark_fifo #(
       .WIDTH(DescWidth),
       .DEPTH(NewDepth)
@@ -467,11 +475,7 @@ module rcz_sq_emit
       .pop_reset   (sched_build_new_reset),
       .count       (new_count),
       .update_valid(sched_emit_epoch_valid),
-      .update      ('{
-          qpn: sched_emit_epoch_qpn,
-          epoch: sched_emit_epoch,
-          row_reset: sched_emit_epoch_reset
-      })
+      .update      (epoch_update)
   );
 
   rcz_tx_mark_fifo #(
@@ -494,11 +498,7 @@ module rcz_sq_emit
       .pop_reset   (sched_build_retx_reset),
       .count       (retx_count),
       .update_valid(sched_emit_epoch_valid),
-      .update      ('{
-          qpn: sched_emit_epoch_qpn,
-          epoch: sched_emit_epoch,
-          row_reset: sched_emit_epoch_reset
-      })
+      .update      (epoch_update)
   );
 
   rcz_fifo #(

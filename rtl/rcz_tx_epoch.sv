@@ -23,20 +23,20 @@ module rcz_tx_epoch
 
   localparam int AddrW = $clog2(NUM_QP);
 
-  logic          [AddrW-1:0] sweep_q;
-  logic                      busy_q;
-  logic                      write;
-  logic          [AddrW-1:0] write_addr;
-  epoch_t                    write_data;
-  epoch_t                    table_epoch;
-  logic                      check_q;
-  qpn_t                      check_qpn_q;
-  epoch_t                    check_epoch_q;
-  logic                      check_marked_q;
-  logic                      update_q;
-  qpn_t                      update_qpn_q;
-  epoch_t                    update_epoch_q;
-  epoch_t                    current;
+  logic   [AddrW-1:0] sweep_q;
+  logic               busy_q;
+  logic               write;
+  logic   [AddrW-1:0] write_addr;
+  epoch_t             write_data;
+  epoch_t             table_epoch;
+  logic               check_q;
+  qpn_t               check_qpn_q;
+  epoch_t             check_epoch_q;
+  logic               check_marked_q;
+  logic               update_q;
+  qpn_t               update_qpn_q;
+  epoch_t             update_epoch_q;
+  epoch_t             current;
 
   // Clear every row after reset
   always_ff @(posedge clk or negedge rst_n) begin

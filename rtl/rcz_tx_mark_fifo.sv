@@ -37,8 +37,8 @@ module rcz_tx_mark_fifo
   logic                      push_reset_hit;
   logic   [PointerWidth-1:0] wr_ptr_q;
   logic   [PointerWidth-1:0] rd_ptr_q;
-  qpn_t                      qpn_q     [DEPTH];
-  epoch_t                    epoch_q   [DEPTH];
+  qpn_t                      qpn_q          [DEPTH];
+  epoch_t                    epoch_q        [DEPTH];
   logic   [       DEPTH-1:0] stale_q;
   logic   [       DEPTH-1:0] reset_q;
 

@@ -165,11 +165,11 @@ module rcz_tx_sequencer
   // Note a row reset of the frame's QP since its descriptor was built, from the mark of a
   // request or an update while the frame starts or runs. The frame's WQE or read job is gone
   // then, so no read error of its discarded payload is reported.
-  assign reset_hit = sched_seq_reset_valid && sched_seq_reset_qpn == job.qpn;
+  assign reset_hit   = sched_seq_reset_valid && sched_seq_reset_qpn == job.qpn;
   assign frame_reset = (active_q ? reset_q : arb_seq_reset) || reset_hit;
 
   // The last frame started, also one that ended in its first step
-  assign kept_reset = reset_q || (sched_seq_reset_valid && sched_seq_reset_qpn == job_q.qpn);
+  assign kept_reset  = reset_q || (sched_seq_reset_valid && sched_seq_reset_qpn == job_q.qpn);
 
   // Hand the rest of a cut payload to the discard
   always_comb begin

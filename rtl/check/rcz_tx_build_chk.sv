@@ -170,7 +170,7 @@ module rcz_tx_build_chk
 
   always_ff @(posedge clk) begin
     if (grant_valid && grant_request) begin
-      grant_qpn_q <= grant_qpn;
+      grant_qpn_q   <= grant_qpn;
       grant_moves_q <= moves[grant_qpn] + moves_t'(epoch_valid && epoch_update.qpn == grant_qpn);
     end
   end

@@ -36,7 +36,7 @@ module rcz_tx_mark_fifo_chk
   logic   pop_fire;
   logic   push_marked;
   logic   push_reset_marked;
-  entry_t expected       [$];
+  entry_t expected          [$];
   logic   expected_stale;
   logic   expected_reset;
   int     expected_size;
@@ -71,12 +71,8 @@ module rcz_tx_mark_fifo_chk
         end
       end
       if (push_fire) begin
-        expected.push_back('{
-            qpn: push_qpn,
-            epoch: push_epoch,
-            stale: push_marked,
-            reset: push_reset_marked
-        });
+        expected.push_back('{qpn: push_qpn, epoch: push_epoch, stale: push_marked,
+                           reset: push_reset_marked});
       end
     end
   end

@@ -1106,8 +1106,8 @@ package rcz_tb_tests_rev_small_pkg;
 
       // W's fetch held, its data returned with SLVERR
       first = next_count(0, pair);
-      hold = env.mem_arm_read_hold(0, sq_slot(0, pair, first), 1, Hold);
-      arm = env.mem_arm_read_beats(0, sq_slot(0, pair, first), SQ_WQE_BYTES, AXI_RESP_SLVERR);
+      hold  = env.mem_arm_read_hold(0, sq_slot(0, pair, first), 1, Hold);
+      arm   = env.mem_arm_read_beats(0, sq_slot(0, pair, first), SQ_WQE_BYTES, AXI_RESP_SLVERR);
       post_op(0, pair, WQE_OP_WRITE, 64, 1'b1);
       ring(0, pair);
       start = env.cycle();
@@ -1176,8 +1176,8 @@ package rcz_tb_tests_rev_small_pkg;
       tb_check(env.mem_error_fired(0, arm), $sformatf(
                "%s: test setup: W's fetch error never fired", name));
       env.sw[0].query(pair.qpn[0], state);
-      tb_note($sformatf("%s: A qpn %0d is %s at cycle %0d", name, pair.qpn[0], state.name(),
-                        env.cycle()));
+      tb_note($sformatf(
+              "%s: A qpn %0d is %s at cycle %0d", name, pair.qpn[0], state.name(), env.cycle()));
       tb_check(state == QPS_RTS, $sformatf(
                "%s: A qpn %0d is %s after %0d Modifies into RST and a fetch error of its first life, expected RTS",
                name,
@@ -1286,7 +1286,8 @@ package rcz_tb_tests_rev_small_pkg;
         end
       join
       frames = frames_to(1, 1'b1, pair.qpn[0]);
-      foreach (frames[i]) if (frames[i].user[0] && aborted_at == 0) aborted_at = frames[i].last_cycle;
+      foreach (frames[i])
+        if (frames[i].user[0] && aborted_at == 0) aborted_at = frames[i].last_cycle;
       tb_note($sformatf(
               "%s: B's data held at cycle %0d for %0d cycles, response frame to A qpn %0d aborted at cycle %0d, Y in ERR at cycle %0d",
               name,
@@ -1336,8 +1337,8 @@ package rcz_tb_tests_rev_small_pkg;
       tb_check(env.mem_error_fired(1, arm), $sformatf(
                "%s: test setup: the discarded data's error never fired", name));
       env.sw[1].query(pair.qpn[1], state);
-      tb_note($sformatf("%s: B qpn %0d is %s at cycle %0d", name, pair.qpn[1], state.name(),
-                        env.cycle()));
+      tb_note($sformatf(
+              "%s: B qpn %0d is %s at cycle %0d", name, pair.qpn[1], state.name(), env.cycle()));
       tb_check(state == QPS_RTS, $sformatf(
                "%s: B qpn %0d is %s after %0d Modifies into RST and a read error of its first life, expected RTS",
                name,
@@ -1468,8 +1469,10 @@ package rcz_tb_tests_rev_small_pkg;
       ) == 0 && env.cycle() - start < FireLimit)
         env.wait_cycles(16);
       held_again_at = env.mem_read_hold_fired(1, hold_again);
-      tb_note($sformatf("%s: connected again, the new receive WQE's read held at cycle %0d", name,
-                        held_again_at));
+      tb_note(
+          $sformatf(
+          "%s: connected again, the new receive WQE's read held at cycle %0d", name, held_again_at
+          ));
       if (held_again_at == 0 || held_again_at + Margin > held_at + Hold) begin
         tb_fail($sformatf(
                 "%s: test setup: the new receive WQE's read held at cycle %0d, the first hold ends at cycle %0d",
@@ -1486,8 +1489,8 @@ package rcz_tb_tests_rev_small_pkg;
         tb_check(env.mem_error_fired(1, arm), $sformatf(
                  "%s: test setup: R's read error never fired", name));
       env.sw[1].query(pair.qpn[1], state);
-      tb_note($sformatf("%s: B qpn %0d is %s at cycle %0d", name, pair.qpn[1], state.name(),
-                        env.cycle()));
+      tb_note($sformatf(
+              "%s: B qpn %0d is %s at cycle %0d", name, pair.qpn[1], state.name(), env.cycle()));
       tb_check(state == QPS_RTS, $sformatf(
                "%s: B qpn %0d is %s after %0d Modifies into RST and a read error of its first life, expected RTS",
                name,
@@ -1509,7 +1512,8 @@ package rcz_tb_tests_rev_small_pkg;
     virtual function void check_final();
       super.check_final();
       tb_check(env.mem_read_hold_fired(1, hold) != 0, "R's read was never held");
-      tb_check(env.mem_read_hold_fired(1, hold_again) != 0, "the new receive WQE's read was never held");
+      tb_check(env.mem_read_hold_fired(1, hold_again) != 0,
+               "the new receive WQE's read was never held");
       if (with_error) tb_check(env.mem_error_fired(1, arm), "R's read error never fired");
     endfunction
   endclass

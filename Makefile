@@ -226,12 +226,8 @@ TOP_KNOWN_FAIL := \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
   unit/rresp_review_retire/default.3 \
-  rsmall_stale_error_generation.1 \
-  rsmall_stale_error_generation.2 \
-  rsmall_retx_epoch_wrap.1 \
-  rsmall_retx_epoch_wrap.2 \
-  rsmall_epoch_wrap_idle.1 \
-  rsmall_epoch_wrap_idle.2
+  rsmall_recv_fetch_error_generation.1 \
+  rsmall_recv_fetch_error_generation.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

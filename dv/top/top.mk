@@ -131,7 +131,10 @@ TOP_TESTS := \
   rhold_create_hold \
   rhold_rq_fetch_hold \
   reread_error_release \
-  resp_ack_owed_modify
+  resp_ack_owed_modify \
+  rsmall_fetch_error_generation \
+  rsmall_response_error_generation \
+  rsmall_recv_fetch_error_generation
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

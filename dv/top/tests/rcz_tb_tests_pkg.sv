@@ -529,6 +529,18 @@ package rcz_tb_tests_pkg;
         test_resp_ack_owed_modify test = new();
         return test;
       end
+      "rsmall_fetch_error_generation": begin
+        test_rsmall_fetch_error_generation test = new();
+        return test;
+      end
+      "rsmall_response_error_generation": begin
+        test_rsmall_response_error_generation test = new();
+        return test;
+      end
+      "rsmall_recv_fetch_error_generation": begin
+        test_rsmall_recv_fetch_error_generation test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

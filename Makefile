@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILD_DIR ?= build
 TEST_SEEDS ?= 1
@@ -15,7 +16,7 @@ SLANG_LINT := slang --quiet -Werror
 
 comma := ,
 
-.PHONY: ci lint test elab formal model synth clean FORCE
+.PHONY: ci lint test elab formal model synth pnr clean FORCE
 .DELETE_ON_ERROR:
 
 # Lint, elaboration, the tests, the proofs and coverage share one make's job slots, so the serial
@@ -131,6 +132,76 @@ $(foreach top,$(ELAB_TOPS),$(eval $(call elab_rule,$(top))))
 synth:
 	@echo "synth: rcz_top"
 	@$(call SYNTH_CMD,$(BUILD_DIR)/synth,syn/rcz_top.sdc,rtl/rcz.f,rcz_top,RCZ_ASAP7_MACROS)
+
+# Place and route unit by unit, from one config and one SDC, then check and prove each routed
+# unit (outside CI). An entry is UNIT or UNIT:NAME=VALUE,NAME=VALUE, with the parameters that
+# rcz_top gives the unit; the README says why some units run at reduced sizes.
+PNR_BUILDS := \
+  csr:NUM_EVENT_PORTS=3,NUM_COUNT_SOURCES=7 \
+  qpc:NUM_CFG_PORTS=6,NUM_ERR_PORTS=5,WRITE_COUNT_W=16 \
+  sq_sched \
+  tx_build:NUM_QP=64 \
+  dma_rd \
+  rx \
+  resp \
+  rresp:WRITE_COUNT_W=16 \
+  retx:WQE_INFLIGHT=4 \
+  cq \
+  dma_wr:WRITE_COUNT_W=16
+PNR_SDC := syn/rcz_unit.sdc
+PNR_CONFIG := syn/pnr/config.mk
+PNR_DIR := $(BUILD_DIR)/pnr
+
+pnr_unit = $(word 1,$(subst :, ,$1))
+pnr_params = $(word 2,$(subst :, ,$1))
+
+# Run one unit's steps; a failed check or proof is recorded and fails the target at the end
+define pnr_rule
+.PHONY: pnr-$(call pnr_unit,$1) pnr-synth-$(call pnr_unit,$1) pnr-layout-$(call pnr_unit,$1) \
+  pnr-check-$(call pnr_unit,$1)
+pnr-$(call pnr_unit,$1):
+	@rm -f $(PNR_DIR)/$(call pnr_unit,$1)/summary.txt
+	@$$(MAKE) --no-print-directory pnr-synth-$(call pnr_unit,$1)
+	@$$(MAKE) --no-print-directory pnr-layout-$(call pnr_unit,$1)
+	@$$(MAKE) --no-print-directory pnr-check-$(call pnr_unit,$1)
+
+pnr-synth-$(call pnr_unit,$1):
+	@echo "pnr: rcz_$(call pnr_unit,$1) $(subst $(comma), ,$(call pnr_params,$1)), synthesis"
+	@$$(call PNR_SYNTH_CMD,$(PNR_DIR)/$(call pnr_unit,$1)/synth,$(PNR_SDC),rtl/rcz.f,rcz_$(call pnr_unit,$1),RCZ_ASAP7_MACROS,$(call pnr_params,$1))
+
+pnr-layout-$(call pnr_unit,$1):
+	@echo "pnr: rcz_$(call pnr_unit,$1), layout"
+	@$$(call PNR_LAYOUT_CMD,$(PNR_DIR)/$(call pnr_unit,$1)/flow,$(PNR_CONFIG),rcz_$(call pnr_unit,$1),$(PNR_DIR)/$(call pnr_unit,$1)/synth/rcz_$(call pnr_unit,$1).v,$(PNR_SDC))
+
+pnr-check-$(call pnr_unit,$1):
+	@echo "pnr: rcz_$(call pnr_unit,$1), checks and equivalence"
+	@dir=$(PNR_DIR)/$(call pnr_unit,$1); results=$$(call pnr_results,$$$$dir/flow,rcz_$(call pnr_unit,$1)); \
+	rm -f $$$$dir/summary.txt; \
+	status=0; \
+	$$(call PNR_CHECK_CMD,$$$$results,$(PNR_SDC),$$$$dir/check.txt) || status=1; \
+	$$(call PNR_EQUIV_CMD,$$$$dir/equiv,rcz_$(call pnr_unit,$1),$$$$dir/synth,$$$$results/6_final.v) \
+	  > $$$$dir/equiv.txt 2>&1 && equiv=PASS || { equiv=FAIL; status=1; }; \
+	cat $$$$dir/equiv.txt; \
+	{ echo "unit rcz_$(call pnr_unit,$1)"; echo "parameters $(or $(call pnr_params,$1),default)"; \
+	  grep -h "^cells" $$$$dir/synth/summary.txt | sed 's/^/synthesis /'; \
+	  sed '$$$$d' $$$$dir/check.txt 2>/dev/null; echo "checks $$$$(tail -n 1 $$$$dir/check.txt 2>/dev/null || echo FAIL)"; \
+	  echo "equivalence $$$$equiv"; \
+	  [ $$$$status -eq 0 ] && echo PASS || echo FAIL; } > $$$$dir/summary.txt; \
+	echo "$$$$(tail -n 1 $$$$dir/summary.txt) rcz_$(call pnr_unit,$1), summary $$$$dir/summary.txt"; \
+	exit $$$$status
+endef
+$(foreach build,$(PNR_BUILDS),$(eval $(call pnr_rule,$(build))))
+
+# Run every unit, one at a time, and fail if any unit fails
+pnr:
+	@status=0; \
+	for unit in $(foreach build,$(PNR_BUILDS),$(call pnr_unit,$(build))); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	for unit in $(foreach build,$(PNR_BUILDS),$(call pnr_unit,$(build))); do \
+	  echo "$$(tail -n 1 $(PNR_DIR)/$$unit/summary.txt 2>/dev/null || echo FAIL) rcz_$$unit"; \
+	done; \
+	exit $$status
 
 # Every dv/unit/NAME/tb.f (top module tb) runs under the simulator at each seed and parameter set.
 # An optional dv/unit/NAME/test.mk may set SEEDS, PARAMS (sets such as DEPTH=4,WIDTH=8, or default), ARGS (plusargs),
@@ -263,7 +334,7 @@ model-%: model/%.m FORCE
 	timeout $(MODEL_TIMEOUT) $(BUILD_DIR)/model/$*
 
 clean:
-	rm -rf $(addprefix $(BUILD_DIR)/,test formal model synth coverage)
+	rm -rf $(addprefix $(BUILD_DIR)/,test formal model synth pnr coverage)
 
 FORCE:
 

@@ -22,7 +22,13 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
+# Register-file macros stand in pairs with their pin edges facing, and 2 um halos left knots of
+# wires in the channel between them
+export MACRO_PLACE_HALO = 4 4
+
+# Hold repair works on estimated wires, and paths into the macros' data pins came out of
+# detailed routing up to 11 ps short of hold, so repair keeps a margin
+export HOLD_SLACK_MARGIN = 20
 
 # Routing
 export PRE_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl

@@ -21,13 +21,12 @@ PNR_SYNTH_CMD = test -n "$(SYNTH_MACRO_LIBS)" || { echo "pnr: FAIL, no macro Lib
 
 # Run the stock flow to the final report: work folder, config, top, netlist, SDC
 # The synthesized files are copied in and marked old, so that make takes the netlist as it is.
-# The port clock of the SDC follows the clock tree at every step.
 pnr_results = $1/results/asap7/$2/base
 PNR_LAYOUT_CMD = rm -rf $1 && mkdir -p $(call pnr_results,$1,$3) && \
   cp $4 $(call pnr_results,$1,$3)/1_2_yosys.v && cp $5 $(call pnr_results,$1,$3)/1_2_yosys.sdc && \
   MAKEFLAGS= /usr/bin/time -v $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $2) \
     WORK_HOME=$(abspath $1) PNR_TOP=$3 PNR_NETLIST=$(abspath $4) PNR_SDC=$(abspath $5) \
-    OPENROAD_EXE=$(shell command -v $(ROUTER)) NUM_CORES=$(PNR_THREADS) PRE_FLOORPLAN_TCL=$(abspath tools/pnr_ports.tcl) \
+    OPENROAD_EXE=$(shell command -v $(ROUTER)) NUM_CORES=$(PNR_THREADS) \
     -o $(abspath $(call pnr_results,$1,$3))/1_2_yosys.v -o $(abspath $(call pnr_results,$1,$3))/1_2_yosys.sdc \
     $(abspath $1)/logs/asap7/$3/base/6_report.log > $1/flow.log 2>&1 || \
   { tail -n 30 $1/flow.log; echo "pnr: FAIL, layout, log $1/flow.log"; exit 1; }; \

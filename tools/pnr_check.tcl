@@ -17,7 +17,6 @@ foreach lib $::env(PNR_FAST_LIBS) {
 read_db $results_dir/6_final.odb
 read_sdc $sdc_file
 set_propagated_clock [all_clocks]
-align_virtual_clocks -follow
 read_spef $results_dir/6_final.spef
 
 set lines {}

@@ -57,7 +57,10 @@ The table says what has been run and what has not.
        files under 90% in one measure. make ci runs it.
    * - synthesis and layout
      - make synth synthesizes the whole default build at the slow corner with the RAM macros and
-       times it against syn/rcz_top.sdc. make pnr is not written and has not been run.
+       times it against syn/rcz_top.sdc. make pnr lays out each unit alone against
+       syn/rcz_unit.sdc, checks the routed layouts at the slow and fast corners and proves each
+       routed netlist equal to its RTL, and every unit passes. The README gives the sizes and
+       figures.
 
 Reference model
 ---------------
@@ -1211,7 +1214,7 @@ Make targets
      - release
      - exists
    * - pnr
-     - synthesis, place and route, equivalence of the routed netlist, a gate-level test from an
-       unknown state
+     - synthesis, place and route of each unit, the checks of the routed layouts, the
+       equivalence of each routed netlist and a gate-level test from an unknown state
      - release
-     - planned
+     - exists but for the gate-level test, which is planned

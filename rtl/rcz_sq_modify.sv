@@ -91,6 +91,7 @@ module rcz_sq_modify
   logic give_back_push;
   logic give_back_request;
   logic give_back_applies;
+  logic give_back_others;
 
   // Fetch decision of a visit
   wqe_idx_t fetchable;
@@ -112,6 +113,7 @@ module rcz_sq_modify
   assign wake_op = wake_op_t'(mod_op.data[$bits(wake_op_t)-1:0]);
   assign wake_reason = wake_op.reason;
   assign load_rewind = mod_op.data[0];
+  assign give_back_others = mod_op.data[0];
   assign flushed_gen = gen_t'(mod_op.data[GEN_W-1:0]);
 
   // Take a rewind that progress overtook only for its release, because the tracker has unbound
@@ -620,7 +622,8 @@ module rcz_sq_modify
         end
 
         // Another QP waits for slots: a QP still parked for its peer gives back what it fetched
-        // ahead and is listed again, and once its mark has aged it gives back every slot
+        // ahead and is listed again, and once its mark has aged it gives back every slot. When
+        // the QP itself is the only one waiting it only goes to the tail of the list.
         OPK_GIVE_BACK: begin
           mod_write = 1'b1;
           row.give_back_wait = 1'b0;
@@ -629,7 +632,10 @@ module rcz_sq_modify
               ) && may_send(
                   row
               ) && !sched_modify_in_emitter && !row.given_back) begin
-            if (!row.give_back_marked) begin
+            if (!give_back_others) begin
+              row.give_back_wait = 1'b1;
+              give_back_push = 1'b1;
+            end else if (!row.give_back_marked) begin
               rw = give_back_unstarted(row, mod_op.qpn, pool_modify_send_link);
               row = rw.row;
               walk_second = rw.job;

@@ -18,8 +18,10 @@ package rcz_sq_pkg;
   localparam longint MESSAGE_PACKETS_MAX = 64'd1 << (PSN_W - 2);
   localparam longint MESSAGE_BYTES_MAX = 64'd1 << 31;
 
-  // Give-back marks age in ticks of 256 cycles; a mark 4 ticks old allows the second give-back
-  localparam int GIVE_BACK_TICK_W = 3;
+  // Give-back marks age in ticks of 256 cycles; a mark 4 ticks old allows the second give-back.
+  // The stamp must not wrap between two pops of one QP, which come at most 32 cycles times
+  // NUM_QP apart (512 ticks at 4,096 QPs).
+  localparam int GIVE_BACK_TICK_W = 10;
   localparam int GIVE_BACK_CYCLE_W = 8;
   localparam int GIVE_BACK_GAP = 16;
 
@@ -531,9 +533,7 @@ package rcz_sq_pkg;
 
   // A give-back mark is old enough for the second give-back
   function automatic logic give_back_aged(input give_back_tick_t stamp, input give_back_tick_t now);
-    give_back_tick_t age;
-    age = give_back_tick_t'(now - stamp);
-    return age[GIVE_BACK_TICK_W-1];
+    return give_back_tick_t'(now - stamp) >= give_back_tick_t'(4);
   endfunction
 
   // Give back the completed chain and resume at the oldest unacknowledged PSN

@@ -170,12 +170,15 @@ module rcz_sq_sched
   logic load_rewind;
   logic slot_wake_ready;
   logic give_back_ready;
+  logic give_back_others;
+  logic give_back_urgent;
   logic slot_others_emit;
   logic visit_ready;
   logic in_emitter;
   logic visit_turn_q;
   logic [$clog2(SlotWakeGap)-1:0] slot_wake_gap_q;
   logic [$clog2(GIVE_BACK_GAP)-1:0] give_back_gap_q;
+  logic [$clog2(GIVE_BACK_GAP)-1:0] give_back_hold_q;
   logic [GIVE_BACK_TICK_W+GIVE_BACK_CYCLE_W-1:0] give_back_clock_q;
   give_back_tick_t give_back_tick;
   qpn_t load_qpn;
@@ -314,10 +317,17 @@ module rcz_sq_sched
       entry_free && fetch_space && (slot_wake_gap_q == '0);
 
   // Give back the slots of a QP parked for its peer while another QP waits for slots. Pops are
-  // spaced, because a QP whose mark has not aged yet is listed again.
+  // spaced, because a QP whose mark has not aged yet is listed again. The head is popped also
+  // when it is the only QP waiting for slots, so that it cannot hold up the QPs behind it, but
+  // it then gives nothing back.
+  assign give_back_others = slot_wait_many ||
+      (slot_wait_pop_valid && slot_wait_pop_qpn != give_back_pop_qpn);
   assign give_back_ready = give_back_pop_valid && walk_space && flush_space &&
-      (give_back_gap_q == '0) &&
-      (slot_wait_many || (slot_wait_pop_valid && slot_wait_pop_qpn != give_back_pop_qpn));
+      (give_back_gap_q == '0) && slot_wait_pop_valid;
+
+  // A pop held back by other ops for another GIVE_BACK_GAP cycles goes first, so the list
+  // turns at least once every 32 cycles times its length and no give-back mark wraps
+  assign give_back_urgent = give_back_ready && (give_back_hold_q == '1);
 
   // Another QP than the segmenter's waits for slots
   assign slot_others_emit = slot_wait_many ||
@@ -335,6 +345,8 @@ module rcz_sq_sched
     source = SRC_NONE;
     if (!init_done) begin
       source = SRC_NONE;
+    end else if (give_back_urgent) begin
+      source = SRC_GIVE_BACK;
     end else if (wb_valid && walk_space && (err_space || wb.reason != END_ERROR)) begin
       source = SRC_WB;
     end else if (walk_done_valid && walk_space) begin
@@ -426,6 +438,7 @@ module rcz_sq_sched
       SRC_GIVE_BACK: begin
         op.kind = OPK_GIVE_BACK;
         op.qpn  = give_back_pop_qpn;
+        op.data = OP_DATA_W'(give_back_others);
       end
       SRC_DOORBELL: begin
         op.kind = OPK_DOORBELL;
@@ -470,6 +483,7 @@ module rcz_sq_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       give_back_gap_q   <= '0;
+      give_back_hold_q  <= '0;
       give_back_clock_q <= '0;
     end else begin
       give_back_clock_q <= give_back_clock_q + 1'b1;
@@ -477,6 +491,11 @@ module rcz_sq_sched
         give_back_gap_q <= '1;
       end else if (give_back_gap_q != '0) begin
         give_back_gap_q <= give_back_gap_q - 1'b1;
+      end
+      if (issue && source == SRC_GIVE_BACK) begin
+        give_back_hold_q <= '0;
+      end else if (give_back_ready && give_back_hold_q != '1) begin
+        give_back_hold_q <= give_back_hold_q + 1'b1;
       end
     end
   end

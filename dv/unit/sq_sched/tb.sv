@@ -3617,6 +3617,63 @@ module tb
       finish_phase(name);
     endtask
 
+    // The give-back list's head must not hold up the QPs behind it. Silent QP W stops at its
+    // ring holding 120 slots and is listed, then silent QP A does the same behind it, and the
+    // pool is nearly full. W's peer then answers and W posts more Writes, so W leaves its ring
+    // and waits for slots to fetch further ahead, the only QP that waits. A, which holds more
+    // than one batch of WQEs it has not started, must then give them back ("WQE pool" in the
+    // interface specification).
+    task automatic phase_give_back_head(input string name);
+      localparam int FirstWqes = 120;
+      localparam int MoreWqes = 600;
+      int qpns[$];
+      int qpn_a;
+      int qpn_w;
+      int limit;
+      longint start;
+      phase_name = name;
+      default_knobs();
+      wqe_latency_max = 20;
+      reset_all();
+      pick_qpns(2, qpns);
+      qpn_w = qpns[0];
+      qpn_a = qpns[1];
+      open_qp(qpn_w, 3, 4, 10);
+      open_qp(qpn_a, 3, 4, 10);
+      ack_stop_any = 1'b1;
+      ack_stop[qpn_w] = 1'b1;
+      ack_stop[qpn_a] = 1'b1;
+      for (int k = 0; k < FirstWqes; k++) post_wqe(qpn_w, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      ring_doorbell(qpn_w, posted[qpn_w]);
+      repeat (2000) @(posedge clk);
+      for (int k = 0; k < FirstWqes; k++) post_wqe(qpn_a, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      ring_doorbell(qpn_a, posted[qpn_a]);
+      repeat (2000) @(posedge clk);
+      $display("[%0d] %s: QPs %0d and %0d hold %0d and %0d slots", cycle, name, qpn_w, qpn_a,
+               held_by(qpn_w), held_by(qpn_a));
+
+      // W goes on and waits for slots alone
+      ack_stop[qpn_w] = 1'b0;
+      for (int k = 0; k < MoreWqes; k++) post_wqe(qpn_w, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      ring_doorbell(qpn_w, posted[qpn_w]);
+      limit = next_start[qpn_a] + rcz_sq_pkg::FETCH_BATCH;
+      start = cycle;
+      while (held_by(qpn_a) > limit && cycle - start < 5000) @(posedge clk);
+      $display("[%0d] %s: QP %0d holds %0d slots for %0d started WQEs while QP %0d waits", cycle,
+               name, qpn_a, held_by(qpn_a), next_start[qpn_a], qpn_w);
+      if (held_by(qpn_a) > limit) begin
+        fail($sformatf(
+             "QP %0d keeps %0d slots beyond its started WQEs and a batch behind QP %0d",
+             qpn_a,
+             held_by(qpn_a) - limit,
+             qpn_w
+             ));
+      end
+      ack_stop[qpn_a] = 1'b0;
+      drain(400000);
+      finish_phase(name);
+    endtask
+
   endclass
 
   tb_steps steps;
@@ -4117,6 +4174,9 @@ module tb
       steps.phase_give_back_all("give_back_all_ring", "ring");
       steps.phase_give_back_all("give_back_all_window", "window");
       steps.phase_give_back_all("give_back_all_reads", "reads");
+    end
+    if (only == "give_back_order") begin
+      steps.phase_give_back_head("give_back_head");
     end
     if (only == "hold_abort") steps.phase_hold_abort("hold_abort");
     if (only == "late_ack_read_error") steps.phase_late_ack_read_error("late_ack_read_error");

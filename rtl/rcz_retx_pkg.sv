@@ -126,6 +126,7 @@ package rcz_retx_pkg;
     logic       rnr_wait;
     epoch_t     bind_epoch;
     logic       given_back;
+    logic       heard;
     psn_t       rewind_psn;
     logic       read_valid;
     pos_t       read_pos;

@@ -116,6 +116,7 @@ module rcz_retx_track
   logic                       cause_retry;
   logic                       cause_forced;
   logic                       give_back_take;
+  logic                       give_back_decline;
   logic                       fail_valid;
   wc_status_e                 fail_status;
   err_cause_e                 fail_cause;
@@ -156,6 +157,8 @@ module rcz_retx_track
   index_t                     fail_index_now;
   logic                       unbind_valid;
   index_t                     unbind_index;
+  logic                       rnr_moves;
+  logic                       progress_sent;
   logic                       start_current;
   logic                       rebind_take;
   timer_action_e              timer_action;
@@ -268,6 +271,7 @@ module rcz_retx_track
     cause_retry = 1'b1;
     cause_forced = 1'b0;
     give_back_take = 1'b0;
+    give_back_decline = 1'b0;
     fail_valid = 1'b0;
     fail_status = WC_BAD_RESP_ERR;
     fail_cause = ERR_CAUSE_BAD_RESP;
@@ -427,8 +431,11 @@ module rcz_retx_track
       end
       OP_START: begin
         if (!stale && op_s3.start_give_back) begin
-          // Release every slot of a QP stopped for its peer while another QP waits
-          give_back_take = in_send && !st.failed && !st.rnr_wait && start_current;
+          // Release every slot of a QP stopped for its peer while another QP waits, unless a
+          // response came since its last progress or rewind: the peer is alive, so the QP
+          // keeps its slots and the answer makes the scheduler try again later
+          give_back_take = in_send && !st.failed && !st.rnr_wait && start_current && !st.heard;
+          give_back_decline = in_send && !st.failed && !st.rnr_wait && start_current && st.heard;
         end else if (!stale && !op_s3.start_flush && !op_s3.start_rebind) begin
           flush_ops = 1'b1;
           if (!st.timer_armed && in_send && !st.rnr_wait && !st.failed) begin
@@ -669,6 +676,12 @@ module rcz_retx_track
 
   assign group_valid = group.count != '0;
 
+  // Progress to the scheduler, which clears its give-back mark as a rewind does. Only ops
+  // other than commands send it, and of their updates only RNR entry and exit move rnr_wait.
+  assign rnr_moves = (rnr_enter && !rnr_out) ? !st.rnr_wait : (rnr_exit && st.rnr_wait);
+  assign progress_sent = !stale && op_s3.kind != OP_CFG &&
+      (done_count != '0 || una_moved || (lsn_apply && lsn_forward) || rnr_moves);
+
   // Build the new state
   always_comb begin
     st_new = st;
@@ -692,6 +705,7 @@ module rcz_retx_track
         st_new.failed = 1'b0;
         st_new.flush_reported = 1'b0;
         st_new.given_back = 1'b0;
+        st_new.heard = 1'b0;
       end
       if (op_s3.cfg_kind == CFG_ROW_RESET) begin
         st_new.gen = op_s3.gen;
@@ -737,6 +751,7 @@ module rcz_retx_track
     if (give_back_take) begin
       st_new.given_back = 1'b1;
     end
+
     if (rnr_enter && !rnr_out) begin
       st_new.rnr_wait = 1'b1;
       st_new.given_back = 1'b0;
@@ -791,6 +806,13 @@ module rcz_retx_track
     row_new.entries = entries_new;
     row_new.state = st_new;
     row_new.state.head = st_new.head + pos_t'(done_count);
+    // Note a response that sends the scheduler neither progress nor a rewind, which shows a
+    // live peer to the next give-back request
+    if (op_s3.kind == OP_RSP && !stale && in_send) begin
+      row_new.state.heard = !(progress_sent || rewind_now);
+    end else if (rewind_now || give_back_take || give_back_decline) begin
+      row_new.state.heard = 1'b0;
+    end
     if (op_s3.kind == OP_DRAIN) begin
       row_new.state.drain_queued = drain_spawn;
     end else if (drain_spawn) begin
@@ -822,9 +844,7 @@ module rcz_retx_track
     result_s3.disp_psn = op_s3.psn;
     result_s3.disp_first = first_s3[read_index];
 
-    result_s3.progress_valid = !stale && op_s3.kind != OP_CFG &&
-        (done_count != '0 || una_moved || (lsn_apply && lsn_forward) ||
-         st_new.rnr_wait != st.rnr_wait);
+    result_s3.progress_valid = progress_sent;
     if (op_s3.kind == OP_CFG && done_count != '0) result_s3.progress_valid = 1'b1;
     result_s3.una = st_new.una;
     result_s3.oldest_valid = live_after != '0;
@@ -837,9 +857,9 @@ module rcz_retx_track
     result_s3.bind_epoch = st_new.bind_epoch;
     result_s3.idle = live_after == '0;
 
-    result_s3.rewind_valid = rewind_now || give_back_take;
+    result_s3.rewind_valid = rewind_now || give_back_take || give_back_decline;
     result_s3.rewind_release = unbind_valid;
-    result_s3.rewind_give_back = give_back_take;
+    result_s3.rewind_give_back = give_back_take || give_back_decline;
     result_s3.rewind_reason = cause_reason;
     result_s3.rewind_wqe = entries_new[cause_index].wqe_idx;
     result_s3.rewind_slot = entries_new[cause_index].slot;

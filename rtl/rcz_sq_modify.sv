@@ -373,7 +373,7 @@ module rcz_sq_modify
           end
           // The tracker has unbound every entry: give back the chain of a QP still parked for
           // its peer, and leave one that went on with its slots
-          give_back_applies = rewind.gen == row.gen && rewind.give_back &&
+          give_back_applies = rewind.gen == row.gen && rewind.give_back && rewind.release_slots &&
               (row.state == QPS_RTS || row.state == QPS_SQD) && !row.rnr_wait &&
               !row.err_valid && !row.sched && peer_park(row.park) && !sched_modify_in_emitter &&
               epoch_current(rewind.bind_epoch, mod_row.bind_epoch);
@@ -382,6 +382,18 @@ module rcz_sq_modify
             rw = give_back_all(row, mod_op.qpn);
             row = rw.row;
             walk_first = rw.job;
+          end
+          // The tracker declined the request because the peer answered: keep the slots, and
+          // try again once a fresh mark has aged
+          if (rewind.gen == row.gen && rewind.give_back && !rewind.release_slots) begin
+            row.given_back = 1'b0;
+            if (!row.sched && peer_park(row.park) && may_send(row) && !sched_modify_in_emitter) begin
+              row.give_back_stamp = sched_modify_tick;
+              if (!row.give_back_wait) begin
+                row.give_back_wait = 1'b1;
+                give_back_push = 1'b1;
+              end
+            end
           end
           if (rewind.gen == row.gen && !rewind.give_back) begin
             row.give_back_marked = 1'b0;

@@ -354,12 +354,13 @@ module rcz_retx_chk
       state_mod_valid && op_s3.kind != OP_CFG && !(op_s3.kind == OP_START && op_s3.start_flush) |->
       pos_t'(done_count) <= live_count);
 
-  // A give-back release gives every slot back and re-enters nothing, and a give-back request
-  // appends no entry
+  // The answer to a give-back request re-enters nothing and counts no retry. A taken request
+  // gives every slot back, and a declined one releases nothing. A give-back request appends no
+  // entry.
   give_back_release_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid_s4 && result_s4.rewind_give_back |->
-      result_s4.rewind_valid && result_s4.rewind_release && !result_s4.count_retransmit);
+      result_s4.rewind_valid && !result_s4.count_retransmit);
   give_back_append_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid && start.give_back |-> start.count == '0 && !start.flush && !start.rebind);
@@ -412,7 +413,11 @@ module rcz_retx_chk
   cover property (@(posedge clk)
       result_valid_s4 && result_s4.rewind_valid && result_s4.rewind_reason == REWIND_TIMEOUT);
   cover_give_back_c :
-  cover property (@(posedge clk) result_valid_s4 && result_s4.rewind_give_back);
+  cover property (@(posedge clk)
+      result_valid_s4 && result_s4.rewind_give_back && result_s4.rewind_release);
+  cover_give_back_decline_c :
+  cover property (@(posedge clk)
+      result_valid_s4 && result_s4.rewind_give_back && !result_s4.rewind_release);
   cover_read_given_back_c :
   cover property (@(posedge clk) state_mod_valid && read_forced);
 

@@ -265,15 +265,16 @@ module tb #(
     checked++;
     // A give-back release names no WQE
     if (e.give_back || r.give_back) begin
-      if (!r.give_back || !e.give_back || r.gen != gen_t'(q.gen) || !r.release_slots ||
-          int'(r.bind_epoch) != e.bind_epoch) begin
+      if (!r.give_back || !e.give_back || r.gen != gen_t'(q.gen) ||
+          r.release_slots != e.release_slots || int'(r.bind_epoch) != e.bind_epoch) begin
         error($sformatf(
-              "qp %0d rewind give-back %0d release %0d epoch %0d, expected give-back %0d epoch %0d",
+              "qp %0d rewind give-back %0d release %0d epoch %0d, expected give-back %0d release %0d epoch %0d",
               r.qpn,
               r.give_back,
               r.release_slots,
               r.bind_epoch,
               e.give_back,
+              e.release_slots,
               e.bind_epoch
               ));
       end
@@ -2293,13 +2294,13 @@ module tb #(
     retire_all();
   endtask
 
-  // Give-back releases in the log of a QP
-  function automatic int count_give_backs(int qpn);
+  // Give-back releases in the log of a QP, or the answers of declined requests
+  function automatic int count_give_backs(int qpn, bit declined = 1'b0);
     int n;
     n = 0;
     if (rewind_log.exists(qpn)) begin
       for (int i = 0; i < rewind_log[qpn].size(); i++) begin
-        if (rewind_log[qpn][i].give_back) n++;
+        if (rewind_log[qpn][i].give_back && rewind_log[qpn][i].release_slots != declined) n++;
       end
     end
     return n;
@@ -2386,6 +2387,55 @@ module tb #(
                 "give_back: last response after the rebind");
     expect_true(count_status(qpn, WC_SUCCESS) == 2, "give_back: both WQEs should succeed");
     check_settled("give_back read");
+
+    // A response that the tracker drops still shows a live peer: the next request is declined
+    // with an answer that releases nothing, and one after it with no response between is
+    // taken. A Read whose first copy answers late thus keeps its slots while that copy's
+    // responses arrive after the re-send it started.
+    qpn   = qp(153);
+    first = 24'h123400;
+    open_qp(qpn, first, 1, 0, 0, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    read_buffer = buffer();
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 4, first, 3, WQE_OP_READ, 700);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    start_q.push_back(give_back_request(qpn));
+    wait_rewinds(qpn, 1, 20000);
+    expect_true(rewind_log[qpn][0].give_back && rewind_log[qpn][0].release_slots,
+                "give_back: a request with nothing heard should be taken");
+    reuse_slot(slots[$]);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 1);
+    wait_rewinds(qpn, 2, 20000);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_DROP, 0, "give_back: late first response of a given-back Read");
+    tag = send_response(qpn, OP_READ_RESP_MIDDLE, first + 1, 256, 8'd0, 1);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_DROP, 0, "give_back: later response of the first copy");
+    expect_true(rewind_log[qpn].size() == 2, "give_back: no rewind for the first copy's rest");
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 4, first, 3, WQE_OP_READ, 700);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    start_q.push_back(give_back_request(qpn));
+    wait_rewinds(qpn, 3, 20000);
+    expect_true(rewind_log[qpn][2].give_back && !rewind_log[qpn][2].release_slots &&
+                    count_status(qpn, WC_SUCCESS) == 0,
+                "give_back: a request after a dropped response should be declined");
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 1);
+    void'(send_response(qpn, OP_READ_RESP_MIDDLE, first + 1, 256, 8'd0, 1));
+    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 2, 188, {AETH_ACK, 5'd16}, 1);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "give_back: re-sent Read after a declined request");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 512,
+                "give_back: last response after a declined request");
+    expect_true(count_status(qpn, WC_SUCCESS) == 1, "give_back: the kept Read should succeed");
+    check_settled("give_back heard");
 
     // A rewind to a Read is under way when the give-back comes: the response at the rewind PSN
     // still starts the re-send
@@ -2494,9 +2544,10 @@ module tb #(
                   engine.qps[qpns[i]].completed_err
                   ));
       give_backs += count_give_backs(qpns[i]);
-      $display("  give_back_traffic: qp %0d: %0d requests, %0d releases, %0d Read rewinds",
-               qpns[i], engine.qps[qpns[i]].give_backs, count_give_backs(qpns[i]),
-               count_rewinds(qpns[i], REWIND_READ));
+      $display(
+          "  give_back_traffic: qp %0d: %0d requests, %0d releases, %0d declined, %0d Read rewinds",
+          qpns[i], engine.qps[qpns[i]].give_backs, count_give_backs(qpns[i]),
+          count_give_backs(qpns[i], 1'b1), count_rewinds(qpns[i], REWIND_READ));
     end
     expect_true(give_backs > 0, "give_back_traffic: no give-back was taken");
     check_settled("give_back_traffic");

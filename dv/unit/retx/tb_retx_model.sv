@@ -72,6 +72,7 @@ package tb_retx_model_pkg;
     bit          rnr_wait;
     int          bind_epoch;
     bit          given_back;
+    bit          heard;
     bit          failed;
     int          fail_wqe;
     int          fail_status;
@@ -263,10 +264,20 @@ package tb_retx_model_pkg;
     endfunction
 
     // A give-back request: every entry loses its slot and the scheduler hears of it through a
-    // rewind event that re-enters nothing ("WQE pool" in the architecture)
+    // rewind event that re-enters nothing ("WQE pool" in the architecture). A response heard
+    // since the QP's last progress or rewind declines it instead, with an answer that releases
+    // nothing.
     function void give_back(m_qp q);
       exp_rewind_t r;
       if (!(q.state == QPS_RTS || q.state == QPS_SQD) || q.failed || q.rnr_wait) return;
+      if (q.heard) begin
+        q.heard = 0;
+        r = '{reason: 0, wqe_idx: 0, slot: 0, psn: 0, offset: 0, release_slots: 0, give_back: 1,
+              bind_epoch: q.bind_epoch};
+        q.rewinds.push_back(r);
+        return;
+      end
+      q.heard = 0;
       q.bind_epoch = (q.bind_epoch + 1) & 15;
       foreach (q.wq[i]) q.wq[i].bound = 0;
       q.given_back = 1;
@@ -318,6 +329,7 @@ package tb_retx_model_pkg;
         q.failed = 0;
         q.flush_reported = 0;
         q.given_back = 0;
+        q.heard = 0;
       end
       if (c.kind == CFG_ROW_RESET) begin
         q.gen = c.gen;
@@ -463,6 +475,9 @@ package tb_retx_model_pkg;
       bit capped;
       int read_pos;
       int resume;
+      int lsn_before;
+      bit rnr_before;
+      int done_before;
       q = get(int'(h.qpn));
       psn = int'(h.psn);
       stype = h.syndrome >> 5;
@@ -488,9 +503,13 @@ package tb_retx_model_pkg;
         end
       end
       if (!(q.state == QPS_RTS || q.state == QPS_SQD) || q.failed) begin
+        if (q.state == QPS_RTS || q.state == QPS_SQD) q.heard = 1;
         disps[h.tag] = d;
         return;
       end
+      lsn_before = q.lsn;
+      rnr_before = q.rnr_wait;
+      done_before = q.cpls.size();
 
       if (h.opcode == OP_ACKNOWLEDGE && stype == AETH_ACK && h.payload_length == 0) begin
         // ACK: valid from u to n-1, a ghost only updates the LSN, past n it is dropped
@@ -606,6 +625,9 @@ package tb_retx_model_pkg;
           set_fail(q, holding(q, psn), WC_BAD_RESP_ERR, ERR_CAUSE_BAD_RESP);
         end
       end
+      // A response that makes neither progress nor a rewind shows the give-back a live peer
+      q.heard = !(moved || rewound || q.lsn != lsn_before || q.rnr_wait != rnr_before ||
+                  q.cpls.size() != done_before);
       timer_after(q, moved, rewound, cycle);
       disps[h.tag] = d;
     endfunction
@@ -647,11 +669,13 @@ package tb_retx_model_pkg;
         if (rewind(q, REWIND_TIMEOUT, q.una, 0, 1)) begin
           foreach (q.wq[i]) q.wq[i].bound = 0;
           timer_restart(q, cycle);
+          q.heard = 0;
         end
       end else begin
         q.rnr_wait = 0;
         void'(rewind(q, REWIND_RNR, q.rewind_psn, 0, 0));
         timer_restart(q, cycle);
+        q.heard = 0;
       end
     endfunction
 

@@ -302,6 +302,9 @@ module tb
   int reads_started[NUM_QP];
   int give_back_requests;
   int give_backs_taken;
+  int give_backs_declined;
+  // Give-back requests of a QP the tracker declines before it takes one, as for a peer heard
+  int give_back_declines[NUM_QP];
 
   // Peer model
   packet_t link_queue[$];
@@ -768,6 +771,18 @@ module tb
       if (int'(event_in.gen) != qp_gen[qpn] || int'(event_in.bind_epoch) != bind_epoch[qpn] ||
           rnr_wait[qpn] || flushing[qpn] ||
           !(qp_state[qpn] == int'(QPS_RTS) || qp_state[qpn] == int'(QPS_SQD))) begin
+        return;
+      end
+      // A declined request unbinds nothing and is answered, so the scheduler tries again
+      if (give_back_declines[qpn] > 0) begin
+        give_back_declines[qpn]--;
+        rw = '0;
+        rw.qpn = qpn_t'(qpn);
+        rw.gen = gen_t'(qp_gen[qpn]);
+        rw.give_back = 1'b1;
+        rw.bind_epoch = epoch_t'(bind_epoch[qpn]);
+        rewind_queue.push_back(rw);
+        give_backs_declined++;
         return;
       end
       for (int index = 0; index < ring[qpn].size(); index++) ring[qpn][index].bound = 1'b0;
@@ -1353,6 +1368,7 @@ module tb
       ack_hold_qpn = -1;
       ack_stop_any = 1'b0;
       for (int qpn = 0; qpn < NUM_QP; qpn++) ack_stop[qpn] = 1'b0;
+      for (int qpn = 0; qpn < NUM_QP; qpn++) give_back_declines[qpn] = 0;
       rewind_hold = 1'b0;
       check_bound_frees = 1'b0;
     endtask
@@ -3537,6 +3553,7 @@ module tb
       check_bound_frees = 1'b1;
       give_back_requests = 0;
       give_backs_taken = 0;
+      give_backs_declined = 0;
       reset_all();
       if (kind == "window") started = (WQE_INFLIGHT < 13) ? WQE_INFLIGHT : 13;
       else if (kind == "reads") started = 2;
@@ -3553,6 +3570,8 @@ module tb
         open_qp(silent[i], 1, 2, 7);
         open_qp(healthy[i], 3, 4, 8);
         ack_stop[silent[i]] = 1'b1;
+        // Every other silent QP has its first request declined, as if its peer had spoken
+        give_back_declines[silent[i]] = i % 2;
         for (int k = 0; k < per_qp; k++) post_stuck(silent[i], kind, 1'b0);
         ring_doorbell(silent[i], posted[silent[i]]);
         repeat (400) @(posedge clk);
@@ -3599,8 +3618,12 @@ module tb
                ));
         end
       end
-      $display("[%0d] %s: %0d give-back requests, %0d taken", cycle, name, give_back_requests,
-               give_backs_taken);
+      $display("[%0d] %s: %0d give-back requests, %0d declined, %0d taken", cycle, name,
+               give_back_requests, give_backs_declined, give_backs_taken);
+      if (give_backs_declined != count / 2) begin
+        fail($sformatf("%0d give-back requests declined, expected %0d", give_backs_declined,
+                       count / 2));
+      end
 
       // The silent peers answer again
       foreach (silent[i]) ack_stop[silent[i]] = 1'b0;

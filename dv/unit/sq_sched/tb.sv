@@ -305,6 +305,11 @@ module tb
   int give_backs_declined;
   // Give-back requests of a QP the tracker declines before it takes one, as for a peer heard
   int give_back_declines[NUM_QP];
+  // Releases of each QP so far, and the count when a QP's give-back lag is watched from
+  int releases[NUM_QP];
+  int lag_qpn;
+  int lag_from;
+  int lag_seen;
 
   // Peer model
   packet_t link_queue[$];
@@ -518,6 +523,7 @@ module tb
       rnr_wait[qpn] = 1'b0;
       last_progress[qpn] = cycle;
       bind_epoch[qpn] = 0;
+      releases[qpn] = 0;
       flushing[qpn] = 1'b0;
       flushed_sent[qpn] = 1'b0;
       flush_next[qpn] = 0;
@@ -675,6 +681,7 @@ module tb
       if (reason == REWIND_TIMEOUT || reason == REWIND_RNR || !ring[qpn][index].bound) begin
         for (int later = index; later < ring[qpn].size(); later++) ring[qpn][later].bound = 1'b0;
         bind_epoch[qpn]  = (bind_epoch[qpn] + 1) % 16;
+        releases[qpn]++;
         rw.release_slots = 1'b1;
       end
       rw.bind_epoch = epoch_t'(bind_epoch[qpn]);
@@ -730,6 +737,7 @@ module tb
           rnr_psn[qpn]   = ack.psn;
           for (int index = 0; index < ring[qpn].size(); index++) ring[qpn][index].bound = 1'b0;
           bind_epoch[qpn] = (bind_epoch[qpn] + 1) % 16;
+          releases[qpn]++;
           queue_progress(qpn);
         end else begin
           queue_progress(qpn);
@@ -765,6 +773,19 @@ module tb
       rewind_t rw;
       qpn = int'(event_in.qpn);
       give_back_requests++;
+      // Count the releases of a watched QP since the request was sent
+      if (qpn == lag_qpn) begin
+        lag_seen++;
+        $display("[%0d] %s: give-back request of QP %0d reaches the tracker %0d releases after it was sent",
+                 cycle, phase_name, qpn, (lag_from < 0) ? 0 : releases[qpn] - lag_from);
+        if (lag_from >= 0 && releases[qpn] - lag_from >= 8) begin
+          fail($sformatf(
+               "QP %0d give-back request reaches the tracker %0d releases after it was sent",
+               qpn,
+               releases[qpn] - lag_from
+               ));
+        end
+      end
       if (event_in.count != 0 || event_in.flush || event_in.rebind) begin
         fail($sformatf("QP %0d give-back request with WQEs or another kind", qpn));
       end
@@ -787,6 +808,7 @@ module tb
       end
       for (int index = 0; index < ring[qpn].size(); index++) ring[qpn][index].bound = 1'b0;
       bind_epoch[qpn] = (bind_epoch[qpn] + 1) % 16;
+      releases[qpn]++;
       rw = '0;
       rw.qpn = qpn_t'(qpn);
       rw.gen = gen_t'(qp_gen[qpn]);
@@ -1369,6 +1391,9 @@ module tb
       ack_stop_any = 1'b0;
       for (int qpn = 0; qpn < NUM_QP; qpn++) ack_stop[qpn] = 1'b0;
       for (int qpn = 0; qpn < NUM_QP; qpn++) give_back_declines[qpn] = 0;
+      lag_qpn = -1;
+      lag_from = -1;
+      lag_seen = 0;
       rewind_hold = 1'b0;
       check_bound_frees = 1'b0;
     endtask
@@ -3697,6 +3722,100 @@ module tb
       finish_phase(name);
     endtask
 
+    // A give-back request must reach the tracker within a few releases of its QP, whatever the
+    // flush hand-overs ahead of it. QPs Y and Z, each with 16,384 WQEs posted in SQD, move to
+    // ERR, and their hand-overs then hold the tracker's start port for thousands of cycles. Silent
+    // QP A, stopped at its ring while W waits for slots, gives back its unstarted WQEs and then
+    // asks the tracker for a give-back of its started ones. Once that request is due, A's ACK
+    // timer gives back A's slots every 500 cycles, and the request must reach the tracker fewer
+    // than 8 releases after it was sent ("WQE pool" in the architecture).
+    task automatic phase_give_back_lag(input string name);
+      localparam int StuckWqes = 300;
+      localparam int FlushWqes = 16384;
+      localparam int WaiterWqes = 2000;
+      localparam int Timeout = 500;
+      int qpns[$];
+      int qpn_a;
+      int qpn_w;
+      int qpn_y;
+      int qpn_z;
+      longint start;
+      phase_name = name;
+      default_knobs();
+      wqe_latency_max = 20;
+      give_back_requests = 0;
+      give_backs_taken = 0;
+      give_backs_declined = 0;
+      reset_all();
+      pick_qpns(4, qpns);
+      qpn_a = qpns[0];
+      qpn_w = qpns[1];
+      qpn_y = qpns[2];
+      qpn_z = qpns[3];
+      open_qp(qpn_a, 1, 2, 9);
+      open_qp(qpn_w, 3, 4, 12);
+      open_qp(qpn_y, 3, 4, 15);
+      open_qp(qpn_z, 3, 4, 15);
+      ack_stop_any = 1'b1;
+      ack_stop[qpn_a] = 1'b1;
+
+      // A fills the pool while no QP waits
+      for (int k = 0; k < StuckWqes; k++) post_stuck(qpn_a, "ring", 1'b0);
+      ring_doorbell(qpn_a, posted[qpn_a]);
+      start = cycle;
+      while (pool_free() > 16 && cycle - start < 10000) @(posedge clk);
+      repeat (1000) @(posedge clk);
+      $display("[%0d] %s: QP %0d started %0d WQEs and holds %0d slots", cycle, name, qpn_a,
+               next_start[qpn_a], held_by(qpn_a));
+
+      // Y and Z post in SQD, where nothing starts
+      send_cfg(qpn_y, CFG_STATE, QPS_SQD);
+      send_cfg(qpn_z, CFG_STATE, QPS_SQD);
+      for (int k = 0; k < FlushWqes; k++) begin
+        post_wqe(qpn_y, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+        post_wqe(qpn_z, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      end
+      ring_doorbell(qpn_y, posted[qpn_y]);
+      ring_doorbell(qpn_z, posted[qpn_z]);
+
+      // W waits for slots, so A gives back, and Y and Z hand their WQEs over
+      lag_qpn = qpn_a;
+      for (int k = 0; k < WaiterWqes; k++) post_wqe(qpn_w, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      ring_doorbell(qpn_w, posted[qpn_w]);
+      send_cfg(qpn_y, CFG_STATE, QPS_ERR);
+      send_cfg(qpn_z, CFG_STATE, QPS_ERR);
+      start = cycle;
+      while (held_by(qpn_a) > WQE_INFLIGHT + rcz_sq_pkg::FETCH_BATCH && cycle - start < 10000) begin
+        @(posedge clk);
+      end
+      $display("[%0d] %s: QP %0d gave back its unstarted WQEs and holds %0d slots", cycle, name,
+               qpn_a, held_by(qpn_a));
+      if (held_by(qpn_a) > WQE_INFLIGHT + rcz_sq_pkg::FETCH_BATCH) begin
+        fail($sformatf("QP %0d gave nothing back while QP %0d waited", qpn_a, qpn_w));
+      end
+
+      // The second give-back is due 4 ticks later, and A's timer then releases
+      repeat (2500) @(posedge clk);
+      lag_from = releases[qpn_a];
+      timeout_cycles = Timeout;
+      start = cycle;
+      while (lag_seen == 0 && cycle - start < 100000) @(posedge clk);
+      $display("[%0d] %s: QP %0d took %0d releases, %0d give-back requests reached the tracker",
+               cycle, name, qpn_a, releases[qpn_a], lag_seen);
+      if (lag_seen == 0) fail($sformatf("QP %0d sent no give-back request", qpn_a));
+
+      // A's peer answers again and everything ends
+      timeout_cycles = 0;
+      ack_stop[qpn_a] = 1'b0;
+      drain(1000000);
+      for (int k = 0; k < StuckWqes; k++) begin
+        if (!comp_status.exists(key(qpn_a, k)) || comp_status[key(qpn_a, k)] != int'(WC_SUCCESS)) begin
+          fail($sformatf("QP %0d WQE %0d did not complete with SUCCESS", qpn_a, k));
+        end
+      end
+      finish_phase(name);
+    endtask
+
   endclass
 
   tb_steps steps;
@@ -4200,6 +4319,7 @@ module tb
     end
     if (only == "give_back_order") begin
       steps.phase_give_back_head("give_back_head");
+      steps.phase_give_back_lag("give_back_lag");
     end
     if (only == "hold_abort") steps.phase_hold_abort("hold_abort");
     if (only == "late_ack_read_error") steps.phase_late_ack_read_error("late_ack_read_error");

@@ -108,6 +108,7 @@ TOP_TESTS := \
   give_back_stress \
   give_back_read_late_peer \
   give_back_mark_wrap \
+  handover_hold_query \
   tagage_fill_drops \
   tagage_fill_exceptions \
   txhold_modify_response_hold \

@@ -491,6 +491,10 @@ package rcz_tb_tests_pkg;
         test_give_back_mark_wrap test = new();
         return test;
       end
+      "handover_hold_query": begin
+        test_handover_hold_query test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

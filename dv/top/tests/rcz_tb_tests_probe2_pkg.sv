@@ -613,5 +613,133 @@ package rcz_tb_tests_probe2_pkg;
     endtask
   endclass
 
+  // Three QPs of A, H1 to H3, each with 8,192 WQEs posted in SQD, move into ERR, so A's
+  // scheduler queues three flush hand-overs, and A's write responses are then held, so the flush
+  // completions back up into the tracker, which stops taking hand-over groups. A Write with a
+  // bad rkey from B then moves A's QP V into ERR by an error event. "Command engine" in the
+  // architecture has every owner take a change into ERR whatever room its outputs have, and
+  // "Modify" in the interface specification lets no command but a Modify into ERR or RST wait
+  // for traffic, so a Query of A's QP Y must complete within 5,000 cycles while the responses
+  // stay held.
+  class test_handover_hold_query extends rcz_tb_error_test;
+    localparam int Handovers = 3;
+    localparam int unsigned HandoverWqes = 8192;
+    localparam int unsigned CommandLimit = 5000;
+    localparam int unsigned ArriveLimit = 5000;
+    localparam int unsigned ReleaseLimit = 400000;
+    bit stalled;
+
+    function new();
+      super.new("handover_hold_query");
+    endfunction
+
+    task release_stall(string why);
+      if (!stalled) return;
+      env.mem_b_hold(0, 1'b0);
+      stalled = 1'b0;
+      tb_note($sformatf("%s: A's write responses released at cycle %0d (%s)", name, env.cycle(),
+                        why));
+    endtask
+
+    // A Query on A, failed if it is not done within CommandLimit cycles while the stall lasts
+    task bounded_query(string what, int qpn, output qp_state_e state);
+      bit finished = 1'b0;
+      int unsigned start = env.cycle();
+      qp_state_e answer = QPS_RST;
+      fork
+        begin
+          env.sw[0].query(qpn, answer);
+          finished = 1'b1;
+        end
+      join_none
+      while (!finished && env.cycle() - start < CommandLimit) env.wait_cycles(2);
+      if (finished) begin
+        tb_note($sformatf("%s: %s on A done in %0d cycles, write responses %s", name, what,
+                          env.cycle() - start, stalled ? "held" : "flowing"));
+      end else begin
+        tb_fail($sformatf(
+                "%s: %s on A not done %0d cycles after CMD_CTRL while A's write responses are held, expected it not to wait for traffic",
+                name,
+                what,
+                CommandLimit
+                ));
+        release_stall(what);
+        while (!finished && env.cycle() - start < ReleaseLimit) env.wait_cycles(4);
+        tb_check(finished, $sformatf("%s: %s on A not done %0d cycles after CMD_CTRL", name, what,
+                                     ReleaseLimit));
+        tb_note($sformatf("%s: %s on A done %0d cycles after CMD_CTRL", name, what,
+                          env.cycle() - start));
+      end
+      state = answer;
+    endtask
+
+    virtual task run();
+      qp_attr_t attr = attributes(3'd3, random_psn());
+      pair_t held[Handovers];
+      pair_t victim;
+      pair_t other;
+      rcz_sw_wqe wqe;
+      frame_q_t frames;
+      int unsigned start;
+      bit arrived;
+      qp_state_e state;
+      attr.timeout = 5'd0;
+      env.mem_fixed(1, 100, 20);
+      // No ready or valid gaps, so that only the held BVALID stops A's writes
+      env.mem_random(0, 0, 0, 100, 100);
+      foreach (held[i]) setup_pair(attr, attributes(3'd3, random_psn()), 13, 4, held[i]);
+      setup_pair(attr, attributes(3'd3, random_psn()), 5, 5, victim);
+      setup_pair(attr, attributes(3'd3, random_psn()), 5, 5, other);
+      note_pair(victim);
+      note_pair(other);
+
+      // The WQEs of H1 to H3 wait in SQD
+      foreach (held[i]) begin
+        env.sw[0].modify_ok(held[i].qpn[0], MASK_STATE, QPS_SQD, attr);
+        env.model.expect_event(0, EV_SQ_DRAINED, held[i].qpn[0]);
+        for (int unsigned n = 0; n < HandoverWqes; n++)
+          post_op(0, held[i], WQE_OP_WRITE, 64, 1'b1);
+        ring(0, held[i]);
+      end
+      env.wait_cycles(500);
+
+      // Three hand-overs queue, and the flush completions then back up into the tracker
+      foreach (held[i]) env.sw[0].modify_ok(held[i].qpn[0], MASK_STATE, QPS_ERR, attr);
+      env.wait_cycles(200);
+      env.mem_b_hold(0, 1'b1);
+      stalled = 1'b1;
+      tb_note($sformatf("%s: A's write responses held at cycle %0d", name, env.cycle()));
+      env.wait_cycles(3000);
+      bounded_query("Query of Y before the error", other.qpn[0], state);
+      tb_check(state == QPS_RTS, $sformatf("%s: Y is %s before the error, expected RTS", name,
+                                           state.name()));
+
+      // B's Write with a bad rkey finds a responder error on V
+      wqe = make_wqe(1, WQE_OP_WRITE, 64, 1'b1);
+      wqe.rkey = wqe.rkey ^ 32'h0000_0001;
+      post(1, victim, wqe);
+      ring(1, victim);
+      start = env.cycle();
+      arrived = 1'b0;
+      while (!arrived && env.cycle() - start < ArriveLimit) begin
+        env.wait_cycles(16);
+        frames = frames_to(0, 1'b0, victim.qpn[0]);
+        arrived = frames.size() > 0;
+      end
+      if (!arrived) tb_fail($sformatf("%s: test setup: the bad Write never reached A", name));
+      env.wait_cycles(500);
+      bounded_query("Query of Y after the error", other.qpn[0], state);
+      tb_check(state == QPS_RTS, $sformatf("%s: Y is %s after the error, expected RTS", name,
+                                           state.name()));
+      bounded_query("Query of V after the error", victim.qpn[0], state);
+      tb_check(state == QPS_ERR, $sformatf("%s: V is %s after the error, expected ERR", name,
+                                           state.name()));
+
+      // Everything drains once the stall ends
+      release_stall("end of the test");
+      wait_complete(name, ReleaseLimit);
+    endtask
+  endclass
+
 endpackage
 /* verilator lint_on DECLFILENAME */

@@ -1,21 +1,24 @@
-// Send scheduler flush hand-over and WQE started output
+// Send scheduler flush hand-over, give-back request and WQE started output
 
 module rcz_sq_flush
   import rcz_pkg::*;
   import rcz_sq_pkg::*;
 (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  logic       modify_flush_push_valid,
-    input  flush_job_t modify_flush_push,
-    output logic       flush_sched_space,
-    input  logic       emit_flush_start_valid,
-    output logic       flush_emit_start_ready,
-    input  wqe_start_t emit_flush_start,
-    output logic       sched_retx_start_valid,
-    input  logic       retx_sched_start_ready,
-    output wqe_start_t sched_retx_start,
-    output logic       flush_sched_idle
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               modify_flush_push_valid,
+    input  flush_job_t         modify_flush_push,
+    output logic               flush_sched_space,
+    input  logic               modify_flush_request_valid,
+    input  give_back_request_t modify_flush_request,
+    output logic               flush_modify_request_free,
+    input  logic               emit_flush_start_valid,
+    output logic               flush_emit_start_ready,
+    input  wqe_start_t         emit_flush_start,
+    output logic               sched_retx_start_valid,
+    input  logic               retx_sched_start_ready,
+    output wqe_start_t         sched_retx_start,
+    output logic               flush_sched_idle
 );
 
   localparam int JobDepth = 4;
@@ -42,11 +45,17 @@ module rcz_sq_flush
   logic [START_W-1:0] group;
   wqe_start_t flush_event;
 
+  // Give-back request waiting for the output register
+  logic request_valid_q;
+  give_back_request_t request_q;
+  wqe_start_t request_event;
+
   // Output register
   logic out_valid_q;
   wqe_start_t out_q;
   logic out_free;
   logic take_emit;
+  logic take_request;
   logic take_flush;
 
   rcz_fifo #(
@@ -66,10 +75,9 @@ module rcz_sq_flush
 
   assign flush_sched_space = job_count <= ($clog2(JobDepth + 1))'(JobDepth - 3);
 
-  // Group the next WQEs, the errored WQE alone with its own status. A give-back request is one
-  // event without WQEs.
+  // Group the next WQEs, the errored WQE alone with its own status
   assign remaining = job_q.to - job_q.from;
-  assign job_more = job_q.give_back || (remaining != '0);
+  assign job_more = remaining != '0;
   assign error_distance = job_q.err_wqe - job_q.from;
   assign error_ahead = job_q.err_valid && (error_distance < remaining);
   assign at_error = error_ahead && (error_distance == '0);
@@ -90,53 +98,79 @@ module rcz_sq_flush
     flush_event.qpn = job_q.qpn;
     flush_event.gen = job_q.gen;
     flush_event.bind_epoch = job_q.bind_epoch;
-    flush_event.flush = !job_q.give_back;
-    flush_event.give_back = job_q.give_back;
+    flush_event.flush = 1'b1;
     flush_event.flush_status = at_error ? job_q.err_status : WC_WR_FLUSH_ERR;
-    flush_event.count = job_q.give_back ? '0 : group;
+    flush_event.count = group;
     for (int index = 0; index < WQE_PER_START; index++) begin
-      if (START_W'(index) < group && !job_q.give_back) begin
+      if (START_W'(index) < group) begin
         flush_event.entries[index].wqe_idx = job_q.from + wqe_idx_t'(index);
         flush_event.entries[index].opcode  = WQE_OP_WRITE;
       end
     end
   end
 
-  // Started events of the segmenter go first
+  // A give-back request is one event without WQEs
+  always_comb begin
+    request_event = '0;
+    request_event.qpn = request_q.qpn;
+    request_event.gen = request_q.gen;
+    request_event.bind_epoch = request_q.bind_epoch;
+    request_event.give_back = 1'b1;
+  end
+
+  // Started events of the segmenter go first, then a give-back request, then the hand-over's
+  // groups. A request waits only for the output register, never behind a hand-over, so it
+  // reaches the tracker before its QP can take more than a few releases.
   assign out_free = !out_valid_q || retx_sched_start_ready;
   assign take_emit = out_free && emit_flush_start_valid;
-  assign take_flush = out_free && !emit_flush_start_valid && active_q && job_more;
+  assign take_request = out_free && !emit_flush_start_valid && request_valid_q;
+  assign take_flush = out_free && !emit_flush_start_valid && !request_valid_q && active_q &&
+      job_more;
   assign flush_emit_start_ready = out_free;
   assign job_pop_ready = !active_q;
+  assign flush_modify_request_free = !request_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
       out_valid_q <= 1'b0;
+      request_valid_q <= 1'b0;
     end else begin
       if (!active_q) begin
         active_q <= job_pop_valid;
       end else if (!job_more) begin
         active_q <= 1'b0;
       end
-      if (take_emit || take_flush) begin
+      if (take_emit || take_request || take_flush) begin
         out_valid_q <= 1'b1;
       end else if (retx_sched_start_ready) begin
         out_valid_q <= 1'b0;
       end
+      if (modify_flush_request_valid) begin
+        request_valid_q <= 1'b1;
+      end else if (take_request) begin
+        request_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Load the request word while the register is free, so the late push decides only the valid
+  always_ff @(posedge clk) begin
+    if (!request_valid_q) begin
+      request_q <= modify_flush_request;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!active_q && job_pop_valid) begin
       job_q <= job_pop;
-    end else if (take_flush && job_q.give_back) begin
-      job_q.give_back <= 1'b0;
     end else if (take_flush) begin
       job_q.from <= job_q.from + wqe_idx_t'(group);
     end
     if (take_emit) begin
       out_q <= emit_flush_start;
+    end else if (take_request) begin
+      out_q <= request_event;
     end else if (take_flush) begin
       out_q <= flush_event;
     end
@@ -144,6 +178,6 @@ module rcz_sq_flush
 
   assign sched_retx_start_valid = out_valid_q;
   assign sched_retx_start = out_q;
-  assign flush_sched_idle = !active_q && !job_pop_valid;
+  assign flush_sched_idle = !active_q && !job_pop_valid && !request_valid_q;
 
 endmodule

@@ -14,6 +14,7 @@ module rcz_sq_lists
     input  logic                                 modify_lists_rewind,
     input  logic                                 modify_lists_slot_wait,
     input  logic                                 modify_lists_give_back,
+    input  logic                                 modify_lists_handover,
     input  logic                                 modify_lists_err,
     input  qp_err_t                              modify_lists_err_data,
     input  logic                                 modify_lists_epoch,
@@ -24,6 +25,7 @@ module rcz_sq_lists
     input  logic                                 sched_lists_rewind_pop,
     input  logic                                 sched_lists_slot_pop,
     input  logic                                 sched_lists_give_back_pop,
+    input  logic                                 sched_lists_handover_pop,
     input  logic          [                 1:0] sched_lists_visit_flight,
     output logic                                 lists_sched_active_valid,
     output qpn_t                                 lists_sched_active_qpn,
@@ -40,6 +42,8 @@ module rcz_sq_lists
     output logic                                 lists_sched_slot_many,
     output logic                                 lists_sched_give_back_valid,
     output qpn_t                                 lists_sched_give_back_qpn,
+    output logic                                 lists_sched_handover_valid,
+    output qpn_t                                 lists_sched_handover_qpn,
     output logic                                 lists_sched_event_space,
     output logic                                 lists_sched_err_space,
     output logic                                 sched_csr_event_valid,
@@ -72,6 +76,8 @@ module rcz_sq_lists
   logic slot_push_ready;
   logic give_back_push_ready;
   logic [$clog2(NUM_QP+1)-1:0] give_back_count;
+  logic handover_push_ready;
+  logic [$clog2(NUM_QP+1)-1:0] handover_count;
   logic rewind_push_ready;
   logic event_push_ready;
   logic err_push_ready;
@@ -83,6 +89,7 @@ module rcz_sq_lists
   logic active_push_q;
   logic slot_push_q;
   logic give_back_push_q;
+  logic handover_push_q;
   qpn_t push_qpn_q;
   logic active_fifo_push;
   logic active_fifo_valid;
@@ -92,17 +99,19 @@ module rcz_sq_lists
   logic slot_fifo_valid;
   qpn_t slot_fifo_qpn;
 
-  // Register the pushes onto the active, slot-wait and give-back lists, because the modify
-  // stage decides them late in the cycle
+  // Register the pushes onto the active, slot-wait, give-back and hand-over lists, because the
+  // modify stage decides them late in the cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_push_q <= 1'b0;
       slot_push_q <= 1'b0;
       give_back_push_q <= 1'b0;
+      handover_push_q <= 1'b0;
     end else begin
       active_push_q <= modify_lists_active;
       slot_push_q <= modify_lists_slot_wait;
       give_back_push_q <= modify_lists_give_back;
+      handover_push_q <= modify_lists_handover;
     end
   end
 
@@ -208,6 +217,22 @@ module rcz_sq_lists
       .pop_ready (sched_lists_give_back_pop),
       .pop_data  (lists_sched_give_back_qpn),
       .count     (give_back_count)
+  );
+
+  // QPs in ERR whose flush hand-over waits for room in the flush unit
+  rcz_fifo #(
+      .WIDTH(ListWidth),
+      .DEPTH(NUM_QP)
+  ) u_handover (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(handover_push_q),
+      .push_ready(handover_push_ready),
+      .push_data (push_qpn_q),
+      .pop_valid (lists_sched_handover_valid),
+      .pop_ready (sched_lists_handover_pop),
+      .pop_data  (lists_sched_handover_qpn),
+      .count     (handover_count)
   );
 
   // Refused doorbells become events

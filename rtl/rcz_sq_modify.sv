@@ -6,64 +6,68 @@ module rcz_sq_modify
 #(
     parameter int WQE_INFLIGHT = 16
 ) (
-    input  logic                             mod_valid,
-    input  sq_op_t                           mod_op,
-    input  sq_row_t                          mod_row,
-    output logic                             mod_write,
-    output sq_row_t                          mod_row_new,
+    input  logic                                mod_valid,
+    input  sq_op_t                              mod_op,
+    input  sq_row_t                             mod_row,
+    output logic                                mod_write,
+    output sq_row_t                             mod_row_new,
     // The flush tag and the attributes other units keep are not read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qp_cfg_t                          qpc_sched_cfg,
+    input  qp_cfg_t                             qpc_sched_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output slot_t                            modify_pool_lookup_slot,
-    input  slot_state_e                      pool_modify_lookup_state,
-    output slot_t                            modify_pool_link_lookup,
-    input  slot_t                            pool_modify_link,
-    output slot_t                            modify_pool_send_lookup,
-    input  slot_t                            pool_modify_send_link,
-    input  logic            [  RING_PTR_W:0] pool_modify_ring_count,
-    input  slot_t           [RING_SLOTS-1:0] pool_modify_ring_slots,
-    input  logic                             fetch_modify_entry_free,
-    input  logic                             fetch_modify_held,
-    output logic                             modify_fetch_release_valid,
-    output logic                             modify_fetch_free_valid,
-    output fetch_tag_t                       modify_fetch_free_tag,
-    input  logic                             sched_modify_in_emitter,
-    input  logic                             sched_modify_emit_holds,
-    input  wqe_idx_t                         sched_modify_emit_started_end,
-    input  logic                             sched_modify_cfg_waiting,
-    input  logic                             sched_modify_load_in_flight,
-    input  logic                             sched_modify_visit_empty,
-    input  logic                             sched_modify_slot_waiters,
-    input  give_back_tick_t                  sched_modify_tick,
-    input  logic                             emit_modify_load_free,
-    output logic                             modify_active_push,
-    output logic                             modify_visit_push,
-    output logic                             modify_rewind_push,
-    output logic                             modify_slot_wait_push,
-    output logic                             modify_give_back_push,
-    output logic                             modify_emit_fetch_valid,
-    output logic                             modify_emit_load_valid,
-    output visit_load_t                      modify_emit_load,
-    output logic                             modify_pool_take_valid,
-    output batch_count_t                     modify_pool_take_count,
-    output logic                             modify_pool_link_valid,
-    output slot_t                            modify_pool_link_slot,
-    output slot_t                            modify_pool_link_next,
-    output logic                             modify_fetch_issue_valid,
-    output fetch_issue_t                     modify_fetch_issue,
-    output logic                             modify_walk_push_valid,
-    output walk_pair_t                       modify_walk_push,
-    output logic                             modify_flush_push_valid,
-    output flush_job_t                       modify_flush_push,
-    output logic                             modify_epoch_valid,
-    output epoch_t                           modify_epoch,
-    output logic                             modify_event_push,
-    output logic                             modify_err_push,
-    output qp_err_t                          modify_err,
-    output logic                             modify_emit_abort_valid,
-    output logic                             modify_cfg_done,
-    output logic                             modify_stale
+    output slot_t                               modify_pool_lookup_slot,
+    input  slot_state_e                         pool_modify_lookup_state,
+    output slot_t                               modify_pool_link_lookup,
+    input  slot_t                               pool_modify_link,
+    output slot_t                               modify_pool_send_lookup,
+    input  slot_t                               pool_modify_send_link,
+    input  logic               [  RING_PTR_W:0] pool_modify_ring_count,
+    input  slot_t              [RING_SLOTS-1:0] pool_modify_ring_slots,
+    input  logic                                fetch_modify_entry_free,
+    input  logic                                fetch_modify_held,
+    output logic                                modify_fetch_release_valid,
+    output logic                                modify_fetch_free_valid,
+    output fetch_tag_t                          modify_fetch_free_tag,
+    input  logic                                sched_modify_in_emitter,
+    input  logic                                sched_modify_emit_holds,
+    input  wqe_idx_t                            sched_modify_emit_started_end,
+    input  logic                                sched_modify_cfg_waiting,
+    input  logic                                sched_modify_load_in_flight,
+    input  logic                                sched_modify_visit_empty,
+    input  logic                                sched_modify_slot_waiters,
+    input  give_back_tick_t                     sched_modify_tick,
+    input  logic                                emit_modify_load_free,
+    output logic                                modify_active_push,
+    output logic                                modify_visit_push,
+    output logic                                modify_rewind_push,
+    output logic                                modify_slot_wait_push,
+    output logic                                modify_give_back_push,
+    output logic                                modify_emit_fetch_valid,
+    output logic                                modify_emit_load_valid,
+    output visit_load_t                         modify_emit_load,
+    output logic                                modify_pool_take_valid,
+    output batch_count_t                        modify_pool_take_count,
+    output logic                                modify_pool_link_valid,
+    output slot_t                               modify_pool_link_slot,
+    output slot_t                               modify_pool_link_next,
+    output logic                                modify_fetch_issue_valid,
+    output fetch_issue_t                        modify_fetch_issue,
+    output logic                                modify_walk_push_valid,
+    output walk_pair_t                          modify_walk_push,
+    output logic                                modify_flush_push_valid,
+    output flush_job_t                          modify_flush_push,
+    input  logic                                flush_modify_request_free,
+    output logic                                modify_flush_request_valid,
+    output give_back_request_t                  modify_flush_request,
+    output logic                                modify_handover_push,
+    output logic                                modify_epoch_valid,
+    output epoch_t                              modify_epoch,
+    output logic                                modify_event_push,
+    output logic                                modify_err_push,
+    output qp_err_t                             modify_err,
+    output logic                                modify_emit_abort_valid,
+    output logic                                modify_cfg_done,
+    output logic                                modify_stale
 );
 
   // Op payloads. The QPN travels in the op itself. The completed count, packet offset and idle
@@ -90,6 +94,7 @@ module rcz_sq_modify
   logic wake_push;
   logic give_back_push;
   logic give_back_request;
+  logic handover_push;
   logic give_back_applies;
   logic give_back_others;
 
@@ -185,6 +190,7 @@ module rcz_sq_modify
     wake_push = 1'b0;
     give_back_push = 1'b0;
     give_back_request = 1'b0;
+    handover_push = 1'b0;
     give_back_applies = 1'b0;
     fetch_go = 1'b0;
     send_fetched = 1'b0;
@@ -260,6 +266,7 @@ module rcz_sq_modify
               row.err_reported = 1'b0;
               row.fetch_err_valid = 1'b0;
               row.flush_done = 1'b0;
+              row.handover_due = 1'b0;
               row.epoch = row.epoch + 1'b1;
               row.bind_epoch = '0;
               modify_epoch_valid = 1'b1;
@@ -283,9 +290,14 @@ module rcz_sq_modify
                 row.epoch = row.epoch + 1'b1;
                 modify_epoch_valid = 1'b1;
               end
-              // A ring-flushed report that came first starts the hand-over now
+              // A ring-flushed report that came first makes the hand-over due now. It waits on
+              // the hand-over list for room in the flush unit, so the change never waits.
               if (qpc_sched_cfg.state == QPS_ERR && row.state != QPS_ERR && row.flush_done) begin
-                modify_flush_push_valid = 1'b1;
+                row.handover_due = 1'b1;
+                if (!row.handover_wait) begin
+                  row.handover_wait = 1'b1;
+                  handover_push = 1'b1;
+                end
               end
               row.state = qpc_sched_cfg.state;
               if (wakes(row, pool_modify_lookup_state, WQE_INFLIGHT)) begin
@@ -387,7 +399,11 @@ module rcz_sq_modify
           // try again once a fresh mark has aged
           if (rewind.gen == row.gen && rewind.give_back && !rewind.release_slots) begin
             row.given_back = 1'b0;
-            if (!row.sched && peer_park(row.park) && may_send(row) && !sched_modify_in_emitter) begin
+            if (!row.sched && peer_park(
+                    row.park
+                ) && may_send(
+                    row
+                ) && !sched_modify_in_emitter) begin
               row.give_back_stamp = sched_modify_tick;
               if (!row.give_back_wait) begin
                 row.give_back_wait = 1'b1;
@@ -456,7 +472,13 @@ module rcz_sq_modify
           end else if (!row.flush_done) begin
             mod_write = 1'b1;
             row.flush_done = 1'b1;
-            modify_flush_push_valid = row.state == QPS_ERR;
+            if (row.state == QPS_ERR) begin
+              row.handover_due = 1'b1;
+              if (!row.handover_wait) begin
+                row.handover_wait = 1'b1;
+                handover_push = 1'b1;
+              end
+            end
           end
         end
 
@@ -659,17 +681,30 @@ module rcz_sq_modify
             end else if (!give_back_aged(row.give_back_stamp, sched_modify_tick)) begin
               row.give_back_wait = 1'b1;
               give_back_push = 1'b1;
-            end else if (chain_started(row)) begin
+            end else if (chain_started(row) && flush_modify_request_free) begin
               // The tracker unbinds the started WQEs and sends the release back
               give_back_request = 1'b1;
-              modify_flush_push_valid = 1'b1;
               row.given_back = 1'b1;
+            end else if (chain_started(row)) begin
+              // Another QP's request still waits: try again at the next turn
+              row.give_back_wait = 1'b1;
+              give_back_push = 1'b1;
             end else begin
               modify_fetch_release_valid = 1'b1;
               rw = give_back_all(row, mod_op.qpn);
               row = rw.row;
               walk_first = rw.job;
             end
+          end
+        end
+
+        // Hand the QP's unstarted WQEs over to the tracker, with room kept for the job
+        OPK_HANDOVER: begin
+          mod_write = 1'b1;
+          row.handover_wait = 1'b0;
+          if (row.handover_due) begin
+            row.handover_due = 1'b0;
+            modify_flush_push_valid = 1'b1;
           end
         end
 
@@ -829,12 +864,14 @@ module rcz_sq_modify
     modify_flush_push.gen = row.gen;
     // No op that pushes a flush moves the bind epoch, so take it from the row as read
     modify_flush_push.bind_epoch = mod_row.bind_epoch;
-    modify_flush_push.give_back = give_back_request;
-    modify_flush_push.from = give_back_request ? row.pi : row.started_end;
+    modify_flush_push.from = row.started_end;
     modify_flush_push.to = row.pi;
     modify_flush_push.err_valid = row.err_valid;
     modify_flush_push.err_wqe = row.err_wqe;
     modify_flush_push.err_status = row.err_status;
+    modify_flush_request_valid = give_back_request;
+    modify_flush_request = '{qpn: mod_op.qpn, gen: row.gen, bind_epoch: mod_row.bind_epoch};
+    modify_handover_push = handover_push;
     modify_epoch = row.epoch;
     modify_emit_load.qpn = mod_op.qpn;
     modify_emit_load.rewind_visit = (mod_op.kind == OPK_LOAD) && load_rewind;

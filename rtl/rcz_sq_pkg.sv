@@ -119,6 +119,8 @@ package rcz_sq_pkg;
     wqe_idx_t err_wqe;
     wc_status_e err_status;
     logic flush_done;
+    logic handover_due;
+    logic handover_wait;
     logic fetch_err_valid;
     wqe_idx_t fetch_err_wqe;
   } sq_row_t;
@@ -182,7 +184,8 @@ package rcz_sq_pkg;
     OPK_VISIT     = 4'd7,
     OPK_LOAD      = 4'd8,
     OPK_WRITEBACK = 4'd9,
-    OPK_GIVE_BACK = 4'd10
+    OPK_GIVE_BACK = 4'd10,
+    OPK_HANDOVER  = 4'd11
   } op_kind_e;
 
   typedef enum logic {
@@ -234,18 +237,24 @@ package rcz_sq_pkg;
     walk_job_t second;
   } walk_pair_t;
 
-  // Flush hand-over of the WQEs from..to-1, or a give-back request with none
+  // Flush hand-over of the WQEs from..to-1
   typedef struct packed {
     qpn_t qpn;
     gen_t gen;
     epoch_t bind_epoch;
-    logic give_back;
     wqe_idx_t from;
     wqe_idx_t to;
     logic err_valid;
     wqe_idx_t err_wqe;
     wc_status_e err_status;
   } flush_job_t;
+
+  // Give-back request, with the bind epoch of the QP's row when it was queued
+  typedef struct packed {
+    qpn_t   qpn;
+    gen_t   gen;
+    epoch_t bind_epoch;
+  } give_back_request_t;
 
   // Fetch of count WQEs into the first count slots of the prefetch ring
   typedef struct packed {

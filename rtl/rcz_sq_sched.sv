@@ -91,7 +91,8 @@ module rcz_sq_sched
     SRC_SLOT_WAKE = 4'd9,
     SRC_DOORBELL  = 4'd10,
     SRC_VISIT     = 4'd11,
-    SRC_GIVE_BACK = 4'd12
+    SRC_GIVE_BACK = 4'd12,
+    SRC_HANDOVER  = 4'd13
   } source_e;
 
   // Op pipeline beside the slice
@@ -134,6 +135,9 @@ module rcz_sq_sched
   logic give_back_push;
   logic give_back_pop_valid;
   qpn_t give_back_pop_qpn;
+  logic handover_push;
+  logic handover_pop_valid;
+  qpn_t handover_pop_qpn;
   logic event_push;
   logic err_push;
   qp_err_t err_data;
@@ -230,6 +234,9 @@ module rcz_sq_sched
   slot_t walk_done_next;
   logic flush_push_valid;
   flush_job_t flush_push;
+  logic request_free;
+  logic request_valid;
+  give_back_request_t request;
   logic load_valid;
   visit_load_t load;
   logic load_free;
@@ -322,8 +329,8 @@ module rcz_sq_sched
   // it then gives nothing back.
   assign give_back_others = slot_wait_many ||
       (slot_wait_pop_valid && slot_wait_pop_qpn != give_back_pop_qpn);
-  assign give_back_ready = give_back_pop_valid && walk_space && flush_space &&
-      (give_back_gap_q == '0) && slot_wait_pop_valid;
+  assign give_back_ready = give_back_pop_valid && walk_space && (give_back_gap_q == '0) &&
+      slot_wait_pop_valid;
 
   // A pop held back by other ops for another GIVE_BACK_GAP cycles goes first, so the list
   // turns at least once every 32 cycles times its length and no give-back mark wraps
@@ -359,11 +366,12 @@ module rcz_sq_sched
       source = SRC_REWIND;
     end else if (retx_sched_progress_valid && walk_space) begin
       source = SRC_PROGRESS;
-    end else if (qpc_sched_cfg_valid && !cfg_in_flight && !cfg_busy && walk_space && flush_space)
-    begin
+    end else if (qpc_sched_cfg_valid && !cfg_in_flight && !cfg_busy && walk_space) begin
       source = SRC_CFG;
-    end else if (retx_sched_flushed_valid && flush_space) begin
+    end else if (retx_sched_flushed_valid) begin
       source = SRC_FLUSHED;
+    end else if (handover_pop_valid && flush_space) begin
+      source = SRC_HANDOVER;
     end else if (wake_valid) begin
       source = SRC_WAKE;
     end else if (slot_wake_ready) begin
@@ -439,6 +447,10 @@ module rcz_sq_sched
         op.kind = OPK_GIVE_BACK;
         op.qpn  = give_back_pop_qpn;
         op.data = OP_DATA_W'(give_back_others);
+      end
+      SRC_HANDOVER: begin
+        op.kind = OPK_HANDOVER;
+        op.qpn  = handover_pop_qpn;
       end
       SRC_DOORBELL: begin
         op.kind = OPK_DOORBELL;
@@ -596,6 +608,10 @@ module rcz_sq_sched
       .modify_walk_push             (walk_push),
       .modify_flush_push_valid      (flush_push_valid),
       .modify_flush_push            (flush_push),
+      .flush_modify_request_free    (request_free),
+      .modify_flush_request_valid   (request_valid),
+      .modify_flush_request         (request),
+      .modify_handover_push         (handover_push),
       .modify_epoch_valid           (epoch_valid),
       .modify_epoch                 (epoch),
       .modify_event_push            (event_push),
@@ -622,6 +638,7 @@ module rcz_sq_sched
       .modify_lists_rewind        (rewind_push),
       .modify_lists_slot_wait     (slot_wait_push),
       .modify_lists_give_back     (give_back_push),
+      .modify_lists_handover      (handover_push),
       .modify_lists_err           (err_push),
       .modify_lists_err_data      (err_data),
       .modify_lists_epoch         (epoch_valid),
@@ -632,6 +649,7 @@ module rcz_sq_sched
       .sched_lists_rewind_pop     (issue && source == SRC_LOAD && load_rewind),
       .sched_lists_slot_pop       (issue && source == SRC_SLOT_WAKE),
       .sched_lists_give_back_pop  (issue && source == SRC_GIVE_BACK),
+      .sched_lists_handover_pop   (issue && source == SRC_HANDOVER),
       .sched_lists_visit_flight   (visit_flight),
       .lists_sched_active_valid   (active_pop_valid),
       .lists_sched_active_qpn     (active_pop_qpn),
@@ -648,6 +666,8 @@ module rcz_sq_sched
       .lists_sched_slot_many      (slot_wait_many),
       .lists_sched_give_back_valid(give_back_pop_valid),
       .lists_sched_give_back_qpn  (give_back_pop_qpn),
+      .lists_sched_handover_valid (handover_pop_valid),
+      .lists_sched_handover_qpn   (handover_pop_qpn),
       .lists_sched_event_space    (event_space),
       .lists_sched_err_space      (err_space),
       .sched_csr_event_valid      (sched_csr_event_valid),
@@ -821,18 +841,21 @@ module rcz_sq_sched
   );
 
   rcz_sq_flush u_flush (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .modify_flush_push_valid(flush_push_valid),
-      .modify_flush_push      (flush_push),
-      .flush_sched_space      (flush_space),
-      .emit_flush_start_valid (emit_start_valid),
-      .flush_emit_start_ready (emit_start_ready),
-      .emit_flush_start       (emit_start),
-      .sched_retx_start_valid (sched_retx_start_valid),
-      .retx_sched_start_ready (retx_sched_start_ready),
-      .sched_retx_start       (sched_retx_start),
-      .flush_sched_idle       (flush_idle)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .modify_flush_push_valid   (flush_push_valid),
+      .modify_flush_push         (flush_push),
+      .flush_sched_space         (flush_space),
+      .modify_flush_request_valid(request_valid),
+      .modify_flush_request      (request),
+      .flush_modify_request_free (request_free),
+      .emit_flush_start_valid    (emit_start_valid),
+      .flush_emit_start_ready    (emit_start_ready),
+      .emit_flush_start          (emit_start),
+      .sched_retx_start_valid    (sched_retx_start_valid),
+      .retx_sched_start_ready    (retx_sched_start_ready),
+      .sched_retx_start          (sched_retx_start),
+      .flush_sched_idle          (flush_idle)
   );
 
 endmodule

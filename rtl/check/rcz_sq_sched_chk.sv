@@ -62,6 +62,9 @@ module rcz_sq_sched_chk
     input logic                          give_back_push,
     input logic                          give_back_pop,
     input qpn_t                          give_back_pop_qpn,
+    input logic                          handover_push,
+    input logic                          handover_pop,
+    input qpn_t                          handover_pop_qpn,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                          free_push_valid,
     input slot_t                         free_push_slot,
@@ -100,6 +103,7 @@ module rcz_sq_sched_chk
   logic [NUM_QP-1:0] in_active_q;
   logic [NUM_QP-1:0] in_slot_wait_q;
   logic [NUM_QP-1:0] in_give_back_q;
+  logic [NUM_QP-1:0] in_handover_q;
   logic [POOL_SLOTS-1:0] in_free_q;
   qpn_t owner_q[POOL_SLOTS];
 
@@ -108,6 +112,7 @@ module rcz_sq_sched_chk
       in_active_q <= '0;
       in_slot_wait_q <= '0;
       in_give_back_q <= '0;
+      in_handover_q <= '0;
       in_free_q <= '0;
     end else begin
       if (active_pop) begin
@@ -127,6 +132,12 @@ module rcz_sq_sched_chk
       end
       if (give_back_push) begin
         in_give_back_q[active_push_qpn[$clog2(NUM_QP)-1:0]] <= 1'b1;
+      end
+      if (handover_pop) begin
+        in_handover_q[handover_pop_qpn[$clog2(NUM_QP)-1:0]] <= 1'b0;
+      end
+      if (handover_push) begin
+        in_handover_q[active_push_qpn[$clog2(NUM_QP)-1:0]] <= 1'b1;
       end
       if (free_pop) begin
         in_free_q[free_pop_slot] <= 1'b0;
@@ -281,6 +292,13 @@ module rcz_sq_sched_chk
   give_back_once_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     give_back_push |-> !in_give_back_q[active_push_qpn[$clog2(
+      NUM_QP
+  )-1:0]]);
+
+  // The hand-over list holds each QP once, so it never overflows
+  handover_once_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    handover_push |-> !in_handover_q[active_push_qpn[$clog2(
       NUM_QP
   )-1:0]]);
 

@@ -24,7 +24,7 @@ package rcz_tb_tests_rev_pool2_pkg;
   // WQE complete once with SUCCESS, and the reference model checks the data.
   class test_give_back_read_late_peer extends rcz_tb_give_back_test;
     localparam int unsigned BusyQps = 24;
-    localparam int unsigned BusyWrites = 400;
+    localparam int unsigned BusyWrites = 600;
     localparam int unsigned AheadRead = 1 << 20;
     localparam int unsigned LateRead = 1 << 19;
     localparam int unsigned HoldCycles = 4500;
@@ -139,7 +139,7 @@ package rcz_tb_tests_rev_pool2_pkg;
       for (int unsigned i = 0; i < BusyQps; i++) begin
         attr_busy = attributes(3'd1, random_psn());
         attr_busy.timeout = 5'd3;
-        setup_pair(attr_busy, attributes(3'd1, random_psn()), 10, 5, pair);
+        setup_pair(attr_busy, attributes(3'd1, random_psn()), 11, 5, pair);
         busy.push_back(pair);
       end
       attr_x.timeout = 5'd0;

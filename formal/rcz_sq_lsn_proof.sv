@@ -23,6 +23,7 @@ module rcz_sq_lsn_proof
     input logic                             visit_empty,
     input logic                             slot_waiters,
     input give_back_tick_t                  tick,
+    input logic                             request_free,
     input logic                             store_ready,
     input logic                             start_now,
     input logic                             end_now,
@@ -42,124 +43,130 @@ module rcz_sq_lsn_proof
   } stage_t;
 
   // Row store and modify stage
-  logic                        store_init_q;
-  sq_op_t                      op;
-  logic                        op_ready;
-  logic                        op_fire;
-  stage_t                      stage_s1_q;
-  stage_t                      stage_s2_q;
-  logic                        mod_valid;
-  logic         [RowWidth-1:0] mod_row;
-  logic         [RowWidth-1:0] rows_q             [NUM_QP];
-  sq_row_t                     row_s2;
-  sq_row_t                     row_new_s2;
-  logic                        write_s2;
+  logic                              store_init_q;
+  sq_op_t                            op;
+  logic                              op_ready;
+  logic                              op_fire;
+  stage_t                            stage_s1_q;
+  stage_t                            stage_s2_q;
+  logic                              mod_valid;
+  logic               [RowWidth-1:0] mod_row;
+  logic               [RowWidth-1:0] rows_q             [NUM_QP];
+  sq_row_t                           row_s2;
+  sq_row_t                           row_new_s2;
+  logic                              write_s2;
 
   // Links between the modify stage and the segmenter
-  logic                        in_emitter;
-  logic                        emit_holds;
-  logic                        load_valid;
+  logic                              in_emitter;
+  logic                              emit_holds;
+  logic                              load_valid;
   // The QPN travels in the op itself
   /* verilator lint_off UNUSEDSIGNAL */
-  visit_load_t                 load;
+  visit_load_t                       load;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        load_free;
-  logic                        cfg_done;
-  logic                        wb_valid;
-  logic                        wb_ready;
-  visit_wb_t                   wb;
+  logic                              load_free;
+  logic                              cfg_done;
+  logic                              wb_valid;
+  logic                              wb_ready;
+  visit_wb_t                         wb;
 
   // Outputs outside the proof
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t                       lookup_slot;
-  slot_t                       link_lookup;
-  slot_t                       send_lookup;
-  logic                        emit_fetch_valid;
-  logic                        active_push;
-  logic                        visit_push;
-  logic                        rewind_push;
-  logic                        slot_wait_push;
-  logic                        give_back_push;
-  logic                        take_valid;
-  batch_count_t                take_count;
-  logic                        link_valid;
-  slot_t                       link_slot;
-  slot_t                       link_next;
-  logic                        fetch_issue_valid;
-  fetch_issue_t                fetch_issue;
-  logic                        walk_push_valid;
-  walk_pair_t                  walk_push;
-  logic                        flush_push_valid;
-  flush_job_t                  flush_push;
-  logic                        epoch_valid;
-  epoch_t                      epoch;
-  logic                        event_push;
-  logic                        err_push;
-  qp_err_t                     err_data;
-  logic                        modify_abort_valid;
-  logic                        stale;
+  slot_t                             lookup_slot;
+  slot_t                             link_lookup;
+  slot_t                             send_lookup;
+  logic                              emit_fetch_valid;
+  logic                              active_push;
+  logic                              visit_push;
+  logic                              rewind_push;
+  logic                              slot_wait_push;
+  logic                              give_back_push;
+  logic                              take_valid;
+  batch_count_t                      take_count;
+  logic                              link_valid;
+  slot_t                             link_slot;
+  slot_t                             link_next;
+  logic                              fetch_issue_valid;
+  fetch_issue_t                      fetch_issue;
+  logic                              walk_push_valid;
+  walk_pair_t                        walk_push;
+  logic                              flush_push_valid;
+  flush_job_t                        flush_push;
+  // Give-back requests and hand-over pushes are outside the proof
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              request_valid;
+  give_back_request_t                request;
+  logic                              handover_push;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              epoch_valid;
+  epoch_t                            epoch;
+  logic                              event_push;
+  logic                              err_push;
+  qp_err_t                           err_data;
+  logic                              modify_abort_valid;
+  logic                              stale;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Segmenter model: the loader, the visit in progress and its write-back, with SSN and start
   // count stepped by each WQE start, as the segmenter proof shows the segmenter behaves
-  logic                        loader_valid_q;
-  qpn_t                        loader_qpn_q;
-  gen_t                        loader_gen_q;
-  msn_t                        loader_ssn_q;
-  wqe_idx_t                    loader_started_q;
-  logic                        active_q;
-  logic                        ending_q;
-  logic                        wb_done_q;
-  qpn_t                        active_qpn_q;
-  gen_t                        active_gen_q;
-  msn_t                        active_ssn_q;
-  wqe_idx_t                    active_started_q;
-  logic                        take;
-  logic                        finish;
-  logic                        wqe_start;
+  logic                              loader_valid_q;
+  qpn_t                              loader_qpn_q;
+  gen_t                              loader_gen_q;
+  msn_t                              loader_ssn_q;
+  wqe_idx_t                          loader_started_q;
+  logic                              active_q;
+  logic                              ending_q;
+  logic                              wb_done_q;
+  qpn_t                              active_qpn_q;
+  gen_t                              active_gen_q;
+  msn_t                              active_ssn_q;
+  wqe_idx_t                          active_started_q;
+  logic                              take;
+  logic                              finish;
+  logic                              wqe_start;
 
   // Admission as the scheduler grants it
-  logic                        cfg_in_flight;
-  logic                        cfg_busy;
-  logic                        load_in_flight;
-  logic                        visit_in_flight;
-  logic                        load_allowed;
-  logic                        cfg_hold_q;
-  qp_cfg_t                     cfg_prev_q;
+  logic                              cfg_in_flight;
+  logic                              cfg_busy;
+  logic                              load_in_flight;
+  logic                              visit_in_flight;
+  logic                              load_allowed;
+  logic                              cfg_hold_q;
+  qp_cfg_t                           cfg_prev_q;
 
   // Harness state starts known; the design gets a reset in the first cycle
   // verilator lint_off PROCASSINIT
   // The proof starts from this value, which formal tools take from the declaration.
-  logic                        first_cycle = 1'b1;
+  logic                              first_cycle = 1'b1;
   // verilator lint_on PROCASSINIT
 
   // Reference for one QP the solver picks: generation and LSN from row resets and current
   // progress, SSN and start count from the WQE starts of its visits
-  qp_index_t                   watch_q;
-  gen_t                        shadow_gen;
-  msn_t                        shadow_lsn;
-  wqe_idx_t                    shadow_oldest;
-  wqe_idx_t                    shadow_started;
-  msn_t                        shadow_ssn;
+  qp_index_t                         watch_q;
+  gen_t                              shadow_gen;
+  msn_t                              shadow_lsn;
+  wqe_idx_t                          shadow_oldest;
+  wqe_idx_t                          shadow_started;
+  msn_t                              shadow_ssn;
   // Only the generation and the limits of progress are followed
   /* verilator lint_off UNUSEDSIGNAL */
-  progress_t                   progress_s2;
+  progress_t                         progress_s2;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        watch_s2;
-  logic                        reset_s2;
-  logic                        progress_s2_valid;
-  logic                        watch_start;
-  logic                        progress_q;
-  logic                        watch_loaded;
-  logic                        watch_active;
-  logic                        watch_written_s1;
-  logic                        watch_written_s2;
-  logic                        watch_open;
+  logic                              watch_s2;
+  logic                              reset_s2;
+  logic                              progress_s2_valid;
+  logic                              watch_start;
+  logic                              progress_q;
+  logic                              watch_loaded;
+  logic                              watch_active;
+  logic                              watch_written_s1;
+  logic                              watch_written_s2;
+  logic                              watch_open;
   // Only the fields the LSN gate reads are followed
   /* verilator lint_off UNUSEDSIGNAL */
-  sq_row_t                     watch_row;
-  visit_wb_t                   wb_s1;
-  visit_wb_t                   wb_s2;
+  sq_row_t                           watch_row;
+  visit_wb_t                         wb_s1;
+  visit_wb_t                         wb_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Serial read-modify-write in place of the forwarded slice, which the slice proof shows
@@ -269,6 +276,10 @@ module rcz_sq_lsn_proof
       .modify_walk_push             (walk_push),
       .modify_flush_push_valid      (flush_push_valid),
       .modify_flush_push            (flush_push),
+      .flush_modify_request_free    (request_free),
+      .modify_flush_request_valid   (request_valid),
+      .modify_flush_request         (request),
+      .modify_handover_push         (handover_push),
       .modify_epoch_valid           (epoch_valid),
       .modify_epoch                 (epoch),
       .modify_event_push            (event_push),

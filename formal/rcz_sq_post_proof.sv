@@ -26,12 +26,14 @@ module rcz_sq_post_proof
     input logic                             visit_empty,
     input logic                             slot_waiters,
     input give_back_tick_t                  tick,
+    input logic                             request_free,
     input logic                             load_free,
     input logic                             active_pop,
     input logic                             visit_pop,
     input logic                             rewind_pop,
     input logic                             slot_pop,
     input logic                             give_back_pop,
+    input logic                             handover_pop,
     input logic            [           1:0] visit_flight,
     input logic                             event_ready,
     input logic                             err_ready
@@ -44,108 +46,113 @@ module rcz_sq_post_proof
   typedef logic [QpIndexWidth-1:0] qp_index_t;
 
   // Slice and modify stage
-  logic                                 slice_init_done;
-  logic                                 op_ready;
-  logic                                 op_fire;
-  logic                                 valid_s1_q;
-  sq_op_t                               op_s1_q;
-  sq_op_t                               op_s2_q;
-  logic                                 mod_valid;
+  logic                                      slice_init_done;
+  logic                                      op_ready;
+  logic                                      op_fire;
+  logic                                      valid_s1_q;
+  sq_op_t                                    op_s1_q;
+  sq_op_t                                    op_s2_q;
+  logic                                      mod_valid;
   // The op stages carry the QPN and kind beside the slice
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [           QPN_W-1:0] mod_qpn;
-  logic          [       KindWidth-1:0] mod_tag;
+  logic               [           QPN_W-1:0] mod_qpn;
+  logic               [       KindWidth-1:0] mod_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [        RowWidth-1:0] mod_row;
-  sq_row_t                              row_s2;
-  sq_row_t                              row_new_s2;
-  logic                                 write_s2;
+  logic               [        RowWidth-1:0] mod_row;
+  sq_row_t                                   row_s2;
+  sq_row_t                                   row_new_s2;
+  logic                                      write_s2;
 
   // Modify outputs outside the proof
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t                                lookup_slot;
-  slot_t                                link_lookup;
-  slot_t                                send_lookup;
-  logic                                 active_push;
-  logic                                 visit_push;
-  logic                                 rewind_push;
-  logic                                 slot_wait_push;
-  logic                                 give_back_push;
-  logic                                 emit_fetch_valid;
-  logic                                 load_valid;
-  visit_load_t                          load;
-  logic                                 take_valid;
-  batch_count_t                         take_count;
-  logic                                 link_valid;
-  slot_t                                link_slot;
-  slot_t                                link_next;
-  logic                                 fetch_issue_valid;
-  fetch_issue_t                         fetch_issue;
-  logic                                 walk_push_valid;
-  walk_pair_t                           walk_push;
-  logic                                 flush_push_valid;
-  flush_job_t                           flush_push;
-  logic                                 epoch_valid;
-  epoch_t                               epoch;
-  logic                                 err_push;
-  qp_err_t                              err_data;
-  logic                                 emit_abort_valid;
-  logic                                 cfg_done;
-  logic                                 stale;
-  logic                                 active_valid;
-  qpn_t                                 active_qpn;
-  logic          [$clog2(NUM_QP+1)-1:0] active_count;
-  logic                                 visit_valid;
-  qpn_t                                 visit_qpn;
-  logic                                 lists_visit_space;
-  logic                                 lists_visit_room;
-  logic                                 rewind_valid;
-  qpn_t                                 rewind_qpn;
-  logic                                 rewind_space;
-  logic                                 slot_valid;
-  qpn_t                                 slot_qpn;
-  logic                                 slot_many;
-  logic                                 give_back_valid;
-  qpn_t                                 give_back_qpn;
-  logic                                 err_space;
-  logic                                 event_valid;
-  async_event_t                         event_data;
-  logic                                 qpc_err_valid;
-  qp_err_t                              qpc_err;
-  logic                                 build_epoch_valid;
-  epoch_update_t                        build_epoch;
-  logic                                 stale_event;
+  slot_t                                     lookup_slot;
+  slot_t                                     link_lookup;
+  slot_t                                     send_lookup;
+  logic                                      active_push;
+  logic                                      visit_push;
+  logic                                      rewind_push;
+  logic                                      slot_wait_push;
+  logic                                      give_back_push;
+  logic                                      emit_fetch_valid;
+  logic                                      load_valid;
+  visit_load_t                               load;
+  logic                                      take_valid;
+  batch_count_t                              take_count;
+  logic                                      link_valid;
+  slot_t                                     link_slot;
+  slot_t                                     link_next;
+  logic                                      fetch_issue_valid;
+  fetch_issue_t                              fetch_issue;
+  logic                                      walk_push_valid;
+  walk_pair_t                                walk_push;
+  logic                                      flush_push_valid;
+  flush_job_t                                flush_push;
+  logic                                      request_valid;
+  give_back_request_t                        request;
+  logic                                      handover_push;
+  logic                                      handover_valid;
+  qpn_t                                      handover_qpn;
+  logic                                      epoch_valid;
+  epoch_t                                    epoch;
+  logic                                      err_push;
+  qp_err_t                                   err_data;
+  logic                                      emit_abort_valid;
+  logic                                      cfg_done;
+  logic                                      stale;
+  logic                                      active_valid;
+  qpn_t                                      active_qpn;
+  logic               [$clog2(NUM_QP+1)-1:0] active_count;
+  logic                                      visit_valid;
+  qpn_t                                      visit_qpn;
+  logic                                      lists_visit_space;
+  logic                                      lists_visit_room;
+  logic                                      rewind_valid;
+  qpn_t                                      rewind_qpn;
+  logic                                      rewind_space;
+  logic                                      slot_valid;
+  qpn_t                                      slot_qpn;
+  logic                                      slot_many;
+  logic                                      give_back_valid;
+  qpn_t                                      give_back_qpn;
+  logic                                      err_space;
+  logic                                      event_valid;
+  async_event_t                              event_data;
+  logic                                      qpc_err_valid;
+  qp_err_t                                   qpc_err;
+  logic                                      build_epoch_valid;
+  epoch_update_t                             build_epoch;
+  logic                                      stale_event;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Refusal report
-  logic                                 event_push;
-  logic                                 event_space;
-  logic                                 db_refused;
+  logic                                      event_push;
+  logic                                      event_space;
+  logic                                      db_refused;
 
   // Harness state starts known; the design gets a reset in the first cycle
   // verilator lint_off PROCASSINIT
   // The proof starts from this value, which formal tools take from the declaration.
-  logic                                 first_cycle = 1'b1;
+  logic                                      first_cycle = 1'b1;
   // verilator lint_on PROCASSINIT
 
   // Reference state per QP, written only by configuration and accepted doorbells
-  qp_state_e                            shadow_state       [NUM_QP];
-  wqe_idx_t                             shadow_pi          [NUM_QP];
-  qp_index_t                            qp_s2;
+  qp_state_e                                 shadow_state       [NUM_QP];
+  wqe_idx_t                                  shadow_pi          [NUM_QP];
+  qp_index_t                                 qp_s2;
   // The QPN travels in the op itself
   /* verilator lint_off UNUSEDSIGNAL */
-  doorbell_t                            doorbell_s2;
+  doorbell_t                                 doorbell_s2;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 posting_s2;
-  logic                                 is_doorbell_s2;
-  logic                                 is_config_s2;
-  logic                                 refused_s2;
-  logic                                 refused_q;
-  logic                                 config_q;
-  qp_index_t                            config_qp_q;
-  qp_state_e                            config_state_q;
-  qp_state_e                            config_from_q;
-  cfg_kind_e                            config_kind_q;
+  logic                                      posting_s2;
+  logic                                      is_doorbell_s2;
+  logic                                      is_config_s2;
+  logic                                      refused_s2;
+  logic                                      refused_q;
+  logic                                      config_q;
+  qp_index_t                                 config_qp_q;
+  qp_state_e                                 config_state_q;
+  qp_state_e                                 config_from_q;
+  cfg_kind_e                                 config_kind_q;
 
   rcz_qpc_slice #(
       .ROW_W (RowWidth),
@@ -241,6 +248,10 @@ module rcz_sq_post_proof
       .modify_walk_push             (walk_push),
       .modify_flush_push_valid      (flush_push_valid),
       .modify_flush_push            (flush_push),
+      .flush_modify_request_free    (request_free),
+      .modify_flush_request_valid   (request_valid),
+      .modify_flush_request         (request),
+      .modify_handover_push         (handover_push),
       .modify_epoch_valid           (epoch_valid),
       .modify_epoch                 (epoch),
       .modify_event_push            (event_push),
@@ -264,6 +275,7 @@ module rcz_sq_post_proof
       .modify_lists_rewind        (rewind_push),
       .modify_lists_slot_wait     (slot_wait_push),
       .modify_lists_give_back     (give_back_push),
+      .modify_lists_handover      (handover_push),
       .modify_lists_err           (err_push),
       .modify_lists_err_data      (err_data),
       .modify_lists_epoch         (epoch_valid),
@@ -274,6 +286,7 @@ module rcz_sq_post_proof
       .sched_lists_rewind_pop     (rewind_pop),
       .sched_lists_slot_pop       (slot_pop),
       .sched_lists_give_back_pop  (give_back_pop),
+      .sched_lists_handover_pop   (handover_pop),
       .sched_lists_visit_flight   (visit_flight),
       .lists_sched_active_valid   (active_valid),
       .lists_sched_active_qpn     (active_qpn),
@@ -290,6 +303,8 @@ module rcz_sq_post_proof
       .lists_sched_slot_many      (slot_many),
       .lists_sched_give_back_valid(give_back_valid),
       .lists_sched_give_back_qpn  (give_back_qpn),
+      .lists_sched_handover_valid (handover_valid),
+      .lists_sched_handover_qpn   (handover_qpn),
       .lists_sched_event_space    (event_space),
       .lists_sched_err_space      (err_space),
       .sched_csr_event_valid      (event_valid),

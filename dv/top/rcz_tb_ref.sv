@@ -191,8 +191,10 @@ package rcz_tb_ref_pkg;
     string rewind_cause[$];
     // The cause came while hi was unacknowledged, so later progress may move the landing point
     bit rewind_open[$];
-    // The cycle of the response that allowed the rewind
+    // The cycle of the response that allowed the rewind, and the latest such cycle of a rewind
+    // seen on the wire
     int unsigned rewind_since[$];
+    int unsigned rewound_since;
     rcz_ref_wqe open_reads[$];
     bit rewound_valid;
     bit [23:0] rewound_psn;
@@ -1671,8 +1673,10 @@ package rcz_tb_ref_pkg;
     endfunction
 
     // The second give-back may have taken a Read: its response at the expected response PSN,
-    // or before it after an earlier give-back, arrived after a stretch of 768 cycles since the
-    // Read was posted in which the QP heard nothing, and another QP waited for slots at its end
+    // or before it after an earlier give-back, arrived after a stretch of 768 cycles in which
+    // the QP heard nothing, and another QP waited for slots at its end. The stretch comes after
+    // the Read was posted and after the response that caused the QP's latest rewind, because a
+    // rewind clears the give-back's mark.
     function bit read_given_back(rcz_ref_qp entry, rcz_ref_wqe read, bit [23:0] psn,
                                  int unsigned cycle);
       int unsigned from[$];
@@ -1685,6 +1689,7 @@ package rcz_tb_ref_pkg;
       to.push_back(cycle);
       foreach (from[i]) begin
         start = from[i] > read.posted_cycle ? from[i] : read.posted_cycle;
+        if (entry.rewound_since > start) start = entry.rewound_since;
         if (to[i] < start + GiveBackQuiet - GiveBackSlack) continue;
         if (slot_waiter(entry, start + GiveBackQuiet - GiveBackSlack, to[i] + GiveBackSlack))
           return 1'b1;
@@ -1752,16 +1757,17 @@ package rcz_tb_ref_pkg;
             if (read != null) begin
               last_read_psn = psn_add(read.first_psn, int'(read.packets) - 1);
               if (!psn_before(info.psn, last_read_psn))
-                allow_rewind(entry, read.first_psn, last_read_psn, "ACK past a Read");
+                allow_rewind(entry, read.first_psn, last_read_psn, "ACK past a Read", 1'b1, cycle);
             end
           end
           AETH_TYPE_RNR:
           allow_rewind(entry, rewind_floor(entry, info.psn), psn_before(
                        info.psn, entry.wire_next) ? psn_add(entry.wire_next, -1) : info.psn,
-                       "RNR NAK", 1'b0);
+                       "RNR NAK", 1'b0, cycle);
           AETH_TYPE_NAK:
           if (info.aeth_syndrome[4:0] == NAK_PSN_SEQUENCE)
-            allow_rewind(entry, rewind_floor(entry, info.psn), info.psn, "sequence NAK");
+            allow_rewind(entry, rewind_floor(entry, info.psn), info.psn, "sequence NAK", 1'b1,
+                         cycle);
           default: ;
         endcase
         return;
@@ -1780,7 +1786,8 @@ package rcz_tb_ref_pkg;
       offset = psn_distance(read.first_psn, info.psn);
       if (offset == read.rx_response_next) read.rx_response_next++;
       else if (!psn_before(info.psn, psn_add(read.first_psn, int'(read.rx_response_next))))
-        allow_rewind(entry, read.first_psn, psn_add(info.psn, -1), "Read response gap");
+        allow_rewind(entry, read.first_psn, psn_add(info.psn, -1), "Read response gap", 1'b1,
+                     cycle);
     endfunction
 
     // Restarts of the ACK timer seen from the ports: a new PSN acknowledged, or a send after idle
@@ -1839,6 +1846,8 @@ package rcz_tb_ref_pkg;
           entry.rewinds_by_cause[entry.rewind_cause[i]]++;
           if (entry.rewind_cause[i] == "Read given back")
             read_given_back_seen(entry, psn, entry.rewind_since[i]);
+          if (entry.rewind_since[i] > entry.rewound_since)
+            entry.rewound_since = entry.rewind_since[i];
           entry.rewind_lo.delete(i);
           entry.rewind_hi.delete(i);
           entry.rewind_cause.delete(i);

@@ -215,8 +215,6 @@ TOP_KNOWN_FAIL := \
   review_two_read_errors.2 \
   errq_generation_wrap.1 \
   errq_generation_wrap.2 \
-  give_back_mark_wrap.1 \
-  give_back_mark_wrap.2 \
   errq_drained_error_query.1 \
   errq_drained_error_query.2 \
   unit/rresp_review_retire/default.1 \

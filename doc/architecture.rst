@@ -384,12 +384,12 @@ An owner must never hold a row reset or a change into ERR for room at its output
 room can depend on host writes or frames that are held for as long as the host or the link
 likes, and the engine's job, with every command and error behind it, would wait as long. rcz_cq
 thus takes a row reset while the CQEs ahead of it wait for the host, and reports them (see
-`Completions`_). Each owner takes
-the change at once and does the work that needs room later, in ops of its own. The builder and
-rcz_rresp report their frames, and the tracker and the responder start the QP's flush when
-their outputs have room (see `Flush`_). The builder's wait for the responder's hand-over of the
-ACKs and NAKs built before a change does not follow this rule yet, because the hand-over needs
-room in the builder's ACK queue, which a held mac_tx fills.
+`Completions`_). Each owner takes the change at once and does the work that needs room later, in
+ops of its own. The builder and rcz_rresp report their frames, the tracker and the responder
+start the QP's flush when their outputs have room, and the scheduler lists the QP's hand-over
+until its job queue has room (see `Flush`_). The builder's wait for the responder's hand-over of
+the ACKs and NAKs built before a change does not follow this rule yet, because the hand-over
+needs room in the builder's ACK queue, which a held mac_tx fills.
 
 The owners of the flush completions (rcz_retx and rcz_resp) start a QP's flush only once they
 have taken every frame of their own up to the broadcast's tag. Each flush completion carries a
@@ -461,16 +461,16 @@ enters the list only if it is not, so the register adds no cycle to a QP's retur
 round.
 
 A visit may issue one fetch of up to 16 consecutive WQEs into free pool slots. The fetch index
-advances when the fetch is issued, which lets several fetches of one QP be in flight. A QP fetches
-only WQEs it could start under its current limits, and its chain of slots (completed WQEs not
-freed yet, started and unstarted WQEs) never grows past POOL_SLOTS less one batch (240 slots).
-One QP thus never takes the last batch of the pool, even while the segmenter holds it at a full
-ring and its peer has stopped answering. While any QP waits on the slot-wait list, every QP
-fetches at most one batch ahead of its started WQEs, and a QP parked for its peer gives back
-what it holds (see `WQE pool`_). The visit enters the visit FIFO only if the QP's next WQE is
-in the pool or on its way. Otherwise the QP leaves the list and waits for a free slot. A QP
-whose next WQE is still being fetched when the segmenter reaches it parks, and the landing of
-the fetch batch wakes it.
+advances when the fetch is issued, which lets several fetches of one QP be in flight. A QP
+fetches only WQEs it could start under its current limits, and its chain of slots (completed
+WQEs not freed yet, started and unstarted WQEs) never grows past POOL_SLOTS less one batch (240
+slots). One QP thus never takes the last batch of the pool, even while the segmenter holds it at
+a full ring and its peer has stopped answering. While any QP waits on the slot-wait list, every
+QP fetches at most one batch ahead of its started WQEs, and a QP parked for its peer gives back
+what it holds (see `WQE pool`_). The visit enters the visit FIFO only if the QP's next WQE is in
+the pool or on its way. Otherwise the QP leaves the list and waits for a free slot. A QP whose
+next WQE is still being fetched when the segmenter reaches it parks, and the landing of the
+fetch batch wakes it.
 
 WQE pool
 ~~~~~~~~
@@ -542,10 +542,13 @@ A QP parked at its ring, window or Read limit waits for tracker progress, which 
 while its peer has stopped answering and its ACK timeout is off. Such a QP may hold up to 240
 slots, fetched while no other QP waited. It therefore goes on the give-back list, a FIFO in RAM
 that holds each QP at most once, whenever it parks at one of these limits and whenever a slot
-wake fetches for it while it is parked there. While a QP other than the list's head waits on
-the slot-wait list, the scheduler pops the head with a priority just below slot wakes, at most
-once every 16 cycles. A pop does nothing unless the QP is still parked at one of the limits,
-outside the segmenter.
+wake fetches for it while it is parked there. While any QP waits on the slot-wait list, the
+scheduler pops the head with a priority just below slot wakes, at most once every 16 cycles. A
+pop that other ops have held back for 16 more cycles goes ahead of every op, so the list turns
+at least once every 32 cycles times its length. A pop does nothing unless the QP is still
+parked at one of the limits, outside the segmenter. When the head is the only QP that waits on
+the slot-wait list, its pop gives nothing back and only lists it again, so that the head cannot
+hold up the QPs behind it.
 
 The first pop of a parked QP is the first give-back. If the QP has more than one batch of WQEs
 fetched and not started, it gives all of them back. The walk starts at the send slot when the QP
@@ -555,27 +558,42 @@ rolls back to the first WQE given back, the QP's fetches in flight are marked as
 for every release, and the WQEs are fetched again once progress lifts the limit and wakes the
 QP. A slot wake can fetch the first batch of them again at once, while the QP is still parked,
 because every QP may keep one batch fetched ahead. The pop then marks the QP with the
-scheduler's 3-bit tick count (a tick is 256 cycles) and lists it again. Progress and rewinds of
-the QP clear the mark.
+scheduler's 10-bit tick count (a tick is 256 cycles) and lists it again. Progress and rewinds of
+the QP clear the mark. The list holds fewer than 4,096 QPs, so two pops of one QP come at most
+131,072 cycles (512 ticks) apart while a QP waits for slots and the walk unit has room, and the
+mark never wraps between them. A longer pause of the pops, while no QP waits or the walk unit
+has no room, can make one mark read young once, which only delays the second give-back by up to
+4 ticks.
 
-A pop that finds the mark 4 ticks old or more is the second give-back, which takes every slot
-of the QP, started WQEs included. A younger mark lists the QP again, which the spacing of pops
+A pop that finds the mark 4 ticks old or more is the second give-back, which takes every slot of
+the QP, started WQEs included. A younger mark lists the QP again, which the spacing of pops
 keeps cheap. A QP whose peer answers within 768 cycles thus keeps its started WQEs, and one
 whose peer has stopped answering ends up holding no slot at all while another QP waits. The
-tracker reads a Read's local address through the slot of a started WQE, so the scheduler frees
-a started WQE's slot only after the tracker has unbound its entry. If the chain holds a WQE
-before the started end, the pop queues a give-back request for the tracker in the flush unit (a
-WQE started event with the give-back flag, no WQEs and the row's bind epoch). Otherwise it
+tracker reads a Read's local address through the slot of a started WQE, so the scheduler frees a
+started WQE's slot only after the tracker has unbound its entry. If the chain holds a WQE before
+the started end, the pop puts a give-back request for the tracker in the flush unit's request
+register (a WQE started event with the give-back flag, no WQEs and the row's bind epoch). The
+register holds one request, and a pop that finds it taken lists the QP again. Otherwise the pop
 releases the chain at once. Either way it sets the QP's given-back flag, with which slot wakes
-fetch nothing for the QP. Progress and rewinds of the QP clear the flag, as they clear the mark.
+fetch nothing for the QP and no further request is made. Progress and rewinds of the QP clear
+the flag, as they clear the mark.
 
 The tracker takes a give-back request only of the current bind epoch, for a QP in RTS or SQD
-that has not failed and is not in RNR wait. It then unbinds every live entry, moves the bind
-epoch on, sets its own given-back flag and sends the give-back release, a rewind event with the
-release and give-back flags, through the rewind queue, so that it cannot overtake a rewind
-decided before it. A declined request needs no answer, because each reason to decline comes
-with a release of its own on the way to the scheduler: the change into ERR or RST, a release
-of a newer bind epoch, or the entry into RNR wait.
+that has not failed and is not in RNR wait, and only if the QP's heard flag is clear. It then
+unbinds every live entry, moves the bind epoch on, sets its own given-back flag and sends the
+give-back release, a rewind event with the release and give-back flags, through the rewind
+queue, so that it cannot overtake a rewind decided before it. The heard flag is set by every
+response of the QP that sends the scheduler neither progress nor a rewind, such as a Read
+response dropped while a rewind is under way, and cleared by every response or timer event that
+does, and by every give-back request. A peer that answers, however late, is alive, so a request
+that finds the flag set is declined with an answer, a give-back rewind without the release flag.
+The scheduler then clears its given-back flag, stamps the mark again and lists the QP, which
+tries again once the new mark has aged 4 ticks. A QP whose first copy of a Read was given back
+while its peer served other work thus keeps the re-sent Read's slot while the rest of the first
+copy's responses arrive, and a QP whose peer dies again gives its slots back at the second try
+after the last response it heard. Any other declined request needs no answer, because each other
+reason to decline comes with a release of its own on the way to the scheduler: the change into
+ERR or RST, a release of a newer bind epoch, or the entry into RNR wait.
 
 The scheduler applies a give-back release of its newest bind epoch to a QP that is still parked
 at one of the limits outside the segmenter. It releases the whole chain, and the fetch index and
@@ -664,14 +682,17 @@ NAK at a new PSN needs re-sent packets that the scheduler sends only after it to
 release. A give-back request of the current bind epoch can only be sent after the scheduler took
 every earlier release. It is sent only for a QP outside the segmenter, which has no start in the
 group register, and it leaves through the flush unit's output register behind any start there,
-so no give-back release passes a waiting start. The rewind that a Read response starts after a
-give-back needs that response, and at most one response passes a waiting start. A flush
-hand-over or give-back request carries the bind epoch of the QP's row when the scheduler queues
-it. The tracker does not match a flush hand-over, no release follows the change into ERR, and a
-request of an older epoch is declined, so both trail by no more than the releases still on their
-way to the scheduler. The tracker's bound checker asserts that every event at the tracker's
-port, flush hand-overs and give-back requests included, trails its QP's bind epoch by fewer than
-8 releases.
+so no give-back release passes a waiting start. The request register goes to the output register
+ahead of the groups of a flush hand-over, so a request waits only for the tracker's start port,
+which takes a start at least every few ops while it issues any, and the tracker makes no release
+while it issues none. The rewind that a Read response starts after a give-back needs that
+response, and at most one response passes a waiting start. A flush hand-over or give-back
+request carries the bind epoch of the QP's row when the scheduler queues it. The tracker does
+not match a flush hand-over, no release follows the change into ERR, and a request of an older
+epoch is declined, so both trail by no more than the releases still on their way to the
+scheduler and the few that a request's wait for the start port allows. The tracker's bound
+checker asserts that every event at the tracker's port, flush hand-overs and give-back requests
+included, trails its QP's bind epoch by fewer than 8 releases.
 
 Segmenter
 ~~~~~~~~~
@@ -1230,8 +1251,8 @@ changes nothing.
 Flush
 ~~~~~
 
-In ERR the tracker completes every ring entry with WC_WR_FLUSH_ERR in SSN order. The front takes a
-broadcast ahead of every other op and waits only for room in the queue of SQ drained reports,
+In ERR the tracker completes every ring entry with WC_WR_FLUSH_ERR in SSN order. The front takes
+a broadcast ahead of every other op and waits only for room in the queue of SQ drained reports,
 which a change into SQD can push and which the command engine empties at any time. A change into
 ERR from another state flushes at once if its flush tag lay before the front's frontier when the
 front took it (see `Receive path`_) and its op issued with room at every output for the ops in
@@ -1239,12 +1260,17 @@ flight. Otherwise the change moves the QP to ERR, marks its flush as waiting and
 which needs no room at the outputs. The front starts the waiting flushes, each with an op of its
 own that issues only with that room, once the newest flush tag it has taken lies before its
 frontier, that of a change from ERR to ERR included. A QP is queued at most once, also across a
-row reset, so the queue of NUM_QP entries never fills. The ring is reported flushed only once the
-flush has started, so the scheduler's hand-over comes after it. The scheduler then hands each
-remaining fetched or posted WQE to the tracker in flush events, and those complete at once. All
-send flush completions thus leave from one source in SSN order, each with the tag just before the
-front's frontier when its op issued. A change from ERR to ERR leaves the tracker's row as it is,
-so a flush under way, with its hand-over, goes on and does not wait.
+row reset, so the queue of NUM_QP entries never fills. The ring is reported flushed only once
+the flush has started, so the scheduler's hand-over comes after it. The scheduler then hands
+each remaining fetched or posted WQE to the tracker in flush events, and those complete at once.
+The change into ERR and the ring-flushed report, whichever the scheduler takes second, only mark
+the hand-over due and put the QP on the hand-over list, a FIFO in RAM that holds each QP once,
+also across a row reset. A pop of that list, which issues only with room in the flush unit's job
+queue, pushes the hand-over, so neither the broadcast nor the report waits for room while
+earlier hand-overs wait behind a tracker with no output room. All send flush completions thus
+leave from one source in SSN order, each with the tag just before the front's frontier when its
+op issued. A change from ERR to ERR leaves the tracker's row as it is, so a flush under way,
+with its hand-over, goes on and does not wait.
 
 The change into ERR stops the QP's ACK and RNR timers, whether its flush starts at once or
 waits. The tracker acts on a response or a timer event only while the QP is in RTS or SQD. In ERR

@@ -2040,16 +2040,8 @@ requirements and the plan, and the rule of "Command engine" in the architecture 
 holds a change into ERR for room at its outputs. The RTL of the change was not available, so
 every run below used the design in which the tracker still holds the change, where
 ``tracker_err_hold_query`` fails as the README says. Rows 1 and 2 are faults of the rule in other
-owners, row 3 is a gap in the documents, and rows 4 to 7 are cases that hold.
-Review of the give-back of started WQEs
----------------------------------------
-
-This review covers the second give-back, in which a QP still stopped at its ring, window or
-Read limit 768 cycles after its first give-back gives back its started WQEs too, with only the
-requirements and the plan. The RTL of the change was not written yet, so every row was worked
-through the text, and the two tests were run on the design before the change, which has no
-second give-back. Rows 1 to 3 are faults, rows 4 and 5 are faults of the documents, and rows 6
-to 9 are cases that hold.
+owners, row 3 is a gap in the documents, and rows 4 to 7 are cases that hold. Row 8 is a fault of
+the rule in the scheduler, found later on the built design.
 
 .. list-table::
    :header-rows: 1
@@ -2151,6 +2143,42 @@ to 9 are cases that hold.
        With B's write responses held behind receive completions of eight QPs, a Query after an
        error event's change into ERR takes 26 cycles and a Modify from RTS to RTS 48 cycles.
      - rsmall_recv_cqe_hold_command and rsmall_flush_waiting_starts, pass at seeds 1 and 2
+   * - 8
+     - Three QPs of A with 8,192 WQEs each posted in SQD move into ERR, so A's scheduler queues
+       three flush hand-overs, and A's write responses are then held, so the flush completions
+       back up into the tracker and the hand-overs stop. The scheduler took a context broadcast
+       only while its hand-over queue had at most one job waiting, so a responder error's change
+       into ERR of A's QP V waited, and with it the command engine. A Query of another QP took
+       12,832 cycles, 7,768 after the responses were released (seed 1).
+     - medium
+     - Fixed. The change into ERR and the tracker's ring-flushed report only mark the
+       hand-over due and put the QP on a hand-over list of NUM_QP entries that holds each QP
+       once, and a pop of the list pushes the job once the queue has room (see "Flush" in the
+       architecture).
+     - handover_hold_query, fails at seed 1 before the fix and passes at seeds 1 and 2 after
+       it, with the Query done in 30 cycles while the responses stay held
+
+Review of the give-back of started WQEs
+---------------------------------------
+
+This review covers the second give-back, in which a QP still stopped at its ring, window or
+Read limit 768 cycles after its first give-back gives back its started WQEs too, with only the
+requirements and the plan. The RTL of the change was not written yet, so every row was worked
+through the text, and the two tests were run on the design before the change, which has no
+second give-back. Rows 1 to 3 are faults, rows 4 and 5 are faults of the documents, and rows 6
+to 9 are cases that hold. Rows 1, 2, 3 and 5 were then mended on the built design, and their
+last column gives the runs before and after.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
      - 136 QPs at PMTU 256, with silent peers and their ACK timeouts off, each post a 16 KiB
        Read, whose 64 PSNs fill the window, and a Write behind it. 128 of them stop at their
        windows holding two slots each, which fills the pool, and the other 8 wait for slots.
@@ -2163,12 +2191,17 @@ to 9 are cases that hold.
        WQE pool give-back. "WQE pool" in the interface specification says that such QPs end
        up holding no slot.
      - high
-     - Open. The mark must not wrap between two pops of one QP. A stamp wide enough for the
-       longest such time, 16 cycles times NUM_QP (9 bits of 256-cycle ticks at 4,096 QPs),
-       does it, once pops are also given a share of the cycles that slot wakes take.
+     - Fixed. The mark is a 10-bit count of ticks, and a pop that other ops have held back for
+       16 cycles past its spacing goes ahead of every op, so two pops of one QP come at most
+       32 cycles times NUM_QP apart while a QP waits for slots and the walk unit has room
+       (512 ticks at 4,096 QPs), half the mark's range. The list's head was popped only while
+       another QP waited, so a head that was itself the only QP waiting for slots held up every
+       QP behind it. It is now popped too, and only listed again.
      - give_back_mark_wrap, fails at seeds 1 and 2 on the design before the change, where C
-       completes none of its Writes. With +stopped_qps=100 the pool is not full and C
-       completes in 160 cycles
+       completes none of its Writes, and passes after it. With +stopped_qps=100 the pool is
+       not full and C completes in 160 cycles. dv/unit/sq_give_back_order (give_back_head),
+       where a QP behind such a head kept 88 slots beyond its started WQEs and a batch before
+       the fix of the head (seed 1)
    * - 2
      - QP X at PMTU 4,096, with its ACK timeout off, posts a 512 KiB Read and a Write, so the
        Read's 128 PSNs stop X at its window, while busy QPs keep other QPs waiting for slots.
@@ -2187,13 +2220,22 @@ to 9 are cases that hold.
        ends. "Ordering" in the interface specification says that every posted WQE completes
        once.
      - high
-     - Open. A re-sent Read is answered only after the peer has sent the rest of its first
-       job. Either a Read's local address and length move into the tracker's ring entry, so
-       that a give-back never unbinds a Read, or a QP is not given back a second time after a
-       rewind that a response started until a response of the re-sent Read is accepted.
+     - Fixed by the second choice, widened to every response. The tracker keeps a heard flag
+       per QP, set by each response that sends the scheduler neither progress nor a rewind,
+       and declines a give-back request while it is set, with an answer that releases nothing.
+       The scheduler then stamps the mark afresh, so the QP tries again 4 ticks later. The
+       dropped rest of the first job keeps X from a second give-back, and a peer that dies
+       again lets the second try after its last response through.
      - give_back_read_late_peer (a second round holds X2's Read Request on the link for 4,500
        cycles with timeout code 2), passes at seeds 1 and 2 on the design before the change,
-       which gives no Read back and sends each Read Request once
+       which gives no Read back and sends each Read Request once. On the design before the fix
+       X sent 5 Read Requests and X2 9, and the model found 8 rewinds it could not predict
+       (seed 1). After it X sends 2 and X2 3, the third after X2's ACK timeout, and the test
+       passes at seeds 1 and 2 with 600 Writes per busy QP in place of 400, because the re-sent
+       Read lengthens each round.
+       dv/unit/retx (a response of the first copy makes the next request be declined), and
+       dv/unit/sq_give_back_all, in which the tracker model declines every other silent QP's
+       first request
    * - 3
      - QPs Y and Z, each with 32,768 WQEs posted, move into ERR, so the flush unit hands
        65,536 WQEs to the tracker, whose flush CQEs take at least 65,536 cycles to write.
@@ -2207,10 +2249,14 @@ to 9 are cases that hold.
        and can queue a further request while the first one waits, and no bound is given for
        the requests that the flush unit holds.
      - medium
-     - Open. A QP should have at most one request queued (a flag in its row), and the flush
-       unit should drop a request whose QP has taken a release since it was queued, before it
-       reaches the tracker.
-     - none yet
+     - Fixed otherwise. A request waits in a register of its own in the flush unit, which goes
+       to the output register ahead of hand-over groups, so it waits only for the tracker's
+       start port, and the tracker makes no release while it takes no op. A pop that finds the
+       register taken lists its QP again, and the given-back flag keeps a QP from a second
+       request, so no request needs to be dropped.
+     - dv/unit/sq_give_back_order (give_back_lag), with two hand-overs of 16,384 WQEs and A's
+       timer releasing every 500 cycles. The request reached the tracker 18 releases after it
+       was sent before the fix (seed 1), and it reaches it before any release after it
    * - 4
      - "WQE pool" in the architecture said that slot wakes fetch nothing for a QP whose
        given-back flag is set and that every wake of the QP clears the flag. A slot wake is a
@@ -2230,10 +2276,21 @@ to 9 are cases that hold.
        the text every test in which a given-back Read is answered fails with "request PSN
        moves back without a predicted rewind", give_back_read_late_peer included.
      - low
-     - Open. The model cannot see a give-back at the ports, so it has to allow a rewind to x
-       after a response at x once the QP has gone 768 cycles without progress since its last
-       rewind.
-     - none yet
+     - Fixed in the model, as far as the ports allow. It allows a rewind to the PSN of a Read
+       response only if the response belongs to the oldest open Read at or before the model's
+       expected response PSN, it follows a stretch of at least 512 cycles in which the QP
+       received no response (768 cycles less 256 for a response's wait before the tracker takes
+       it), after the Read was posted and after the response that caused the QP's latest rewind,
+       and another QP of the engine had a posted WQE that was neither on the wire nor complete
+       at the end of that stretch, and only at that exact PSN. Once the wire shows such a
+       rewind, the model counts the responses of that Read from its PSN on as dropped. It still
+       accepts such a rewind where the other QP's WQEs had only been fetched, or where the
+       tracker declined the give-back, because the ports show neither.
+     - give_back_stress, where the allowance matched 125 rewinds at seed 2 with 3 real before
+       the change, and matches 1 after it, where the design gives back 2 Reads and one of them
+       is answered. give_back_read_late_peer, whose timeout rewind after a given-back Read the
+       model rejected before it learnt that the dropped responses made no progress. No test
+       fails on the design before this change, because only the model changed
    * - 6
      - The give-back request meets, within a few cycles, a sequence NAK rewind, an RNR entry,
        an ACK timeout, a Modify into SQD, ERR or RST, or a doorbell of its QP.

@@ -2624,13 +2624,17 @@ its slots back in two steps. In the first, a QP that holds more than 16 WQEs rea
 started gives all of those back, unless it stopped while sending a WQE again after a rewind. Up
 to 16 of them can be read again from the host SQ at once, while the limit still stops the QP,
 and the rest are read again once the limit lifts. In the second, a QP that is still stopped at
-such a limit 768 cycles or more after the first step, with no response since that acknowledged
-a new PSN or moved the LSN and no rewind, gives back every slot it holds, started WQEs
-included, if another QP still waits. It then reads nothing from its SQ until a response or a
-rewind lets it go on. A WQE inside which the window stopped it is read again before its next
-packet is sent, and the other started WQEs are read again only if a rewind re-enters them. A
-QP whose peer no longer answers, with its ACK timeout off, thus ends up holding no pool slot
-while another QP waits, and such QPs cannot keep the pool from the others.
+such a limit 768 cycles or more after the first step, with no response since that acknowledged a
+new PSN or moved the LSN and no rewind, tries to give back every slot it holds, started WQEs
+included, if another QP still waits. It gives them back if it has received no response at all
+since the latest of its last rewind, its last such response and its last try. Otherwise its peer
+is still answering, as it does when it serves an earlier copy of a Read that was sent again, and
+the QP keeps its slots and tries again 768 cycles or more later. A QP that gave back its slots
+reads nothing from its SQ until a response or a rewind lets it go on. A WQE inside which the
+window stopped it is read again before its next packet is sent, and the other started WQEs are
+read again only if a rewind re-enters them. A QP whose peer no longer answers, with its ACK
+timeout off, thus ends up holding no pool slot while another QP waits, and such QPs cannot keep
+the pool from the others.
 
 Acknowledgement and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -109,9 +109,18 @@ writes, the posted work and the frames each engine sends and receives.
 The model predicts outcomes, not cycle timing. Where the specification leaves an order free (for
 example between completions of different QPs), the model compares per QP.
 
-The wire does not show whether a stopped QP has given back its started WQEs, so the model allows
-a rewind to the PSN of a Read response whenever the QP has gone 768 cycles or more without
-progress since the Read was posted ("WQE pool" in the interface specification).
+The wire does not show whether a stopped QP has given back its started WQEs ("WQE pool" in the
+interface specification), so the model allows a rewind to the PSN of a Read response when the
+ports show what a give-back needs. The response belongs to the oldest open Read and lies at or
+before its expected response PSN, it follows a stretch of at least 512 cycles in which the QP
+received no response, after the Read was posted and after the response that caused the QP's
+latest rewind, and at the end of that stretch another QP of the engine had a posted WQE that
+was neither on the wire nor complete. The stretch is 768 cycles
+less 256, because a response can wait that long in the receive unit before the tracker takes
+it. The rewind must land at exactly that PSN. Once the wire shows such a rewind, the model
+takes the Read's responses from that PSN on as dropped, and the rewind as a restart of the ACK
+timer. The model still accepts such a rewind where the other QP's WQEs had only been fetched,
+or where the tracker declined the give-back, because the ports show neither.
 
 The wire does not show why a frame was aborted, so the host memory model reports every read
 beat that returns an error to the model. The model takes an aborted Read response frame as cut
@@ -204,7 +213,8 @@ output.
        full, a hand-over run once the tags have wrapped, completions held by that model while
        65,534 frames pass one per cycle, give-back requests of the current and an older bind
        epoch and in RNR wait, Read responses for given-back Reads with and without a rewind under
-       way, random give-back requests beside traffic with and without loss
+       way, a request declined after a dropped response of a Read's first copy, random
+       give-back requests beside traffic with and without loss
      - go-back-N model of the ring, window, counters and timers
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_sq_sched (dv/unit/sq_sched)
@@ -216,8 +226,12 @@ output.
        of a WQE started event behind the WQE's first packet, 60 QPs sending one packet per visit
        behind a full visit FIFO, read errors on WQEs read again after a timeout with SQD during
        that read, two QPs stopped for silent peers at the ring, window or Read limit beside a
-       QP that needs slots, enough such QPs to fill the pool beside as many QPs that need slots
-       (+phase=give_back_all in dv/unit/sq_give_back_all), new and re-sent descriptors held in
+       QP that needs slots, enough such QPs to fill the pool beside as many QPs that need slots,
+       with every other first give-back request declined (+phase=give_back_all in
+       dv/unit/sq_give_back_all), a give-back list whose head is the only QP waiting for slots,
+       and a give-back request beside two hand-overs of 16,384 WQEs while its QP's timer
+       releases (+phase=give_back_order in dv/unit/sq_give_back_order), new and re-sent
+       descriptors held in
        the segmenter's queues while 16 Creates bring their QPs' send epochs round, latency and
        rate phases
      - independent segmentation of each WQE, a tracker and peer model in the testbench, no read
@@ -786,7 +800,7 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        and Reads, 40 per QP in each of three rounds, with random host latency, a few dropped,
        duplicated, delayed and corrupted frames, and every frame to one QP held for 500 to
        3,000 cycles every 1,000 to 2,000 cycles
-     - passes
+     - passes at seeds 1 to 4 (``make test`` runs 1 and 2)
    * - give_back_reset_list
      - QP A at PMTU 256, with its peer in ERR, parks at its full ring and goes on the give-back
        list while no QP waits, then goes into RST and back to RTS, NUM_QP + 8 times. Two
@@ -798,16 +812,17 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        and B serves the Read after QP Y's 1 MiB Read, about 20,000 cycles after X's request.
        In a second round the link holds QP X2's Read Request for 4,500 cycles, with timeout
        code 2. Every WQE completes with SUCCESS and its data
-     - passes at seeds 1 and 2 on the design without the second give-back, with one Read
-       Request per Read. Row 2 of the design review's "Review of the give-back of started
-       WQEs" shows a design built to the text looping on both Reads
+     - passes at seeds 1 and 2, with two Read Requests of X and three of X2, the last after its
+       ACK timeout. Before the tracker declined a request while the peer answered, X sent 5
+       Read Requests and X2 9, and the model found 8 rewinds it could not predict (seed 1), as
+       row 2 of the design review's "Review of the give-back of started WQEs" says
    * - give_back_mark_wrap
      - 136 QPs at PMTU 256, with their ACK timeouts off and their peers in ERR, each post a
        16 KiB Read and a Write behind it, so 128 of them stop at their windows with two slots
        each and fill the pool. QP C's 8 Writes must complete within 30,000 cycles.
        +stopped_qps=N sets the number of stopped QPs
-     - fails at seeds 1 and 2, known issue: C completes none of its Writes. Passes with 100
-       stopped QPs
+     - passes at seeds 1 and 2. It failed before the mark was widened to 10 bits, when C
+       completed none of its Writes
    * - txhold_modify_response_hold
      - as errq_modify_tx_hold, but the frame held on B's ``mac_tx`` is a Read response of QP R
        and software moves R into ERR. E's ``QP_ACCESS_ERR`` must be in the event FIFO within
@@ -835,6 +850,14 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        a change into ERR without room at its outputs: the first Query after the error completed
        32 cycles after the write responses were released, 5,032 cycles after its ``CMD_CTRL``
        write
+   * - handover_hold_query
+     - three QPs of A with 8,192 inline Writes each posted in SQD move into ERR, and A's write
+       responses are then held, so their flush hand-overs stop behind the tracker's full
+       completion output. A Write with a bad rkey from B moves A's QP V into ERR, and Queries of
+       another QP and of V must complete within 5,000 cycles while the hold lasts
+     - passes at seeds 1 and 2, each Query within 30 cycles. It failed before the scheduler took
+       a change into ERR without room in its hand-over queue: the Query after the error took
+       12,832 cycles, 7,768 after the release
    * - resp_ack_hold_command
      - as errq_command_tx_hold, with inline Writes from A to eight more QPs of B under the hold,
        whose ACKs wait in B's responder. A Write with a bad rkey then finds a responder error on
@@ -954,7 +977,7 @@ Each performance test measures at the stream ports and fails below its target.
    * - 1 packet per 4 cycles on one QP
      - perf_64b_1qp (perf_write64_one_qp)
      - 64-byte inline Writes, 2-cycle link each way, round trip reported
-     - measured 1.08 per 4 cycles, round trip 59.0 mean and 64 worst (budget 64), meets the target
+     - measured 1.09 per 4 cycles, round trip 58.7 mean and 64 worst (budget 64), meets the target
    * - 64 cycles plus one read latency
      - perf_nak_retransmit (perf_nak_latency)
      - five-packet Write, NAK for packet 3, no other QP sending

@@ -18,8 +18,10 @@ package rcz_sq_pkg;
   localparam longint MESSAGE_PACKETS_MAX = 64'd1 << (PSN_W - 2);
   localparam longint MESSAGE_BYTES_MAX = 64'd1 << 31;
 
-  // Give-back marks age in ticks of 256 cycles; a mark 4 ticks old allows the second give-back
-  localparam int GIVE_BACK_TICK_W = 3;
+  // Give-back marks age in ticks of 256 cycles; a mark 4 ticks old allows the second give-back.
+  // The stamp must not wrap between two pops of one QP, which come at most 32 cycles times
+  // NUM_QP apart (512 ticks at 4,096 QPs).
+  localparam int GIVE_BACK_TICK_W = 10;
   localparam int GIVE_BACK_CYCLE_W = 8;
   localparam int GIVE_BACK_GAP = 16;
 
@@ -117,6 +119,8 @@ package rcz_sq_pkg;
     wqe_idx_t err_wqe;
     wc_status_e err_status;
     logic flush_done;
+    logic handover_due;
+    logic handover_wait;
     logic fetch_err_valid;
     wqe_idx_t fetch_err_wqe;
   } sq_row_t;
@@ -180,7 +184,8 @@ package rcz_sq_pkg;
     OPK_VISIT     = 4'd7,
     OPK_LOAD      = 4'd8,
     OPK_WRITEBACK = 4'd9,
-    OPK_GIVE_BACK = 4'd10
+    OPK_GIVE_BACK = 4'd10,
+    OPK_HANDOVER  = 4'd11
   } op_kind_e;
 
   typedef enum logic {
@@ -232,18 +237,24 @@ package rcz_sq_pkg;
     walk_job_t second;
   } walk_pair_t;
 
-  // Flush hand-over of the WQEs from..to-1, or a give-back request with none
+  // Flush hand-over of the WQEs from..to-1
   typedef struct packed {
     qpn_t qpn;
     gen_t gen;
     epoch_t bind_epoch;
-    logic give_back;
     wqe_idx_t from;
     wqe_idx_t to;
     logic err_valid;
     wqe_idx_t err_wqe;
     wc_status_e err_status;
   } flush_job_t;
+
+  // Give-back request, with the bind epoch of the QP's row when it was queued
+  typedef struct packed {
+    qpn_t   qpn;
+    gen_t   gen;
+    epoch_t bind_epoch;
+  } give_back_request_t;
 
   // Fetch of count WQEs into the first count slots of the prefetch ring
   typedef struct packed {
@@ -531,9 +542,7 @@ package rcz_sq_pkg;
 
   // A give-back mark is old enough for the second give-back
   function automatic logic give_back_aged(input give_back_tick_t stamp, input give_back_tick_t now);
-    give_back_tick_t age;
-    age = give_back_tick_t'(now - stamp);
-    return age[GIVE_BACK_TICK_W-1];
+    return give_back_tick_t'(now - stamp) >= give_back_tick_t'(4);
   endfunction
 
   // Give back the completed chain and resume at the oldest unacknowledged PSN

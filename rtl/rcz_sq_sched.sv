@@ -93,7 +93,8 @@ module rcz_sq_sched
     SRC_SLOT_WAKE = 4'd9,
     SRC_DOORBELL  = 4'd10,
     SRC_VISIT     = 4'd11,
-    SRC_GIVE_BACK = 4'd12
+    SRC_GIVE_BACK = 4'd12,
+    SRC_HANDOVER  = 4'd13
   } source_e;
 
   // Op pipeline beside the slice
@@ -136,6 +137,9 @@ module rcz_sq_sched
   logic give_back_push;
   logic give_back_pop_valid;
   qpn_t give_back_pop_qpn;
+  logic handover_push;
+  logic handover_pop_valid;
+  qpn_t handover_pop_qpn;
   logic event_push;
   logic err_push;
   qp_err_t err_data;
@@ -172,12 +176,15 @@ module rcz_sq_sched
   logic load_rewind;
   logic slot_wake_ready;
   logic give_back_ready;
+  logic give_back_others;
+  logic give_back_urgent;
   logic slot_others_emit;
   logic visit_ready;
   logic in_emitter;
   logic visit_turn_q;
   logic [$clog2(SlotWakeGap)-1:0] slot_wake_gap_q;
   logic [$clog2(GIVE_BACK_GAP)-1:0] give_back_gap_q;
+  logic [$clog2(GIVE_BACK_GAP)-1:0] give_back_hold_q;
   logic [GIVE_BACK_TICK_W+GIVE_BACK_CYCLE_W-1:0] give_back_clock_q;
   give_back_tick_t give_back_tick;
   qpn_t load_qpn;
@@ -229,6 +236,9 @@ module rcz_sq_sched
   slot_t walk_done_next;
   logic flush_push_valid;
   flush_job_t flush_push;
+  logic request_free;
+  logic request_valid;
+  give_back_request_t request;
   logic load_valid;
   visit_load_t load;
   logic load_free;
@@ -317,10 +327,17 @@ module rcz_sq_sched
       entry_free && fetch_space && (slot_wake_gap_q == '0);
 
   // Give back the slots of a QP parked for its peer while another QP waits for slots. Pops are
-  // spaced, because a QP whose mark has not aged yet is listed again.
-  assign give_back_ready = give_back_pop_valid && walk_space && flush_space &&
-      (give_back_gap_q == '0) &&
-      (slot_wait_many || (slot_wait_pop_valid && slot_wait_pop_qpn != give_back_pop_qpn));
+  // spaced, because a QP whose mark has not aged yet is listed again. The head is popped also
+  // when it is the only QP waiting for slots, so that it cannot hold up the QPs behind it, but
+  // it then gives nothing back.
+  assign give_back_others = slot_wait_many ||
+      (slot_wait_pop_valid && slot_wait_pop_qpn != give_back_pop_qpn);
+  assign give_back_ready = give_back_pop_valid && walk_space && (give_back_gap_q == '0) &&
+      slot_wait_pop_valid;
+
+  // A pop held back by other ops for another GIVE_BACK_GAP cycles goes first, so the list
+  // turns at least once every 32 cycles times its length and no give-back mark wraps
+  assign give_back_urgent = give_back_ready && (give_back_hold_q == '1);
 
   // Another QP than the segmenter's waits for slots
   assign slot_others_emit = slot_wait_many ||
@@ -338,6 +355,8 @@ module rcz_sq_sched
     source = SRC_NONE;
     if (!init_done) begin
       source = SRC_NONE;
+    end else if (give_back_urgent) begin
+      source = SRC_GIVE_BACK;
     end else if (wb_valid && walk_space && (err_space || wb.reason != END_ERROR)) begin
       source = SRC_WB;
     end else if (walk_done_valid && walk_space) begin
@@ -350,11 +369,12 @@ module rcz_sq_sched
       source = SRC_REWIND;
     end else if (retx_sched_progress_valid && walk_space) begin
       source = SRC_PROGRESS;
-    end else if (qpc_sched_cfg_valid && !cfg_in_flight && !cfg_busy && walk_space && flush_space)
-    begin
+    end else if (qpc_sched_cfg_valid && !cfg_in_flight && !cfg_busy && walk_space) begin
       source = SRC_CFG;
-    end else if (retx_sched_flushed_valid && flush_space) begin
+    end else if (retx_sched_flushed_valid) begin
       source = SRC_FLUSHED;
+    end else if (handover_pop_valid && flush_space) begin
+      source = SRC_HANDOVER;
     end else if (wake_valid) begin
       source = SRC_WAKE;
     end else if (slot_wake_ready) begin
@@ -429,6 +449,11 @@ module rcz_sq_sched
       SRC_GIVE_BACK: begin
         op.kind = OPK_GIVE_BACK;
         op.qpn  = give_back_pop_qpn;
+        op.data = OP_DATA_W'(give_back_others);
+      end
+      SRC_HANDOVER: begin
+        op.kind = OPK_HANDOVER;
+        op.qpn  = handover_pop_qpn;
       end
       SRC_DOORBELL: begin
         op.kind = OPK_DOORBELL;
@@ -473,6 +498,7 @@ module rcz_sq_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       give_back_gap_q   <= '0;
+      give_back_hold_q  <= '0;
       give_back_clock_q <= '0;
     end else begin
       give_back_clock_q <= give_back_clock_q + 1'b1;
@@ -480,6 +506,11 @@ module rcz_sq_sched
         give_back_gap_q <= '1;
       end else if (give_back_gap_q != '0) begin
         give_back_gap_q <= give_back_gap_q - 1'b1;
+      end
+      if (issue && source == SRC_GIVE_BACK) begin
+        give_back_hold_q <= '0;
+      end else if (give_back_ready && give_back_hold_q != '1) begin
+        give_back_hold_q <= give_back_hold_q + 1'b1;
       end
     end
   end
@@ -580,6 +611,10 @@ module rcz_sq_sched
       .modify_walk_push             (walk_push),
       .modify_flush_push_valid      (flush_push_valid),
       .modify_flush_push            (flush_push),
+      .flush_modify_request_free    (request_free),
+      .modify_flush_request_valid   (request_valid),
+      .modify_flush_request         (request),
+      .modify_handover_push         (handover_push),
       .modify_epoch_valid           (epoch_valid),
       .modify_epoch                 (epoch),
       .modify_row_reset             (row_reset),
@@ -607,6 +642,7 @@ module rcz_sq_sched
       .modify_lists_rewind        (rewind_push),
       .modify_lists_slot_wait     (slot_wait_push),
       .modify_lists_give_back     (give_back_push),
+      .modify_lists_handover      (handover_push),
       .modify_lists_err           (err_push),
       .modify_lists_err_data      (err_data),
       .modify_lists_epoch         (epoch_valid),
@@ -618,6 +654,7 @@ module rcz_sq_sched
       .sched_lists_rewind_pop     (issue && source == SRC_LOAD && load_rewind),
       .sched_lists_slot_pop       (issue && source == SRC_SLOT_WAKE),
       .sched_lists_give_back_pop  (issue && source == SRC_GIVE_BACK),
+      .sched_lists_handover_pop   (issue && source == SRC_HANDOVER),
       .sched_lists_visit_flight   (visit_flight),
       .lists_sched_active_valid   (active_pop_valid),
       .lists_sched_active_qpn     (active_pop_qpn),
@@ -634,6 +671,8 @@ module rcz_sq_sched
       .lists_sched_slot_many      (slot_wait_many),
       .lists_sched_give_back_valid(give_back_pop_valid),
       .lists_sched_give_back_qpn  (give_back_pop_qpn),
+      .lists_sched_handover_valid (handover_pop_valid),
+      .lists_sched_handover_qpn   (handover_pop_qpn),
       .lists_sched_event_space    (event_space),
       .lists_sched_err_space      (err_space),
       .sched_csr_event_valid      (sched_csr_event_valid),
@@ -811,18 +850,21 @@ module rcz_sq_sched
   );
 
   rcz_sq_flush u_flush (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .modify_flush_push_valid(flush_push_valid),
-      .modify_flush_push      (flush_push),
-      .flush_sched_space      (flush_space),
-      .emit_flush_start_valid (emit_start_valid),
-      .flush_emit_start_ready (emit_start_ready),
-      .emit_flush_start       (emit_start),
-      .sched_retx_start_valid (sched_retx_start_valid),
-      .retx_sched_start_ready (retx_sched_start_ready),
-      .sched_retx_start       (sched_retx_start),
-      .flush_sched_idle       (flush_idle)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .modify_flush_push_valid   (flush_push_valid),
+      .modify_flush_push         (flush_push),
+      .flush_sched_space         (flush_space),
+      .modify_flush_request_valid(request_valid),
+      .modify_flush_request      (request),
+      .flush_modify_request_free (request_free),
+      .emit_flush_start_valid    (emit_start_valid),
+      .flush_emit_start_ready    (emit_start_ready),
+      .emit_flush_start          (emit_start),
+      .sched_retx_start_valid    (sched_retx_start_valid),
+      .retx_sched_start_ready    (retx_sched_start_ready),
+      .sched_retx_start          (sched_retx_start),
+      .flush_sched_idle          (flush_idle)
   );
 
 endmodule

@@ -541,6 +541,10 @@ package rcz_tb_tests_pkg;
         test_rsmall_recv_fetch_error_generation test = new();
         return test;
       end
+      "handover_hold_query": begin
+        test_handover_hold_query test = new();
+        return test;
+      end
       default: return null;
     endcase
   endfunction

@@ -161,6 +161,7 @@ module rcz_resp
   logic                                     fetch_op_valid;
   resp_op_t                                 fetch_op;
   logic           [$clog2(OUT_DEPTH+1)-1:0] fetch_cmd_count;
+  logic                                     modify_fetch_row_reset;
   // Read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [          FETCH_IDS-1:0] fetch_ids_busy;
@@ -292,25 +293,32 @@ module rcz_resp
   );
 
   // Fetch receive WQEs and turn their returns into ops
+  // The generation comes round after 256 row resets, and a WQE read can be held longer than
+  // those take, so each row reset marks the QP's fetches that it finds in the fetch unit.
+  assign modify_fetch_row_reset = valid_s2_q && op_s2_q.kind == KIND_CONFIG &&
+      cfg_q.kind == CFG_ROW_RESET;
+
   rcz_resp_fetch #(
       .IDS      (FETCH_IDS),
       .CMD_DEPTH(OUT_DEPTH)
   ) u_fetch (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .pipe_fetch_cmd_valid  (valid_s3_q && fx_s3_q.fetch_valid),
-      .pipe_fetch_cmd        (fx_s3_q.fetch),
-      .fetch_cmd_count       (fetch_cmd_count),
-      .resp_dma_rd_req_valid (resp_dma_rd_req_valid),
-      .dma_rd_resp_req_ready (dma_rd_resp_req_ready),
-      .resp_dma_rd_req       (resp_dma_rd_req),
-      .dma_rd_resp_beat_valid(dma_rd_resp_beat_valid),
-      .resp_dma_rd_beat_ready(resp_dma_rd_beat_ready),
-      .dma_rd_resp_beat      (dma_rd_resp_beat),
-      .fetch_op_valid        (fetch_op_valid),
-      .fetch_op              (fetch_op),
-      .fetch_op_take         (take_fetch),
-      .fetch_ids_busy        (fetch_ids_busy)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .pipe_fetch_cmd_valid      (valid_s3_q && fx_s3_q.fetch_valid),
+      .pipe_fetch_cmd            (fx_s3_q.fetch),
+      .modify_fetch_row_reset    (modify_fetch_row_reset),
+      .modify_fetch_row_reset_qpn(op_s2_q.qpn),
+      .fetch_cmd_count           (fetch_cmd_count),
+      .resp_dma_rd_req_valid     (resp_dma_rd_req_valid),
+      .dma_rd_resp_req_ready     (dma_rd_resp_req_ready),
+      .resp_dma_rd_req           (resp_dma_rd_req),
+      .dma_rd_resp_beat_valid    (dma_rd_resp_beat_valid),
+      .resp_dma_rd_beat_ready    (resp_dma_rd_beat_ready),
+      .dma_rd_resp_beat          (dma_rd_resp_beat),
+      .fetch_op_valid            (fetch_op_valid),
+      .fetch_op                  (fetch_op),
+      .fetch_op_take             (take_fetch),
+      .fetch_ids_busy            (fetch_ids_busy)
   );
 
   // Register doorbells and done reports, so no ready depends on another input

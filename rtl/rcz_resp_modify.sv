@@ -426,7 +426,7 @@ module rcz_resp_modify
         end
 
         KIND_FETCH: begin
-          if (op.gen != row.gen) begin
+          if (op.gen != row.gen || op.reset_marked) begin
             modify_write = 1'b0;
             modify_fx.count_stale = 1'b1;
           end else if (row.slots[op.wqe_idx[0]].state == SLOT_FETCHING && fetch_in_window) begin

@@ -136,6 +136,7 @@ package rcz_resp_pkg;
     addr_t                   wqe_addr;
     len_t                    wqe_length;
     logic                    error;
+    logic                    reset_marked;
     logic                    aged;
   } resp_op_t;
 

@@ -54,6 +54,12 @@ module rcz_resp_chk
     input logic                                   resp_dma_rd_beat_ready,
     input dma_rd_beat_t                           dma_rd_resp_beat,
     input logic         [          FETCH_IDS-1:0] fetch_ids_busy,
+    input logic                                   fetch_cmd_pop,
+    input logic                                   fetch_issue,
+    input logic         [  $clog2(FETCH_IDS)-1:0] fetch_issue_id,
+    input logic         [  $clog2(FETCH_IDS)-1:0] fetch_return_id,
+    input logic                                   take_fetch,
+    input qp_cfg_t                                cfg_s2,
     input logic                                   pick_valid,
     input logic                                   op_fire,
     input logic                                   take_request,
@@ -112,6 +118,14 @@ module rcz_resp_chk
   psn_t ref_step_s2;
   psn_t ref_epsn_next_s2;
   logic commit_s2;
+
+  // Row resets per QP, as the fetch commands and WQE reads of the QP saw them
+  int unsigned resets_q[NUM_QP];
+  int unsigned fetch_cmd_resets[$];
+  int unsigned fetch_id_resets[FETCH_IDS];
+  int unsigned fetch_resets_s1_q;
+  int unsigned fetch_resets_s2_q;
+  logic row_reset_s2;
 
   // Output handshakes hold their data
   disp_hold_a :
@@ -283,6 +297,58 @@ module rcz_resp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     valid_s2 && row_write_s2 && op_s2.kind != KIND_CONFIG && row_new_s2.msn != row_s2.msn |->
         op_s2.kind == KIND_REQUEST && row_new_s2.msn == msn_t'(row_s2.msn + 1'b1));
+
+  // Count each QP's row resets, and note the count that every fetch command and read was made at
+  assign row_reset_s2 = valid_s2 && op_s2.kind == KIND_CONFIG && cfg_s2.kind == CFG_ROW_RESET;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int qp = 0; qp < NUM_QP; qp++) begin
+        resets_q[qp] <= 0;
+      end
+      fetch_cmd_resets.delete();
+      fetch_resets_s1_q <= 0;
+      fetch_resets_s2_q <= 0;
+    end else begin
+      if (row_reset_s2) begin
+        resets_q[ref_qp_s2] <= resets_q[ref_qp_s2] + 1;
+      end
+      if (fetch_issue) begin
+        if (fetch_cmd_resets.size() == 0) begin
+          $error("WQE read issued without a fetch command");
+        end else begin
+          fetch_id_resets[fetch_issue_id] <= fetch_cmd_resets[0];
+        end
+      end
+      if (fetch_cmd_pop && fetch_cmd_resets.size() != 0) void'(fetch_cmd_resets.pop_front());
+      if (valid_s3 && fx_s3.fetch_valid) begin
+        fetch_cmd_resets.push_back(resets_q[fx_s3.qpn[QpIndexWidth-1:0]]);
+      end
+      if (op_fire) begin
+        fetch_resets_s1_q <= take_fetch ? fetch_id_resets[fetch_return_id] : 0;
+      end
+      fetch_resets_s2_q <= fetch_resets_s1_q;
+    end
+  end
+
+  // A WQE return fills the row only if no row reset of its QP came after its fetch command, and
+  // it is kept if none came, whatever the generation has come round to
+  fetch_after_reset_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s2 && op_s2.kind == KIND_FETCH && row_write_s2 |->
+        fetch_resets_s2_q == resets_q[ref_qp_s2])
+  else
+    $error(
+        "QP %0d WQE return of a fetch made before a row reset changed the row", $sampled(op_s2.qpn)
+    );
+  fetch_current_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    valid_s2 && op_s2.kind == KIND_FETCH && fetch_resets_s2_q == resets_q[ref_qp_s2] |->
+        !fx_s2.count_stale)
+  else
+    $error(
+        "QP %0d WQE return dropped as stale with no row reset since its fetch", $sampled(op_s2.qpn)
+    );
 
   // Read job counts stay inside the ring
   read_count_a :

@@ -93,7 +93,8 @@ module tb
     longint      reth_length;
   } pkt_t;
 
-  // One outstanding RQ WQE read
+  // One outstanding RQ WQE read, with the host line as it was read and whether a row reset of
+  // its QP came since
   typedef struct {
     logic [RD_TAG_W-1:0] tag;
     addr_t               addr;
@@ -102,6 +103,8 @@ module tb
     gen_t                gen;
     longint              wqe;
     bit                  error;
+    logic [DATA_W-1:0]   line;
+    bit                  reset;
   } fetch_t;
 
   // One read job waiting for its done report
@@ -852,6 +855,10 @@ module tb
         m_flush_arrival[slot] = arrival_of(cfg.flush_tag);
         err_returned[slot].delete();
         reset_history(slot);
+        // A row reset ends the old QP, whatever generation its reads carry
+        foreach (fetch_out[index]) begin
+          if (fetch_out[index].slot == slot) fetch_out[index].reset = 1;
+        end
       end else begin
         if (m_state[slot] == QPS_INIT && cfg.state == QPS_RTR) begin
           m_epsn[slot] = longint'(cfg.attr.rq_psn) & (PsnSpace - 1);
@@ -1664,7 +1671,9 @@ module tb
               slot: slot,
               gen: m_gen[slot],
               wqe: wqe,
-              error: wqe_mem_err.exists(longint'(resp_dma_rd_req.addr))
+              error: wqe_mem_err.exists(longint'(resp_dma_rd_req.addr)),
+              line: wqe_line(resp_dma_rd_req.addr),
+              reset: 1'b0
           };
           fetch_out.push_back(fetch);
         end
@@ -1719,7 +1728,7 @@ module tb
     endtask
 
     function automatic void request_fetch_seen(input fetch_t fetch);
-      if (fetch.gen != m_gen[fetch.slot]) begin
+      if (fetch.reset || fetch.gen != m_gen[fetch.slot]) begin
         exp_stale++;
         return;
       end
@@ -1856,7 +1865,7 @@ module tb
           beat_index = pick;
           dma_rd_resp_beat_valid <= 1'b1;
           dma_rd_resp_beat <= '{
-              data: wqe_line(fetch_out[pick].addr),
+              data: fetch_out[pick].line,
               tag: fetch_out[pick].tag,
               beat: '0,
               last: 1'b1,
@@ -2040,6 +2049,22 @@ module tb
       wqe_length[slot] = 4 * pmtu_bytes(pmtu) + 100;
       last_valid[slot] = 0;
       wait_cycles(4);
+    endtask
+
+    // Modify a QP into RST, with a row reset and the next generation
+    task automatic reset_qp(input int slot);
+      qp_cfg_t cfg;
+      cfg = '0;
+      cfg.kind = CFG_ROW_RESET;
+      cfg.qpn = qpn_t'(slot_qpn[slot]);
+      cfg.gen = gen_t'(m_gen[slot] + 1'b1);
+      cfg.state = QPS_RST;
+      cfg.attr = slot_attr(slot, m_rq_psn[slot]);
+      cfg.queues.pd = m_pd[slot];
+      cfg.queues.rq_base = m_rq_base[slot];
+      cfg.queues.rq_log_size = 4'(m_rq_log[slot]);
+      cfg_q.push_back(cfg);
+      while (cfg_q.size() > 0) @(negedge clk);
     endtask
 
     // Move a QP to ERR the way the command engine does for an error event
@@ -3174,6 +3199,86 @@ module tb
       settle("stale events");
     endtask
 
+    // Wait until a given number of WQE reads are outstanding
+    task automatic wait_fetches(input int count, input string where);
+      longint start;
+      start = cycle;
+      while (fetch_out.size() != count) begin
+        @(negedge clk);
+        if (cycle - start > 5000) begin
+          fail($sformatf("%s: %0d WQE reads outstanding, expected %0d", where, fetch_out.size(),
+                         count));
+          break;
+        end
+      end
+    endtask
+
+    // The read of receive WQE 0 is held while the QP goes to ERR and through 256 row resets, so
+    // the generation comes round to the one the read was made at. The QP is connected again and
+    // posts a new WQE 0, whose read is held until the old read has returned, with or without an
+    // error. The old read must change nothing, and a Send must land in the new buffer.
+    task automatic phase_fetch_generation();
+      int slot;
+      longint address;
+      addr_t old_buffer;
+      gen_t old_gen;
+      longint start;
+      slot = 10;
+      for (int error = 0; error <= 1; error++) begin
+        phase = "fetch generation";
+        $display("[%0d] phase fetch generation: a WQE read held across 256 row resets, error %0d",
+                 cycle, error);
+        open_qp(slot, 3, 3, 3000, 3, 4);
+        clear_case_logs(slot);
+        wait_fetches(0, "fetch generation start");
+
+        // Hold the read of the old WQE 0
+        dma_hold = 1;
+        dma_release_at = 64'h7FFF_FFFF_FFFF;
+        post_wqes(slot, 1, 3000, error == 1 ? 0 : -1);
+        address = longint'(wqe_addr_of(slot, 0));
+        old_buffer = wqe_mem_addr[address];
+        old_gen = m_gen[slot];
+        wait_fetches(1, "fetch generation old read");
+
+        // Flush the old WQE, then reset the QP 256 times, the last time to connect it again
+        change_to_err(slot, 1'b1);
+        start = cycle;
+        while (exp_cmp[slot].size() > 0 && cycle - start < 5000) @(negedge clk);
+        if (exp_cmp[slot].size() > 0) fail("the old WQE was not flushed");
+        for (int reset = 0; reset < 255; reset++) reset_qp(slot);
+        open_qp(slot, 3, 3, 4000, 3, 4);
+        if (m_gen[slot] != old_gen) fail("the generation did not come round");
+
+        // Post the new WQE 0 with another buffer, and hold its read past the old one
+        post_wqes(slot, 1, 3000, -1);
+        if (wqe_mem_addr[address] == old_buffer) wqe_mem_addr[address] = old_buffer + 64;
+        wait_fetches(2, "fetch generation new read");
+        fetch_out[1].due = 64'h7FFF_FFFF_FFFF;
+        dma_hold = 0;
+        wait_fetches(1, "fetch generation old return");
+        wait_cycles(30);
+        fetch_out[0].due = cycle;
+        wait_fetches(0, "fetch generation new return");
+
+        send_message(slot, MsgSend, 100, '0, '0);
+        settle("fetch generation send");
+        if (cause_log[slot].size() != 0) begin
+          fail($sformatf("%0d QP errors after the old read returned", cause_log[slot].size()));
+        end
+        if (status_log[slot] != '{StatusFlush, StatusSuccess}) begin
+          string seen;
+          seen = "";
+          foreach (status_log[slot][index]) begin
+            seen = {seen, $sformatf(" %0d", status_log[slot][index])};
+          end
+          fail($sformatf("receive completion statuses%s, expected %0d %0d", seen, StatusFlush,
+                         StatusSuccess));
+        end
+      end
+      default_knobs();
+    endtask
+
     // A duplicate or zero-length Write is classified just before a change into ERR or RST. The
     // response either leaves before the change is taken or never.
     task automatic phase_ack_stop();
@@ -3850,6 +3955,7 @@ module tb
     steps.phase_collision();
     steps.phase_fetch_error();
     steps.phase_stale();
+    steps.phase_fetch_generation();
     steps.phase_ack_stop();
     steps.phase_nak_cancel();
     steps.phase_nak_command();

@@ -225,9 +225,7 @@ TOP_KNOWN_FAIL := \
   errq_drained_error_query.2 \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
-  unit/rresp_review_retire/default.3 \
-  rsmall_recv_fetch_error_generation.1 \
-  rsmall_recv_fetch_error_generation.2
+  unit/rresp_review_retire/default.3
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -288,11 +288,12 @@ CNT_STALE_EVENTS counts it.
 Nothing waits for stale events, and none can touch the new context.
 
 The generation comes round after 256 row resets, and a host read can be held longer than those
-take, because no command waits for a request payload read, for a send WQE fetch, or for the rest
-of a frame that an underrun cut and the builder discards. An error in such a read would then
+take, because no command waits for a request payload read, for a send or receive WQE fetch, or
+for the rest of a frame that an underrun cut and the builder discards. Such a read would then
 carry the generation of the new QP. A read of these kinds that a row reset of its QP has made
-stale therefore reports no read error, whatever generation it carries. Its holder keeps a reset
-mark, which the row reset sets and nothing clears.
+stale therefore reports no read error, whatever generation it carries, and a receive WQE that
+it returns is not used. Its holder keeps a reset mark, which the row reset sets and nothing
+clears.
 
 .. list-table::
    :header-rows: 1
@@ -309,17 +310,25 @@ mark, which the row reset sets and nothing clears.
      - the same update, while the frame starts or runs or while the discard waits
      - no read error of the discarded payload is reported, and for a Read response frame the
        builder's retirement hold ends
-   * - WQE fetch in flight
+   * - send WQE fetch in flight
      - the row reset's release of the QP's fetches (see `WQE pool`_)
      - the wake carries no read error, and the fetch entry is freed when its last beat lands
+   * - receive WQE fetch command in the responder's fetch queue (8 entries), or read of a
+       receive WQE by its read ID (16) until its fetch op is taken
+     - the row reset's op in the responder's modify stage, also for the command that enters the
+       queue in the same cycle
+     - the modify stage drops the fetch op as stale, so it neither fills the receive WQE cache
+       nor reports a read error, and the read ID is freed as usual
 
 ``HOST_RD_ERRS`` still counts every such error, because the read DMA counts each error
 response. A Read response descriptor carries no reset mark, so its frame does not see a row
 reset that finds it queued in the builder. That reset alone makes the frame's reports stale by
 generation, and every later row reset of the QP comes after the frame has been reported (see
-`Read-response engine`_), so it finds the frame's discard waiting. The responder's receive WQE
-fetch keeps no reset mark yet, so a receive WQE read held across 256 row resets still acts on
-the new QP (row 10 of "Faults found by the top-level tests" in the design review).
+`Read-response engine`_), so it finds the frame's discard waiting. A receive WQE fetch op
+that enters the responder pipeline behind a row reset's op, but leaves the fetch unit before
+that op has passed the modify stage, carries no mark of the reset. It reaches the modify stage
+at most two cycles after the reset's op, before the next row reset of the QP, so it is stale by
+generation.
 
 Command engine
 --------------

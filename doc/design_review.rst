@@ -808,12 +808,16 @@ reviews above, and are kept here with the unit case that now covers each one.
        slot with R's buffer, and A's next Send to Y lands there, where the model expects the new
        buffer (seed 1, run by hand with +error=0). With 254 Modifies the run passes.
      - high
-     - Open. A sound mend keeps a reset mark beside each queued fetch command and each read ID
-       of the responder's fetch unit, set by the row reset of its QP in the modify stage, and
-       the modify stage drops a marked fetch op as stale. The command queue needs the mark as
-       well, because a command can wait there behind 16 held reads. Listed in the README's
-       known issues.
-     - top-level rsmall_recv_fetch_error_generation, fails at seeds 1 and 2
+     - Fixed. Each of the 8 entries of the responder's fetch command queue and each of its 16
+       read IDs keeps a reset mark, which the row reset of its QP sets in the modify stage, also
+       for the command that enters the queue in that cycle. The modify stage drops a marked
+       fetch op as stale, and no Modify waits for the read. "Generations and stale events" in
+       the architecture states the rule. The rcz_resp checker counts each QP's row resets and
+       asserts that a WQE return changes the row only if none came after its fetch command.
+     - top-level rsmall_recv_fetch_error_generation, passes at seeds 1 and 2 and at seed 1 with
+       +error=0, and failed at both seeds before the fix. dv/unit/resp (phase fetch generation,
+       with and without the read error) passes at every seed and parameter set of its
+       testbench and fails without the marks
 
 Review of the read jobs kept in ERR and the visit list place taken at pop
 -------------------------------------------------------------------------

@@ -180,7 +180,8 @@ output.
      - NUM_QP 64 and 1,024, two seeds
    * - rcz_resp (dv/unit/resp)
      - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch returns
-       at 17 offsets around a Send, WQE read errors, stale events, a command's change into ERR 0 to
+       at 17 offsets around a Send, WQE read errors, stale events, a receive WQE read held across
+       256 row resets with and without a read error, a command's change into ERR 0 to
        23 cycles after a request that draws an error NAK, an error NAK held behind a Read job across
        an error event's change into ERR, a Write ACK and an error NAK held behind a Read job while
        changes into ERR reach the builder, changes into ERR and RST while the builder takes no
@@ -897,8 +898,9 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        new receive WQE at R's index is held until after R's has returned. Y must stay in RTS,
        and a Send from A must then complete with ``SUCCESS`` into the new buffer. +resets=N sets
        the number of Modifies, and +error=0 returns R's read without the error
-     - fails at seeds 1 and 2, known issue: R's error marks the new slot and Y goes to ERR.
-       With +error=0 the Send lands in R's buffer. Passes with 254 Modifies
+     - passes at seeds 1 and 2, and at seed 1 with +error=0. Before the responder's fetch unit
+       kept a reset mark R's error marked the new slot and Y went to ERR, and with +error=0 the
+       Send landed in R's buffer
    * - rsmall_ack_hold_command
      - B holds ``mac_tx_tready`` low while one inline Write of A reaches B on each of 48 QPs. A
        Query after a WQE fetch error has moved B's QP F to ERR, and in a second round a Modify
@@ -1111,7 +1113,9 @@ the whole design.
      - handshakes, sweep, one WQE per fetch, credit-bounded output queues, the expected PSN
        moving only by commits (each PSN once and in order), MSN steps, read job ring bounds,
        commits in acceptance order, completions naming only committed requests unless marked
-       aged, and marked aged only after more than 256 arrivals in the output queue
+       aged, and marked aged only after more than 256 arrivals in the output queue, a WQE return
+       changing the row only if no row reset of its QP came after its fetch command (counted in
+       32 bits) and kept if none came
      - exists
    * - rcz_retx_chk
      - producer rules, sweep, handshakes, failed completions without opcode or length, op

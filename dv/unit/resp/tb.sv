@@ -3206,8 +3206,8 @@ module tb
       while (fetch_out.size() != count) begin
         @(negedge clk);
         if (cycle - start > 5000) begin
-          fail($sformatf("%s: %0d WQE reads outstanding, expected %0d", where, fetch_out.size(),
-                         count));
+          fail($sformatf(
+               "%s: %0d WQE reads outstanding, expected %0d", where, fetch_out.size(), count));
           break;
         end
       end
@@ -3272,8 +3272,9 @@ module tb
           foreach (status_log[slot][index]) begin
             seen = {seen, $sformatf(" %0d", status_log[slot][index])};
           end
-          fail($sformatf("receive completion statuses%s, expected %0d %0d", seen, StatusFlush,
-                         StatusSuccess));
+          fail($sformatf(
+               "receive completion statuses%s, expected %0d %0d", seen, StatusFlush, StatusSuccess
+               ));
         end
       end
       default_knobs();

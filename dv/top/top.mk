@@ -134,7 +134,13 @@ TOP_TESTS := \
   resp_ack_owed_modify \
   rsmall_fetch_error_generation \
   rsmall_response_error_generation \
-  rsmall_recv_fetch_error_generation
+  rsmall_recv_fetch_error_generation \
+  rreset_job_done_generation \
+  rreset_queued_job_generation \
+  rreset_stale_discard_generation \
+  rreset_retx_error_generation \
+  rreset_cut_discard_generation \
+  rreset_neighbour_resets
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -28,6 +28,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_probe2_pkg::*;
   import rcz_tb_tests_rev_small_pkg::*;
   import rcz_tb_tests_rev_hold_pkg::*;
+  import rcz_tb_tests_rev_reset_pkg::*;
   import rcz_tb_tests_probe1_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
@@ -539,6 +540,30 @@ package rcz_tb_tests_pkg;
       end
       "rsmall_recv_fetch_error_generation": begin
         test_rsmall_recv_fetch_error_generation test = new();
+        return test;
+      end
+      "rreset_job_done_generation": begin
+        test_rreset_job_done_generation test = new();
+        return test;
+      end
+      "rreset_queued_job_generation": begin
+        test_rreset_queued_job_generation test = new();
+        return test;
+      end
+      "rreset_stale_discard_generation": begin
+        test_rreset_stale_discard_generation test = new();
+        return test;
+      end
+      "rreset_retx_error_generation": begin
+        test_rreset_retx_error_generation test = new();
+        return test;
+      end
+      "rreset_cut_discard_generation": begin
+        test_rreset_cut_discard_generation test = new();
+        return test;
+      end
+      "rreset_neighbour_resets": begin
+        test_rreset_neighbour_resets test = new();
         return test;
       end
       default: return null;

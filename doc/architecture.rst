@@ -319,7 +319,11 @@ reset that finds it queued in the builder. That reset alone makes the frame's re
 generation, and every later row reset of the QP comes after the frame has been reported (see
 `Read-response engine`_), so it finds the frame's discard waiting. The responder's receive WQE
 fetch keeps no reset mark yet, so a receive WQE read held across 256 row resets still acts on
-the new QP (row 10 of "Faults found by the top-level tests" in the design review).
+the new QP (row 10 of "Faults found by the top-level tests" in the design review). The read jobs
+of rcz_rresp keep none either. The builder's retirement hold lasts as long as the host holds the
+discarded rest of a cut Read response frame, and no command waits for it, so a job of another QP
+that waits behind it for a job slot or to report itself done can outlast 256 row resets of its QP
+and then act on the new QP (rows 1 and 2 of "Review of the reset marks" in the design review).
 
 Command engine
 --------------

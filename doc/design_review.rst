@@ -2504,3 +2504,151 @@ whose wording is fixed, and rows 3 to 9 are cases that hold.
        other QPs. rcz_rresp's report is unchanged, and a read job reaching it after the change
        is row 6.
      - none, shown by reading
+
+Review of the reset marks
+-------------------------
+
+This review covers the reset marks, with only the requirements and the plan. An epoch update made
+by a row reset carries a flag and marks every queued request descriptor of its QP, the builder
+reports no read error of a marked descriptor's payload nor of the discarded rest of a frame whose
+QP had a row reset while it ran, and a release made by a row reset marks the QP's WQE fetches in
+flight, which then report no error. Each host read or long wait that carries a generation was
+worked through for whether 256 row resets can pass it while it is held. In the runs below the 256
+Modifies into RST take 9,000 to 9,400 cycles (about 35 cycles each), so any hold longer than
+about 10,000 cycles that no command waits for lets the generation come round. Every run used the
+design in this branch, which has the marks. Rows 1 and 2 are faults, row 3 is a fault of the
+documents, and rows 4 to 9 are cases that hold. The responder's receive WQE fetch, which has no
+mark yet, is row 10 of "Faults found by the top-level tests" and was not run again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - B's data for A's 4 KiB Read on B's QP Z stops after 2 KiB, and the host holds the rest for
+       100,000 cycles. B's ``mac_tx`` is held while the frame runs, A's zero-length Read J on
+       B's QP Y arrives behind it, and software moves Z into ERR. Once ``mac_tx`` is released,
+       Z's frame aborts for the missing beat and J's response, which needs no host payload,
+       leaves. The builder's retirement hold (build_rresp_error_hold) now lasts until the rest
+       of Z's payload has been discarded, and rcz_rresp offers no job done meanwhile, so J's
+       done report waits behind Z's slot. No command waits for that hold, and Y goes through 256
+       Modifies into RST, so its generation comes round to J's. Y is connected again, and A
+       sends a 12 KiB Read J2 and an inline Write W3. When the hold ends, the responder takes
+       J's done report as one of the new Y, and B sends W3's ACK at cycle 102,075, before J2's
+       last response at cycle 102,205 (seed 1). "Acknowledgements" in the interface
+       specification lets no ACK leave before a Read response of the QP with a lower PSN. A
+       takes the ACK as passing its Read, rewinds and counts a retry (``RETRANSMITS`` 1, B's
+       ``DUP_READS`` 1). With 255 Modifies the ACK follows J2's last response.
+     - medium
+     - Open. rcz_rresp holds read jobs of every QP behind a wait that the host sets, so its jobs
+       need a reset mark like the request descriptors. A sound mend keeps a mark beside every
+       job that rcz_rresp holds (its job FIFO, the tag and fence stages and the job slots), set
+       by the row reset of the job's QP in the cycle rcz_rresp takes the broadcast. A marked job
+       sends nothing, raises no error and sends no done report, because the row reset has
+       cleared the responder's row. The FIFO entries need their QPN and mark in flops, because
+       the compare of every entry in one cycle cannot search a RAM. Listed in the README's known
+       issues.
+     - top-level rreset_job_done_generation, fails at seeds 1 and 2, and passes at seed 1 with
+       +resets=255
+   * - 2
+     - As in row 1, Z's aborted frame holds the retirement. Zero-length Reads of A on B's QPs F
+       and G, 16 and 15, then take the other 31 job slots, and A's 64-byte Read J on B's QP Y
+       waits behind them for a slot. Y goes through 256 Modifies into RST and is connected again
+       with J's PSN, and A's new 64-byte Read J3 at that PSN waits behind J. When the hold ends,
+       rcz_rresp runs J as a job of the new Y, and B sends J's old data as the response at J3's
+       PSN (cycle 102,569, seed 1). A writes it into J3's buffer and completes J3 with
+       ``SUCCESS``, so the buffer holds 64 bytes of another buffer, and J3's own response
+       follows as a duplicate. "QP states" in the interface specification says that the queued
+       read jobs of a QP that a Modify into RST stops send nothing, and "Ordering" (Destroy and
+       QPN reuse) lets no frame of the old QP reach the new one. With 255 Modifies only J3's
+       response leaves.
+     - high
+     - Open. The mend of row 1 covers a job that waits for a slot.
+     - top-level rreset_queued_job_generation, fails at seeds 1 and 2, and passes at seed 1
+       with +resets=255
+   * - 3
+     - "Generations and stale events" in the architecture named only the request payload
+       reads, the send WQE fetches and the rest of a cut frame as waits that no command waits
+       for, and the receive WQE fetch as the one holder without a mark. rcz_rresp's read jobs
+       wait behind the discard of another QP's cut Read response frame, which no command waits
+       for either (rows 1 and 2).
+     - low
+     - Fixed in the wording. The section names the jobs beside the receive WQE fetch and points
+       to rows 1 and 2.
+     - document
+   * - 4
+     - Request payload reads, new and sent again. The first payload burst of A's 4 KiB Write W
+       on QP X is held for 3,000 cycles and the second for 40,000 with SLVERR in it, and X goes
+       to ERR while W's descriptor waits, so W is dropped as stale once its first beats are in
+       (``TX_STALE_DROPS`` 1 before the Modifies) and the rest of its payload is discarded as it
+       comes. In a second case W's frame starts and an underrun cuts it at its second burst. In
+       a third, the read made to send again the first packet of a three-packet Write at PMTU 256
+       after a sequence NAK is held for 40,000 cycles with SLVERR, so the descriptor waits at
+       the retransmit head. Each time X goes through 256 Modifies into RST and is connected
+       again with W's PSN, and a new Write waits for its ACK when the error returns.
+     - none
+     - No fault. In every case X stays in RTS, the new Write completes with ``SUCCESS`` and
+       ``HOST_RD_ERRS`` counts the error once. A descriptor held whole in a queue is the case
+       of rsmall_stale_error_generation.
+     - rreset_stale_discard_generation, rreset_cut_discard_generation and
+       rreset_retx_error_generation, pass at seeds 1 and 2
+   * - 5
+     - WQE fetches, first reads and reads made again after a release or a give-back.
+     - none
+     - No fault, shown by reading and by rsmall_fetch_error_generation. A fetch made again is in
+       flight like a first one, and a release marks every fetch of its QP then in flight, so a
+       row reset's release marks it whatever marks it had. Its wake reports no error, and the
+       row reset has cleared the row's read error record and cancelled the QP's slots, so
+       nothing of it reaches the new QP.
+     - none, shown by reading
+   * - 6
+     - Payload reads of the read-response engine and its replay after an underrun.
+     - none
+     - No fault. A command's row reset waits until every response frame handed out before it
+       has been reported, of any QP, so a payload read of a handed-out frame cannot outlast the
+       first Modify, which is why the setup of errq_generation_wrap fails. A frame cut before
+       the reset or running at it leaves its discard waiting, and the later row resets disarm
+       it (rsmall_response_error_generation). A replay sends nothing of a stopped QP, and its
+       frames are handed out and waited for like the others. The jobs themselves are rows 1
+       and 2.
+     - none, shown by reading
+   * - 7
+     - CQE and payload writes in flight, and completions waiting for their tags.
+     - none
+     - No fault, shown by reading. A Modify into RST records its write fence once the drain has
+       passed its flush tag and rcz_cq's report has fallen, and completes only when every write
+       queued by then has its response, so a payload write of the old QP, a CQE ahead of the
+       reset and the errors they raise come before the first ``DONE``. A completion at rcz_cq's
+       intake waits for a tag that the drain passes before that ``DONE``, or for room that only
+       host writes give, and then the fence of the first Modify waits as well. It reaches the
+       slice after one row reset and is stale.
+     - none, shown by reading
+   * - 8
+     - Error events, the command engine's pending table and the tracker's host error queue.
+     - none
+     - No fault found. A row reset discards what waits in its QP's row of the pending table. The
+       tracker takes its host error queue ahead of every other op, the write DMA's errors come
+       from write responses that the fence waits for, a fetch error acts through the row's
+       record, which the reset clears, and the command engine takes rcz_rresp's error queue
+       within a few cycles. A job slot's mark of a read error waits for retirement, so behind
+       the hold of row 1, but only a frame ahead of the frame that raises the hold can set it,
+       and no case was found in which that slot is still unretired when the hold rises. The mend
+       of row 1 covers it.
+     - none, shown by reading
+   * - 9
+     - A row reset and a new descriptor or fetch in the same cycle, and row resets in a row.
+       Eight QPs of A send Writes of up to 4 KiB both ways, and the fetch of one WQE of one of
+       them returns SLVERR, while A's idle QP X goes through 128 Modifies from RST to RST.
+     - none
+     - No fault. A reset mark comes only from a row reset, which leaves its QP in RST, and the
+       QP sends nothing until three more commands have passed the scheduler, so every
+       descriptor or fetch of the QP queued at the mark is older than the reset. A descriptor
+       built in the cycle of the move belongs to the visit it aborts ("Rewinds and the send
+       epoch"), and items of other QPs are told apart by QPN. In the run every Write of the
+       other QPs completes with no retransmission and the failed fetch's WQE with ``HOST_ERR``.
+     - rreset_neighbour_resets, passes at seeds 1 and 2

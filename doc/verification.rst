@@ -978,6 +978,47 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        builder's ACK queue. ``mac_tx`` is then released for 5% of the cycles. No frame of the
        QP may end after the Modify's ``DONE`` is read
      - passes at seeds 1 and 2, with the QP's ACK sent before ``DONE``
+   * - rreset_job_done_generation
+     - B's data for a 4 KiB Read response frame of QP Z is held after 2 KiB for 100,000 cycles
+       and B's ``mac_tx`` is held while software moves Z into ERR, with A's zero-length Read J
+       on B's QP Y behind it. Once it is released the frame aborts and J is answered, and Y goes
+       through 256 Modifies into RST and is connected again. A 12 KiB Read and an inline Write
+       on the new Y follow. No ACK of Y may leave before the Read's last response, and A counts
+       no retransmission. +resets=N sets the number of Modifies
+     - fails at seeds 1 and 2, known issue: J's done report, held behind Z's discard, releases
+       the Write's ACK between the Read's responses. Passes with 255 Modifies
+   * - rreset_queued_job_generation
+     - as rreset_job_done_generation, with 31 zero-length Reads on two more QPs taking the
+       other job slots, so A's 64-byte Read J on Y waits for a slot. Y is connected again with
+       J's PSN, and a new 64-byte Read at that PSN must get exactly one response, with its own
+       data. +resets=N sets the number of Modifies
+     - fails at seeds 1 and 2, known issue: J runs on the new Y and its old data lands in the
+       new Read's buffer. Passes with 255 Modifies
+   * - rreset_stale_discard_generation
+     - the first payload burst of A's 4 KiB Write on QP X is held for 3,000 cycles and the
+       second for 40,000 with SLVERR, and X goes to ERR while the descriptor waits, so the Write
+       is dropped as stale and the rest of its payload is discarded. X goes through 256
+       Modifies into RST and is connected again with the Write's PSN, and a new Write waits for
+       its ACK when the error returns. It must complete with ``SUCCESS`` and X stay in RTS.
+       +resets=N sets the number of Modifies
+     - passes at seeds 1 and 2
+   * - rreset_cut_discard_generation
+     - as rreset_stale_discard_generation, with the first burst not held, so the Write's frame
+       is cut by an underrun and the rest of its payload is discarded while X goes through the
+       Modifies straight from RTS
+     - passes at seeds 1 and 2
+   * - rreset_retx_error_generation
+     - as rsmall_retx_epoch_wrap, with SLVERR on the held read of the re-sent payload and 256
+       Modifies into RST. X is connected again with the Write's first PSN, and a new Write waits
+       for its ACK when the error returns. It must complete with ``SUCCESS`` and X stay in RTS.
+       +resets=N sets the number of Modifies
+     - passes at seeds 1 and 2
+   * - rreset_neighbour_resets
+     - eight QPs of A send Writes of up to 4 KiB both ways, with a fetch error on one WQE of one
+       of them, while A's idle QP X goes through 128 Modifies from RST to RST. Every other Write
+       must complete with ``SUCCESS`` and no retransmission, and the failed fetch's WQE with
+       ``HOST_ERR``. +resets=N sets the number of Modifies
+     - passes at seeds 1 and 2
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

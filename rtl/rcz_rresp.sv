@@ -58,6 +58,7 @@ module rcz_rresp
 );
 
   localparam int QpAddrW = $clog2(NUM_QP);
+  localparam int JobPtrW = $clog2(JOB_DEPTH);
   localparam int Slots = 1 << JOB_W;
   localparam int LowW = PKT_LEN_W;
   // Frame counts wrap, so at most half their range may be outstanding
@@ -65,6 +66,7 @@ module rcz_rresp
   localparam int OutstandingMax = (1 << (FrameCountW - 1)) - 1;
 
   typedef logic [QpAddrW-1:0] qp_addr_t;
+  typedef logic [JobPtrW-1:0] job_ptr_t;
   typedef logic [JOB_W:0] slot_ptr_t;
   typedef logic [FrameCountW-1:0] frame_count_t;
 
@@ -96,12 +98,22 @@ module rcz_rresp
   logic                                   job_old;
   logic         [$clog2(JOB_DEPTH+1)-1:0] job_count;
 
+  // Reset marks of the queued jobs, in the job queue's order
+  logic                                   cfg_reset;
+  logic                                   job_push;
+  job_ptr_t                               job_wr_ptr_q;
+  job_ptr_t                               job_rd_ptr_q;
+  qpn_t                                   job_qpn_q       [JOB_DEPTH];
+  logic         [          JOB_DEPTH-1:0] job_reset_q;
+  logic                                   job_head_reset;
+
   // Tag stage
   logic                                   tag_valid_q;
   read_job_t                              tag_job_q;
   logic                                   tag_aged_q;
   logic                                   tag_passed_now;
   logic                                   tag_advance;
+  logic                                   tag_reset_q;
 
   // Fence stage
   logic                                   fence_valid_q;
@@ -114,6 +126,9 @@ module rcz_rresp
   logic                                   fence_reached;
   logic                                   fence_advance;
   logic                                   fence_live;
+  logic                                   fence_reset_q;
+  logic                                   fence_reset_now;
+  logic                                   fence_send;
 
   // Context view table and stops
   logic                                   cfg_open;
@@ -174,13 +189,18 @@ module rcz_rresp
   logic         [              Slots-1:0] slot_finished_q;
   logic         [              Slots-1:0] slot_reported_q;
   logic         [              Slots-1:0] slot_done;
-  frame_count_t                           slot_end_q      [Slots];
+  frame_count_t                           slot_end_q      [    Slots];
   frame_count_t                           seg_end_count;
-  qpn_t                                   slot_qpn_q      [Slots];
-  gen_t                                   slot_gen_q      [Slots];
+  qpn_t                                   slot_qpn_q      [    Slots];
+  gen_t                                   slot_gen_q      [    Slots];
   job_t                                   retire_slot;
   logic                                   retire_fire;
   logic                                   done_offered_q;
+  logic                                   retire_ready;
+  logic                                   retire_silent;
+  logic         [              Slots-1:0] slot_reset_q;
+  logic         [              Slots-1:0] slot_cfg_hit;
+  logic         [              Slots-1:0] slot_reset_hit;
 
   // Replay from a frame cut by an underrun
   logic                                   rewind;
@@ -221,6 +241,10 @@ module rcz_rresp
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Check parameters
+  if (JOB_DEPTH < 2) begin : g_bad_depth
+    $error("JOB_DEPTH must be at least 2");
+  end
+
   if (NUM_QP < 2 || (NUM_QP & (NUM_QP - 1)) != 0 || NUM_QP > (1 << QPN_W)) begin : g_bad_qp
     $error("NUM_QP must be a power of two within the QPN width");
   end
@@ -254,6 +278,14 @@ module rcz_rresp
         (state == QPS_ERR && !by_command);
   endfunction
 
+  // Step a job queue pointer as the FIFO does
+  function automatic job_ptr_t job_ptr_next(input job_ptr_t pointer);
+    if (pointer == job_ptr_t'(JOB_DEPTH - 1)) begin
+      return '0;
+    end
+    return pointer + 1'b1;
+  endfunction
+
   // A frame count has reached a target no more than half the count range ahead
   function automatic logic count_reached(input frame_count_t count, input frame_count_t target);
     frame_count_t distance;
@@ -282,10 +314,11 @@ module rcz_rresp
     end
   end
 
-  assign rresp_qpc_init_done  = init_done_q;
+  assign rresp_qpc_init_done = init_done_q;
 
   // Queue jobs in arrival order
   assign rresp_resp_job_ready = accept_en_q && init_done_q && job_push_ready;
+  assign job_push = resp_rresp_job_valid && rresp_resp_job_ready;
 
   rcz_fifo #(
       .WIDTH($bits(read_job_t) + 1),
@@ -293,7 +326,7 @@ module rcz_rresp
   ) u_job_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(resp_rresp_job_valid && rresp_resp_job_ready),
+      .push_valid(job_push),
       .push_ready(job_push_ready),
       .push_data ({resp_rresp_job_aged, resp_rresp_job}),
       .pop_valid (job_pop_valid),
@@ -312,6 +345,51 @@ module rcz_rresp
       .pop         (job_pop_ready),
       .head_old    (job_old)
   );
+
+  // Mark every job held here whose QP has a row reset, as the reset is taken. A row reset
+  // leaves its QP in RST, so each such job is older than the reset and must not act on the new
+  // QP, even once the generation has come round to its own. A mark is never cleared.
+  assign cfg_reset = cfg_seen && qpc_rresp_cfg.kind == CFG_ROW_RESET;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_wr_ptr_q <= '0;
+    end else if (job_push) begin
+      job_wr_ptr_q <= job_ptr_next(job_wr_ptr_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_rd_ptr_q <= '0;
+    end else if (job_pop_ready) begin
+      job_rd_ptr_q <= job_ptr_next(job_rd_ptr_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_push) begin
+      job_qpn_q[job_wr_ptr_q] <= resp_rresp_job.qpn;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_reset_q <= '0;
+    end else begin
+      for (int entry = 0; entry < JOB_DEPTH; entry++) begin
+        if (job_push && job_wr_ptr_q == job_ptr_t'(entry)) begin
+          job_reset_q[entry] <= cfg_reset && qpc_rresp_cfg.qpn == resp_rresp_job.qpn;
+        end else if (cfg_reset && qpc_rresp_cfg.qpn == job_qpn_q[entry]) begin
+          job_reset_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pointers stay below JOB_DEPTH, so the read is guarded only to keep it within the array
+  assign job_head_reset = ((JOB_DEPTH == (1 << JobPtrW)) || (32'(job_rd_ptr_q) < JOB_DEPTH)) ?
+      job_reset_q[job_rd_ptr_q] : 1'b0;
 
   // Wait for the drain to pass the job's tag. A job that has waited longer than any tag stays in
   // flight has passed whatever its tag's number names by now, and a job once passed stays so.
@@ -341,6 +419,16 @@ module rcz_rresp
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_reset_q <= 1'b0;
+    end else if (job_pop_ready) begin
+      tag_reset_q <= job_head_reset || (cfg_reset && qpc_rresp_cfg.qpn == job_head.qpn);
+    end else if (cfg_reset && qpc_rresp_cfg.qpn == tag_job_q.qpn) begin
+      tag_reset_q <= 1'b1;
+    end
+  end
+
   // Then wait until every host write queued by then has its response
   assign fence_distance = dma_wr_fence_responded - fence_target_q;
   assign fence_reached = !fence_distance[WRITE_COUNT_W-1];
@@ -363,6 +451,18 @@ module rcz_rresp
       fence_target_q <= dma_wr_fence_issued;
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_reset_q <= 1'b0;
+    end else if (tag_advance) begin
+      fence_reset_q <= tag_reset_q || (cfg_reset && qpc_rresp_cfg.qpn == tag_job_q.qpn);
+    end else if (fence_reset_now) begin
+      fence_reset_q <= 1'b1;
+    end
+  end
+
+  assign fence_reset_now = fence_reset_q || (cfg_reset && qpc_rresp_cfg.qpn == fence_job_q.qpn);
 
   // Track each QP's generation and state from the context broadcast. A broadcast acts from its
   // first cycle, and writing the view again while it waits changes nothing.
@@ -444,6 +544,8 @@ module rcz_rresp
     end
   end
 
+  assign fence_send = fence_live && !fence_reset_q;
+
   // Segment the job into response packets, one per cycle
   assign pmtu_bytes = pmtu_size(seg_job_q.pmtu);
   assign seg_last = seg_remaining_q[LEN_W-1:LowW] == '0 &&
@@ -485,7 +587,7 @@ module rcz_rresp
       seg_qpn_q <= fence_job_q.qpn;
       seg_gen_q <= fence_job_q.gen;
       seg_slot_q <= alloc_ptr_q[JOB_W-1:0];
-      seg_live_q <= fence_live;
+      seg_live_q <= fence_send;
       seg_first_q <= 1'b1;
       seg_addr_high_q <= fence_job_q.host_addr[ADDR_W-1:LowW];
       seg_addr_low_q <= fence_job_q.host_addr[LowW-1:0];
@@ -588,10 +690,14 @@ module rcz_rresp
     end
   end
 
-  // Offer no job while the builder may still report a read error on discarded response payload,
-  // because the error names the job of a frame already reported
-  assign rresp_resp_done_valid = slot_done[retire_slot] && !slot_error_q[retire_slot] &&
+  // Retire no job while the builder may still report a read error on discarded response
+  // payload, because the error names the job of a frame already reported. A job with a reset
+  // mark retires without a done report, because the row reset has cleared the responder's count
+  // of the QP's jobs, but an offer already begun is kept.
+  assign retire_ready = slot_done[retire_slot] && !slot_error_q[retire_slot] &&
       (!build_rresp_error_hold || done_offered_q);
+  assign retire_silent = slot_reset_q[retire_slot] && !done_offered_q;
+  assign rresp_resp_done_valid = retire_ready && !retire_silent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -601,7 +707,7 @@ module rcz_rresp
     end
   end
   assign rresp_resp_done = '{qpn: slot_qpn_q[retire_slot], gen: slot_gen_q[retire_slot]};
-  assign retire_fire = rresp_resp_done_valid && resp_rresp_done_ready;
+  assign retire_fire = retire_ready && (retire_silent || resp_rresp_done_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -656,8 +762,24 @@ module rcz_rresp
   // Keep whether each slot's job may still send, judged as the segmenter judges it
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
-      slot_stop[slot] = cfg_seen && qpc_rresp_cfg.qpn == slot_qpn_q[slot] &&
-          !(cfg_view.live && cfg_view.gen == slot_gen_q[slot]);
+      slot_cfg_hit[slot] = cfg_seen && qpc_rresp_cfg.qpn == slot_qpn_q[slot];
+      slot_stop[slot] = slot_cfg_hit[slot] && !(cfg_view.live && cfg_view.gen == slot_gen_q[slot]);
+      slot_reset_hit[slot] = slot_cfg_hit[slot] && qpc_rresp_cfg.kind == CFG_ROW_RESET;
+    end
+  end
+
+  // Carry each job's reset mark into its slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_reset_q <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (seg_load && alloc_ptr_q[JOB_W-1:0] == job_t'(slot)) begin
+          slot_reset_q[slot] <= fence_reset_now;
+        end else if (slot_reset_hit[slot]) begin
+          slot_reset_q[slot] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -667,7 +789,7 @@ module rcz_rresp
     end else begin
       for (int slot = 0; slot < Slots; slot++) begin
         if (seg_load && alloc_ptr_q[JOB_W-1:0] == job_t'(slot)) begin
-          slot_live_q[slot] <= fence_live;
+          slot_live_q[slot] <= fence_send;
         end else if (slot_stop[slot]) begin
           slot_live_q[slot] <= 1'b0;
         end
@@ -766,15 +888,17 @@ module rcz_rresp
   // Report payload read errors as QP errors, one per marked job. The builder has no hold on its
   // reports, so each error marks its frame's job slot and the slot stays until the mark has
   // been handed on. The marks can never outnumber the slots, so no error is lost however long
-  // the command engine holds its port.
+  // the command engine holds its port. A row reset of the slot's QP drops its error, which
+  // would otherwise reach the new QP once the generation has come round.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_error_q <= '0;
     end else begin
       for (int slot = 0; slot < Slots; slot++) begin
-        if (err_push && err_push_ready && err_slot == job_t'(slot)) begin
+        if ((err_push && err_push_ready && err_slot == job_t'(slot)) || slot_reset_hit[slot]) begin
           slot_error_q[slot] <= 1'b0;
-        end else if (build_rresp_error_valid && build_rresp_done_job == job_t'(slot)) begin
+        end else if (build_rresp_error_valid && build_rresp_done_job == job_t'(slot) &&
+                     !slot_reset_q[slot]) begin
           slot_error_q[slot] <= 1'b1;
         end
       end

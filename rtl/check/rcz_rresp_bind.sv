@@ -48,5 +48,8 @@ bind rcz_rresp rcz_rresp_chk #(
     .slot_done              (slot_done),
     .slot_error             (slot_error_q),
     .rewind                 (rewind),
-    .replay                 (replay_q)
+    .replay                 (replay_q),
+    .err_push               (err_push),
+    .err_push_ready         (err_push_ready),
+    .err_slot               (err_slot)
 );

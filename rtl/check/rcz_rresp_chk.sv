@@ -53,7 +53,10 @@ module rcz_rresp_chk
     input logic           [   (1<<JOB_W)-1:0] slot_done,
     input logic           [   (1<<JOB_W)-1:0] slot_error,
     input logic                               rewind,
-    input logic                               replay
+    input logic                               replay,
+    input logic                               err_push,
+    input logic                               err_push_ready,
+    input job_t                               err_slot
 );
 
   // The reset is read as a level by disable iff, not as a clocked input
@@ -62,6 +65,9 @@ module rcz_rresp_chk
   localparam int Slots = 1 << JOB_W;
   localparam int Frames = 1 << FRAME_COUNT_W;
   localparam int OutstandingMax = (1 << (FRAME_COUNT_W - 1)) - 1;
+  // Jobs between the intake and their slot, more than the job queue and both stages hold
+  localparam int IntakeW = 6;
+  localparam int ResetCountW = 16;
 
   // The job of one response frame handed to the builder
   typedef struct packed {
@@ -81,6 +87,16 @@ module rcz_rresp_chk
   logic   [         Frames-1:0] stop_watch;
   logic   [         Frames-1:0] stop_watch_q;
   logic   [   (1<<QPN_W)-1:0] quiet_q;
+
+  // Row resets of each QP, and the count each job saw as it came in
+  typedef logic [ResetCountW-1:0] reset_count_t;
+  reset_count_t               resets_q       [  1<<QPN_W];
+  reset_count_t               intake_stamp_q [1<<IntakeW];
+  logic         [IntakeW-1:0] intake_in_q;
+  logic         [IntakeW-1:0] intake_out_q;
+  reset_count_t               slot_stamp_q   [     Slots];
+  logic                       done_offered_q;
+  logic                       job_fire;
 
   assign used = alloc_ptr - retire_ptr;
   assign error_job_age = (JOB_W + 1)'(job_t'(build_rresp_done_job - retire_ptr[JOB_W-1:0]));
@@ -130,6 +146,44 @@ module rcz_rresp_chk
       quiet_q <= '0;
     end else if (cfg_fire) begin
       quiet_q[qpc_rresp_cfg.qpn] <= cfg_stop;
+    end
+  end
+
+  // Stamp every job with its QP's row resets so far, and carry the stamp into its slot
+  assign job_fire = resp_rresp_job_valid && rresp_resp_job_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int qpn = 0; qpn < (1 << QPN_W); qpn++) resets_q[qpn] <= '0;
+    end else if (cfg_fire && qpc_rresp_cfg.kind == CFG_ROW_RESET) begin
+      resets_q[qpc_rresp_cfg.qpn] <= resets_q[qpc_rresp_cfg.qpn] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_in_q  <= '0;
+      intake_out_q <= '0;
+    end else begin
+      if (job_fire) intake_in_q <= intake_in_q + 1'b1;
+      if (seg_load) intake_out_q <= intake_out_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && job_fire) begin
+      intake_stamp_q[intake_in_q] <= resets_q[resp_rresp_job.qpn];
+    end
+    if (rst_n && seg_load) begin
+      slot_stamp_q[alloc_ptr[JOB_W-1:0]] <= intake_stamp_q[intake_out_q];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_offered_q <= 1'b0;
+    end else begin
+      done_offered_q <= rresp_resp_done_valid && !resp_rresp_done_ready;
     end
   end
 
@@ -254,6 +308,26 @@ module rcz_rresp_chk
   error_before_retire_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     rresp_resp_done_valid |-> !slot_error[retire_ptr[JOB_W-1:0]]);
+
+  // A job that a row reset of its QP has passed hands out no frame, begins no done report and
+  // raises no QP error, however often the generation has come round
+  intake_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    IntakeW'(intake_in_q - intake_out_q) < IntakeW'(1 << (IntakeW - 1)) &&
+        !(seg_load && intake_in_q == intake_out_q));
+
+  reset_emit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seg_emit |-> slot_stamp_q[seg_desc.job] == resets_q[seg_desc.qpn]);
+
+  reset_done_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rresp_resp_done_valid && !done_offered_q |->
+        slot_stamp_q[retire_ptr[JOB_W-1:0]] == resets_q[slot_qpn[retire_ptr[JOB_W-1:0]]]);
+
+  reset_error_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_push && err_push_ready |-> slot_stamp_q[err_slot] == resets_q[slot_qpn[err_slot]]);
 
   known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

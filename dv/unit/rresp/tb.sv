@@ -34,6 +34,8 @@ module tb
     int                error_frames;
     bit                tag_passed_seen;
     logic [CountW-1:0] issued_at_pass;
+    bit                reset_marked;
+    bit                reset_silent;
   } exp_job_t;
 
   typedef struct {
@@ -198,6 +200,12 @@ module tb
   int             stale_cuts;
   int             replays_seen;
 
+  // Jobs that a row reset of their QP found in the engine. Each sends no done report, and none
+  // once the QP's stop report has fallen since.
+  int             reset_loud        [  $];
+  int             jobs_reset_marked;
+  int             jobs_reset_retired;
+
   // Sampled at the rising edge
   bit             s_job_fire;
   bit             s_rsp_fire;
@@ -205,6 +213,7 @@ module tb
   bit             s_read_fire;
   dma_rd_req_t    s_read;
   bit             s_done_fire;
+  bit             s_done_valid;
   read_job_done_t s_done;
   bit             s_err_fire;
   qp_err_t        s_err;
@@ -298,6 +307,8 @@ module tb
     entry.error_frames = 0;
     entry.tag_passed_seen = 1'b0;
     entry.issued_at_pass = '0;
+    entry.reset_marked = 1'b0;
+    entry.reset_silent = 1'b0;
     plan_job(entry);
     jobs[jobs_offered] = entry;
     resp_rresp_job = entry.job;
@@ -394,8 +405,12 @@ module tb
       fail("response descriptor with no job");
       return;
     end
-    if (index < jobs_retired) begin
+    if (index < jobs_retired && !jobs[index].reset_marked) begin
       fail($sformatf("job %0d hands out a response after it was done", index));
+    end
+    if (jobs[index].reset_silent) begin
+      fail($sformatf("job %0d hands out a response after a row reset of qpn %0d", index, s_rsp.qpn
+           ));
     end
     if (qp_quiet[int'(s_rsp.qpn)-FirstQpn]) begin
       fail($sformatf("response of qpn %0d after its stop was taken", s_rsp.qpn));
@@ -522,9 +537,50 @@ module tb
     read_job = index;
   endtask
 
+  // A job that a row reset of its QP found in the engine retires without a done report, in
+  // order. Passing one at the head is only safe once its frames are reported, or once a later
+  // job's done report shows that the engine retired it.
+  task automatic skip_reset_jobs(input bit before_done);
+    while (jobs.exists(
+        jobs_retired
+    ) && jobs_retired < jobs_offered && jobs[jobs_retired].reset_marked &&
+        (before_done || jobs[jobs_retired].reports_seen == jobs[jobs_retired].handed)) begin
+      if (jobs[jobs_retired].desc_next != jobs[jobs_retired].descs.size()) stops_seen++;
+      jobs_retired++;
+      jobs_reset_retired++;
+      last_progress = cycle;
+    end
+  endtask
+
+  // Mark every job of the QP that the engine has taken and not retired, but for one whose done
+  // report was already offered
+  task automatic mark_reset_jobs(input qpn_t qpn);
+    int taken;
+    int offered;
+    taken   = jobs_offered;
+    offered = -1;
+    if (resp_rresp_job_valid && !s_job_fire) taken--;
+    if (s_done_valid) begin
+      for (int index = jobs_retired; index < taken && offered < 0; index++) begin
+        if (!jobs[index].reset_marked) offered = index;
+      end
+    end
+    for (int index = jobs_retired; index < taken; index++) begin
+      if (jobs[index].job.qpn != qpn || index == offered || jobs[index].reset_marked) continue;
+      jobs[index].reset_marked = 1'b1;
+      jobs[index].stop_allowed = 1'b1;
+      reset_loud.push_back(index);
+      jobs_reset_marked++;
+      if (jobs[index].error_frames != 0) begin
+        error_jobs[error_key(jobs[index].job.qpn, jobs[index].job.gen)]--;
+      end
+    end
+  endtask
+
   // Jobs retire in order, each once the builder has reported every frame it handed out
   task automatic check_done();
     exp_job_t entry;
+    skip_reset_jobs(1'b1);
     if (!jobs.exists(jobs_retired)) begin
       fail("job done with no job outstanding");
       return;
@@ -575,6 +631,7 @@ module tb
     s_read_fire = rresp_dma_rd_req_valid && dma_rd_rresp_req_ready;
     s_read = rresp_dma_rd_req;
     s_done_fire = rresp_resp_done_valid && resp_rresp_done_ready;
+    s_done_valid = rresp_resp_done_valid;
     // No job is offered anew while the builder holds the retirement
     if (rst_n && rresp_resp_done_valid && build_rresp_error_hold && !done_offered)
       fail("a job was offered while the builder held the retirement");
@@ -608,6 +665,7 @@ module tb
     if (cfg_wait != 0) begin
       fail($sformatf("change of qpn %0d waited %0d cycles", qpc_rresp_cfg.qpn, cfg_wait));
     end
+    if (qpc_rresp_cfg.kind == CFG_ROW_RESET) mark_reset_jobs(qpc_rresp_cfg.qpn);
     if (cfg_live(qpc_rresp_cfg)) begin
       qp_quiet[index]   = 1'b0;
       stop_watch[index] = 1'b0;
@@ -644,6 +702,12 @@ module tb
     if (pending != 0) fail($sformatf("stop report fell with %0d watched frames unreported", pending));
     foreach (stop_watch[index]) begin
       if (stop_watch[index]) begin
+        for (int position = reset_loud.size() - 1; position >= 0; position--) begin
+          if (int'(jobs[reset_loud[position]].job.qpn) == FirstQpn + index) begin
+            jobs[reset_loud[position]].reset_silent = 1'b1;
+            reset_loud.delete(position);
+          end
+        end
         stop_watch[index] = 1'b0;
         qp_quiet[index] = 1'b1;
         stops_reported++;
@@ -664,6 +728,7 @@ module tb
       if (s_rsp_fire) check_rsp();
       if (s_read_fire) check_read();
       if (s_done_fire) check_done();
+      skip_reset_jobs(1'b0);
       if (s_err_fire) begin
         check_qp_error();
       end
@@ -881,6 +946,104 @@ module tb
     fixed_length = -1;
   endtask
 
+  // Row resets of a QP while its jobs wait behind the builder's retirement hold, so many that the
+  // generation comes round to the jobs' own: jobs with read errors that the command engine has
+  // not taken, a job with every frame reported, and jobs that wait for a slot. None of them may
+  // send a response, a done report or a QP error afterwards, the row reset's report must not
+  // wait for the hold, and their slots must be freed for the new QP's job.
+  task automatic reset_marks();
+    localparam int ErrorJobs = 4;
+    localparam int ErrorQueue = 2;
+    localparam int Fillers = (1 << JOB_W) - ErrorJobs - 1;
+    localparam int Resets = 256;
+    int first;
+    int waiting;
+    int errors_before;
+    int marked_before;
+    int busy_cycles;
+    int late_errors;
+    int new_job;
+    int retired_before;
+    $display("reset marks: start at cycle %0d", cycle);
+    hold_percent = 100;
+    report_min = 2;
+    report_max = 10;
+    marked_before = jobs_reset_marked;
+    retired_before = jobs_reset_retired;
+    errors_before = qp_errors_total;
+
+    // Jobs with read errors, two of them beyond the error queue
+    error_hold = 1'b1;
+    error_percent = 100;
+    first = jobs_offered;
+    for (int job = 0; job < ErrorJobs; job++) offer_one(1, 256, PMTU_256, 1'b0);
+    wait (jobs[first+ErrorJobs-1].reports_seen == 1);
+    error_percent = 0;
+
+    // A zero-length job, then the other slots and four jobs waiting for one
+    offer_one(1, 0, PMTU_256, 1'b0);
+    wait (jobs[jobs_offered-1].reports_seen == 1);
+    for (int job = 0; job < Fillers; job++) offer_one(2, 0, PMTU_256, 1'b0);
+    waiting = jobs_offered;
+    offer_one(1, 64, PMTU_256, 1'b0);
+    offer_one(2, 0, PMTU_256, 1'b0);
+    offer_one(1, 64, PMTU_256, 1'b0);
+    offer_one(2, 0, PMTU_256, 1'b0);
+    repeat (200) @(negedge clk);
+    last_progress = cycle;
+    if (jobs_retired != first || jobs[waiting].desc_next != 0 || jobs[waiting+2].desc_next != 0) begin
+      fail("reset marks: test setup: the hold did not keep the jobs waiting");
+    end
+
+    // The first row reset is reported until the QP's frames are, not until the hold ends
+    qp_gen[1] = qp_gen[1] + 8'd1;
+    send_cfg(CFG_ROW_RESET, 1, QPS_RST);
+    busy_cycles = 0;
+    while (rresp_qpc_tx_busy && busy_cycles < 1000) begin
+      @(negedge clk);
+      busy_cycles++;
+    end
+    if (rresp_qpc_tx_busy)
+      fail("reset marks: the row reset's report waits for the retirement hold");
+    error_hold = 1'b0;
+    repeat (20) @(negedge clk);
+    for (int reset = 1; reset < Resets; reset++) begin
+      qp_gen[1] = qp_gen[1] + 8'd1;
+      send_cfg(CFG_ROW_RESET, 1, QPS_RST);
+    end
+    send_cfg(CFG_STATE, 1, QPS_INIT);
+    send_cfg(CFG_STATE, 1, QPS_RTR);
+    send_cfg(CFG_STATE, 1, QPS_RTS);
+    last_progress = cycle;
+    $display("reset marks: %0d row resets of qpn %0d done at cycle %0d, generation %0d again",
+             Resets, FirstQpn + 1, cycle, qp_gen[1]);
+    if (qp_gen[1] != jobs[first].job.gen)
+      fail("reset marks: test setup: generation not come round");
+
+    // A job of the new QP behind the old ones, then the hold ends
+    new_job = jobs_offered;
+    offer_one(1, 700, PMTU_256, 1'b0);
+    hold_percent = 10;
+    report_max   = 40;
+    wait_idle("reset marks");
+    late_errors = qp_errors_total - errors_before;
+    $display("reset marks: %0d jobs marked, %0d retired without a done report, %0d QP errors",
+             jobs_reset_marked - marked_before, jobs_reset_retired - retired_before, late_errors);
+    if (jobs_reset_marked - marked_before != ErrorJobs + 3) begin
+      fail("reset marks: test setup: the row reset did not find every job of the QP");
+    end
+    if (late_errors > ErrorQueue) begin
+      fail($sformatf(
+           "reset marks: %0d QP errors of jobs that a row reset found, at most %0d queued",
+           late_errors,
+           ErrorQueue
+           ));
+    end
+    if (jobs[new_job].desc_next != jobs[new_job].descs.size() || jobs[new_job].reset_marked) begin
+      fail("reset marks: the new QP's job did not send every response");
+    end
+  endtask
+
   task automatic finish_run();
     if (errors == 0) begin
       $display("PASS rresp: %0d jobs in %0d cycles", jobs_retired, cycle);
@@ -954,6 +1117,8 @@ module tb
     cuts_made = 0;
     stale_cuts = 0;
     replays_seen = 0;
+    jobs_reset_marked = 0;
+    jobs_reset_retired = 0;
     job_percent = 50;
     build_percent = 70;
     read_percent = 70;
@@ -976,6 +1141,10 @@ module tb
     // Run one case alone when asked
     if ($value$plusargs("phase=%s", only) && only == "retire_held") begin
       retire_with_port_held();
+      finish_run();
+    end
+    if (only == "reset_marks") begin
+      reset_marks();
       finish_run();
     end
 
@@ -1321,6 +1490,8 @@ module tb
     error_percent = 5;
     wait_idle("read errors");
     error_percent = 0;
+
+    reset_marks();
 
     // Back-to-back one-packet Reads with nothing holding them. The builder raises its hold only
     // after a cut, and a hold at random would cap retirement, and with it the rate, near 0.9.

@@ -137,6 +137,7 @@ TOP_TESTS := \
   rsmall_recv_fetch_error_generation \
   rreset_job_done_generation \
   rreset_queued_job_generation \
+  rreset_responder_job_generation \
   rreset_stale_discard_generation \
   rreset_retx_error_generation \
   rreset_cut_discard_generation \

@@ -550,6 +550,10 @@ package rcz_tb_tests_pkg;
         test_rreset_queued_job_generation test = new();
         return test;
       end
+      "rreset_responder_job_generation": begin
+        test_rreset_responder_job_generation test = new();
+        return test;
+      end
       "rreset_stale_discard_generation": begin
         test_rreset_stale_discard_generation test = new();
         return test;

@@ -293,15 +293,17 @@ package rcz_tb_tests_rev_reset_pkg;
     localparam int unsigned FirstFillers = 16;
     localparam int unsigned SecondFillers = 15;
     int hold;
+    // Reads on a third QP behind the fillers, which can never complete while the hold lasts
+    int unsigned third_fillers = 0;
 
-    function new();
-      super.new("rreset_queued_job_generation");
+    function new(string test_name = "rreset_queued_job_generation");
+      super.new(test_name);
     endfunction
 
     virtual task run();
       pair_t holder;
       pair_t reader;
-      pair_t fillers[2];
+      pair_t fillers[3];
       rcz_sw_wqe wqe;
       longint unsigned remote_host;
       qp_attr_t attr = default_attributes();
@@ -324,7 +326,7 @@ package rcz_tb_tests_rev_reset_pkg;
                  holder);
       setup_pair(quiet_attributes(code, random_psn()), quiet_attributes(code, random_psn()), 5, 5,
                  reader);
-      for (int f = 0; f < 2; f++)
+      for (int f = 0; f < (third_fillers != 0 ? 3 : 2); f++)
         setup_pair(quiet_attributes(code, random_psn()), quiet_attributes(code, random_psn()), 5, 5,
                    fillers[f]);
       note_pair(holder);
@@ -372,9 +374,15 @@ package rcz_tb_tests_rev_reset_pkg;
       // Zero-length Reads take the other job slots, and J queues behind them
       for (int n = 0; n < int'(FirstFillers); n++) post_op(0, fillers[0], WQE_OP_READ, 0);
       for (int n = 0; n < int'(SecondFillers); n++) post_op(0, fillers[1], WQE_OP_READ, 0);
+      for (int n = 0; n < int'(third_fillers); n++) post_op(0, fillers[2], WQE_OP_READ, 0);
       ring(0, fillers[0]);
       ring(0, fillers[1]);
-      wait_complete({name, " zero-length Reads and the flush of Z's Read"}, 20000);
+      if (third_fillers == 0) begin
+        wait_complete({name, " zero-length Reads and the flush of Z's Read"}, 20000);
+      end else begin
+        ring(0, fillers[2]);
+        env.wait_cycles(3000);
+      end
       psn = env.model.qp(0, reader.qpn[0]).next_psn;
       post_op(0, reader, WQE_OP_READ, 64);
       ring(0, reader);
@@ -395,6 +403,7 @@ package rcz_tb_tests_rev_reset_pkg;
 
       // A gives up J, and Y goes through its Modifies into RST
       env.sw[0].modify_ok(reader.qpn[0], MASK_STATE, QPS_ERR, attr);
+      if (third_fillers != 0) env.sw[0].modify_ok(fillers[2].qpn[0], MASK_STATE, QPS_ERR, attr);
       wait_complete({name, " flush of J"}, 20000);
       reset_rounds(1, reader.qpn[1]);
 
@@ -459,6 +468,19 @@ package rcz_tb_tests_rev_reset_pkg;
     virtual function void check_final();
       super.check_final();
       tb_check(env.mem_read_hold_fired(1, hold) != 0, "Z's response data was never held");
+    endfunction
+  endclass
+
+  // As rreset_queued_job_generation, with ten more zero-length Reads of A on B's QP F3 behind
+  // the fillers, which fill rcz_rresp's job queue and its tag and fence stages, so J waits in the
+  // responder's queue of new read jobs while Y goes through its Modifies into RST. A moves F3
+  // into ERR with Y, and B must still send Y's peer only J3's response, with J3's data.
+  class test_rreset_responder_job_generation extends test_rreset_queued_job_generation;
+    localparam int unsigned QueueFillers = 10;
+
+    function new();
+      super.new("rreset_responder_job_generation");
+      third_fillers = QueueFillers;
     endfunction
   endclass
 

@@ -300,10 +300,8 @@ TOP_KNOWN_FAIL := \
   unit/rresp_review_retire/default.3 \
   rsmall_recv_fetch_error_generation.1 \
   rsmall_recv_fetch_error_generation.2 \
-  rreset_job_done_generation.1 \
-  rreset_job_done_generation.2 \
-  rreset_queued_job_generation.1 \
-  rreset_queued_job_generation.2
+  rreset_responder_job_generation.1 \
+  rreset_responder_job_generation.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -319,11 +319,31 @@ reset that finds it queued in the builder. That reset alone makes the frame's re
 generation, and every later row reset of the QP comes after the frame has been reported (see
 `Read-response engine`_), so it finds the frame's discard waiting. The responder's receive WQE
 fetch keeps no reset mark yet, so a receive WQE read held across 256 row resets still acts on
-the new QP (row 10 of "Faults found by the top-level tests" in the design review). The read jobs
-of rcz_rresp keep none either. The builder's retirement hold lasts as long as the host holds the
-discarded rest of a cut Read response frame, and no command waits for it, so a job of another QP
-that waits behind it for a job slot or to report itself done can outlast 256 row resets of its QP
-and then act on the new QP (rows 1 and 2 of "Review of the reset marks" in the design review).
+the new QP (row 10 of "Faults found by the top-level tests" in the design review).
+
+A read job of rcz_rresp can be held as long, because the builder's retirement hold lasts until
+the host has returned the discarded rest of a cut Read response frame, and a job of any QP can
+wait behind it for a job slot or to report itself done. No command waits for that hold, because
+a command's row reset waits only until the Read response frames handed out before it have been
+reported (see `Read-response engine`_), and the cut frame was reported when it aborted.
+rcz_rresp therefore keeps a reset mark on every job it holds. In the cycle it takes a row reset,
+it marks each job of that QP, and a job that enters in that cycle is marked as it enters. The
+marks sit in flops, so no RAM is searched: a ring of QPN and mark beside the job queue
+(JOB_DEPTH entries, 8 by default), a register in the tag stage and one in the fence stage, and a
+register for each of the 32 job slots, which also covers the slot's record in the replay's job
+store. A marked job sends no response, also not in a replay after an underrun. It takes a job
+slot and retires in order, but without a done report, because the row reset has cleared the
+responder's count of the QP's read jobs. Its slot drops a read error that waits there and takes
+no later one. A done report that was already offered when the mark was set is still handed
+over, and an error already in the two-entry error queue still leaves. The responder and the
+command engine take both within a few cycles, and find them stale by generation.
+
+The responder counts a QP's outstanding read jobs in its slice row, which the row reset clears,
+and takes done reports from a two-entry queue ahead of every op but broadcasts and WQE fetch
+returns, so neither needs a mark. Its queue of new read jobs for rcz_rresp (8 entries) keeps no
+reset mark, and a job waits there while rcz_rresp's job queue is full. A job that waits there
+behind the retirement hold therefore still runs on the new QP after 256 row resets (row 10 of
+"Review of the reset marks" in the design review).
 
 Command engine
 --------------
@@ -1316,7 +1336,8 @@ descriptors (first, middle, last or only, with an AETH on first, last and only).
 reports every response frame as it leaves, aborted ones included, in order, with its PSN and a
 mark on a frame cut by an underrun. Once a job has emitted its last descriptor and every one of
 its frames is reported, the engine reports the job done to the responder, which then releases
-the held ACKs of that QP.
+the held ACKs of that QP. A job that a row reset of its QP has found in the engine retires
+without the report (see `Generations and stale events`_).
 
 rcz_rresp also receives the context broadcast and takes every broadcast at once. Every broadcast
 that a command makes with a state other than RTR, RTS or SQD stops the QP's jobs from its first
@@ -1335,8 +1356,8 @@ command engine. The builder cannot be held, so the mark is kept in the slot, and
 retired until the error has been queued. An error on discarded payload of a response frame comes
 after that frame's report and names its job, unless a row reset of the QP has come first (see
 `Generations and stale events`_). While the builder holds the retirement
-(build_rresp_error_hold, see `Transmit builder`_), rcz_rresp offers no job to the responder unless
-the offer had already begun. At most one mark per slot can wait, so no error is lost while the
+(build_rresp_error_hold, see `Transmit builder`_), rcz_rresp retires no job, and offers none to
+the responder unless the offer had already begun. At most one mark per slot can wait, so no error is lost while the
 command engine is busy with a long command. A marked slot is handed on into a two-entry error
 queue, so a third marked job waits at retirement until the command engine takes an error, which
 it does within a few cycles at any time (see `Command engine`_).

@@ -2517,8 +2517,9 @@ worked through for whether 256 row resets can pass it while it is held. In the r
 Modifies into RST take 9,000 to 9,400 cycles (about 35 cycles each), so any hold longer than
 about 10,000 cycles that no command waits for lets the generation come round. Every run used the
 design in this branch, which has the marks. Rows 1 and 2 are faults, row 3 is a fault of the
-documents, and rows 4 to 9 are cases that hold. The responder's receive WQE fetch, which has no
-mark yet, is row 10 of "Faults found by the top-level tests" and was not run again.
+documents, and rows 4 to 9 are cases that hold. Row 10 is a fault that the mend of rows 1 and 2
+leaves. The responder's receive WQE fetch, which has no mark yet, is row 10 of "Faults found by
+the top-level tests" and was not run again.
 
 .. list-table::
    :header-rows: 1
@@ -2545,16 +2546,16 @@ mark yet, is row 10 of "Faults found by the top-level tests" and was not run aga
        takes the ACK as passing its Read, rewinds and counts a retry (``RETRANSMITS`` 1, B's
        ``DUP_READS`` 1). With 255 Modifies the ACK follows J2's last response.
      - medium
-     - Open. rcz_rresp holds read jobs of every QP behind a wait that the host sets, so its jobs
-       need a reset mark like the request descriptors. A sound mend keeps a mark beside every
-       job that rcz_rresp holds (its job FIFO, the tag and fence stages and the job slots), set
-       by the row reset of the job's QP in the cycle rcz_rresp takes the broadcast. A marked job
-       sends nothing, raises no error and sends no done report, because the row reset has
-       cleared the responder's row. The FIFO entries need their QPN and mark in flops, because
-       the compare of every entry in one cycle cannot search a RAM. Listed in the README's known
-       issues.
-     - top-level rreset_job_done_generation, fails at seeds 1 and 2, and passes at seed 1 with
-       +resets=255
+     - Fixed. rcz_rresp keeps a reset mark on every job it holds (the job queue, the tag and
+       fence stages and the job slots), set by a row reset of the job's QP in the cycle
+       rcz_rresp takes the broadcast. The job queue keeps the QPN and mark of its 8 entries in
+       flops, and each of the 32 slots has a mark register. A marked job sends nothing, raises
+       no error and retires without a done report, because the row reset has cleared the
+       responder's row ("Generations and stale events" in the architecture). No command waits
+       for the hold, as before. In the run J retires without a report, and W3's ACK follows
+       J2's last response
+     - top-level rreset_job_done_generation, passes at seeds 1 and 2. The reset marks phase of
+       dv/unit/rresp, which fails without the marks
    * - 2
      - As in row 1, Z's aborted frame holds the retirement. Zero-length Reads of A on B's QPs F
        and G, 16 and 15, then take the other 31 job slots, and A's 64-byte Read J on B's QP Y
@@ -2568,9 +2569,10 @@ mark yet, is row 10 of "Faults found by the top-level tests" and was not run aga
        QPN reuse) lets no frame of the old QP reach the new one. With 255 Modifies only J3's
        response leaves.
      - high
-     - Open. The mend of row 1 covers a job that waits for a slot.
-     - top-level rreset_queued_job_generation, fails at seeds 1 and 2, and passes at seed 1
-       with +resets=255
+     - Fixed by the marks of row 1. J is marked in the fence stage, takes a slot when the hold
+       ends and sends nothing, so only J3's response leaves
+     - top-level rreset_queued_job_generation, passes at seeds 1 and 2, and the reset marks
+       phase of dv/unit/rresp
    * - 3
      - "Generations and stale events" in the architecture named only the request payload
        reads, the send WQE fetches and the rest of a cut frame as waits that no command waits
@@ -2578,8 +2580,9 @@ mark yet, is row 10 of "Faults found by the top-level tests" and was not run aga
        wait behind the discard of another QP's cut Read response frame, which no command waits
        for either (rows 1 and 2).
      - low
-     - Fixed in the wording. The section names the jobs beside the receive WQE fetch and points
-       to rows 1 and 2.
+     - Fixed in the wording. The section gives the reset marks of the read jobs (rows 1 and 2),
+       and names the responder's queue of new read jobs beside the receive WQE fetch as holders
+       without one (row 10).
      - document
    * - 4
      - Request payload reads, new and sent again. The first payload burst of A's 4 KiB Write W
@@ -2637,8 +2640,8 @@ mark yet, is row 10 of "Faults found by the top-level tests" and was not run aga
        record, which the reset clears, and the command engine takes rcz_rresp's error queue
        within a few cycles. A job slot's mark of a read error waits for retirement, so behind
        the hold of row 1, but only a frame ahead of the frame that raises the hold can set it,
-       and no case was found in which that slot is still unretired when the hold rises. The mend
-       of row 1 covers it.
+       and no case was found in which that slot is still unretired when the hold rises. The
+       reset mark of row 1 drops such an error.
      - none, shown by reading
    * - 9
      - A row reset and a new descriptor or fetch in the same cycle, and row resets in a row.
@@ -2652,3 +2655,20 @@ mark yet, is row 10 of "Faults found by the top-level tests" and was not run aga
        epoch"), and items of other QPs are told apart by QPN. In the run every Write of the
        other QPs completes with no retransmission and the failed fetch's WQE with ``HOST_ERR``.
      - rreset_neighbour_resets, passes at seeds 1 and 2
+   * - 10
+     - As in row 2, with ten more zero-length Reads of A on B's QP F3 behind the fillers, so
+       that rcz_rresp's job queue and its tag and fence stages are full as well, and A's
+       64-byte Read J on Y waits in the responder's queue of new read jobs. A moves F3 into
+       ERR, Y goes through 256 Modifies into RST and is connected again with J's PSN, and A's
+       new 64-byte Read J3 queues behind J. When the hold ends, J enters rcz_rresp with no
+       reset mark and with the generation of the new Y, and B sends J's old data as the
+       response at J3's PSN (cycle 102,801, seed 1). A writes it into J3's buffer and completes
+       J3 with ``SUCCESS``, 64 bytes wrong. With 255 Modifies only J3's response leaves.
+     - high
+     - Open. The responder's queue of new read jobs (8 entries) needs a reset mark beside each
+       job, handed to rcz_rresp with it. To cover the jobs that the ops ahead of the row reset's
+       op push, the mark is set on every job of the QP in the queue or pushed into it from the
+       first cycle the row reset is offered to the responder until its op has passed the modify
+       stage. Listed in the README's known issues.
+     - top-level rreset_responder_job_generation, fails at seeds 1 and 2, and passes at seed 1
+       with +resets=255

@@ -275,10 +275,14 @@ output.
        while a command's stop is reported, every change taken at once, and the stop report held
        while the QP's earlier frames are in the builder or queued in the engine. With
        ``+phase=retire_held`` (dv/unit/rresp_review_retire) it runs only eight jobs with read
-       errors, each of which must retire while the error port is held
+       errors, each of which must retire while the error port is held. The reset marks phase
+       (alone with ``+phase=reset_marks``) holds the retirement while a QP goes through 256 row
+       resets with jobs of it waiting in every holder, two of them with read errors beyond the
+       error queue, and then opens the QP again at the same generation
      - expected packets of each job, the replay from a cut frame on before any job it covers
        is done, fence order, done order, QP errors, the stop report against the frames
-       outstanding, rate
+       outstanding, no done report from a job that a row reset of its QP found and no response
+       from it once the QP's stop report has fallen, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)
      - the memory, register, link and stream models of dv/top driven against each other, bad
@@ -988,15 +992,22 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        through 256 Modifies into RST and is connected again. A 12 KiB Read and an inline Write
        on the new Y follow. No ACK of Y may leave before the Read's last response, and A counts
        no retransmission. +resets=N sets the number of Modifies
-     - fails at seeds 1 and 2, known issue: J's done report, held behind Z's discard, releases
-       the Write's ACK between the Read's responses. Passes with 255 Modifies
+     - passes at seeds 1 and 2. It failed while rcz_rresp's jobs kept no reset mark: J's done
+       report, held behind Z's discard, released the Write's ACK between the Read's responses
    * - rreset_queued_job_generation
      - as rreset_job_done_generation, with 31 zero-length Reads on two more QPs taking the
        other job slots, so A's 64-byte Read J on Y waits for a slot. Y is connected again with
        J's PSN, and a new 64-byte Read at that PSN must get exactly one response, with its own
        data. +resets=N sets the number of Modifies
-     - fails at seeds 1 and 2, known issue: J runs on the new Y and its old data lands in the
-       new Read's buffer. Passes with 255 Modifies
+     - passes at seeds 1 and 2. It failed while rcz_rresp's jobs kept no reset mark: J ran on
+       the new Y and its old data landed in the new Read's buffer
+   * - rreset_responder_job_generation
+     - as rreset_queued_job_generation, with ten more zero-length Reads on a third QP behind
+       the others, so that J waits in B's responder, beyond rcz_rresp's full job queue. A moves
+       the third QP into ERR before Y's Modifies. +resets=N sets the number of Modifies
+     - fails at seeds 1 and 2, known issue: the responder's queue of new read jobs keeps no
+       reset mark, so J runs on the new Y and its old data lands in the new Read's buffer.
+       Passes with 255 Modifies
    * - rreset_stale_discard_generation
      - the first payload burst of A's 4 KiB Write on QP X is held for 3,000 cycles and the
        second for 40,000 with SLVERR, and X goes to ERR while the descriptor waits, so the Write
@@ -1167,7 +1178,9 @@ the whole design.
      - exists
    * - rcz_rresp_chk
      - handshakes, reads within what the read DMA takes, no job past the fence before its
-       writes are answered, job slots, rewinds naming a held job
+       writes are answered, job slots, rewinds naming a held job, no frame, new done report or
+       QP error from a job that a row reset of its QP has passed (by a count of row resets per
+       QP stamped on each job as it enters)
      - exists
    * - rcz_sq_sched_chk
      - handshakes, sweep, whole-WQE reads, payload reads within one packet, each QP once on

@@ -192,7 +192,8 @@ output.
      - NUM_QP 64 and 1,024, two seeds
    * - rcz_resp (dv/unit/resp)
      - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch returns
-       at 17 offsets around a Send, WQE read errors, stale events, a command's change into ERR 0 to
+       at 17 offsets around a Send, WQE read errors, stale events, a receive WQE read held across
+       256 row resets with and without a read error, a command's change into ERR 0 to
        23 cycles after a request that draws an error NAK, an error NAK held behind a Read job across
        an error event's change into ERR, a Write ACK and an error NAK held behind a Read job while
        changes into ERR reach the builder, changes into ERR and RST while the builder takes no
@@ -289,10 +290,14 @@ output.
        while a command's stop is reported, every change taken at once, and the stop report held
        while the QP's earlier frames are in the builder or queued in the engine. With
        ``+phase=retire_held`` (dv/unit/rresp_review_retire) it runs only eight jobs with read
-       errors, each of which must retire while the error port is held
+       errors, each of which must retire while the error port is held. The reset marks phase
+       (alone with ``+phase=reset_marks``) holds the retirement while a QP goes through 256 row
+       resets with jobs of it waiting in every holder, two of them with read errors beyond the
+       error queue, and then opens the QP again at the same generation
      - expected packets of each job, the replay from a cut frame on before any job it covers
        is done, fence order, done order, QP errors, the stop report against the frames
-       outstanding, rate
+       outstanding, no done report from a job that a row reset of its QP found and no response
+       from it once the QP's stop report has fallen, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)
      - the memory, register, link and stream models of dv/top driven against each other, bad
@@ -923,8 +928,9 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        new receive WQE at R's index is held until after R's has returned. Y must stay in RTS,
        and a Send from A must then complete with ``SUCCESS`` into the new buffer. +resets=N sets
        the number of Modifies, and +error=0 returns R's read without the error
-     - fails at seeds 1 and 2, known issue: R's error marks the new slot and Y goes to ERR.
-       With +error=0 the Send lands in R's buffer. Passes with 254 Modifies
+     - passes at seeds 1 and 2, and at seed 1 with +error=0. Before the responder's fetch unit
+       kept a reset mark R's error marked the new slot and Y went to ERR, and with +error=0 the
+       Send landed in R's buffer
    * - rsmall_ack_hold_command
      - B holds ``mac_tx_tready`` low while one inline Write of A reaches B on each of 48 QPs. A
        Query after a WQE fetch error has moved B's QP F to ERR, and in a second round a Modify
@@ -1004,6 +1010,54 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        builder's ACK queue. ``mac_tx`` is then released for 5% of the cycles. No frame of the
        QP may end after the Modify's ``DONE`` is read
      - passes at seeds 1 and 2, with the QP's ACK sent before ``DONE``
+   * - rreset_job_done_generation
+     - B's data for a 4 KiB Read response frame of QP Z is held after 2 KiB for 100,000 cycles
+       and B's ``mac_tx`` is held while software moves Z into ERR, with A's zero-length Read J
+       on B's QP Y behind it. Once it is released the frame aborts and J is answered, and Y goes
+       through 256 Modifies into RST and is connected again. A 12 KiB Read and an inline Write
+       on the new Y follow. No ACK of Y may leave before the Read's last response, and A counts
+       no retransmission. +resets=N sets the number of Modifies
+     - passes at seeds 1 and 2. It failed while rcz_rresp's jobs kept no reset mark: J's done
+       report, held behind Z's discard, released the Write's ACK between the Read's responses
+   * - rreset_queued_job_generation
+     - as rreset_job_done_generation, with 31 zero-length Reads on two more QPs taking the
+       other job slots, so A's 64-byte Read J on Y waits for a slot. Y is connected again with
+       J's PSN, and a new 64-byte Read at that PSN must get exactly one response, with its own
+       data. +resets=N sets the number of Modifies
+     - passes at seeds 1 and 2. It failed while rcz_rresp's jobs kept no reset mark: J ran on
+       the new Y and its old data landed in the new Read's buffer
+   * - rreset_responder_job_generation
+     - as rreset_queued_job_generation, with ten more zero-length Reads on a third QP behind
+       the others, so that J waits in B's responder, beyond rcz_rresp's full job queue. A moves
+       the third QP into ERR before Y's Modifies. +resets=N sets the number of Modifies
+     - fails at seeds 1 and 2, known issue: the responder's queue of new read jobs keeps no
+       reset mark, so J runs on the new Y and its old data lands in the new Read's buffer.
+       Passes with 255 Modifies
+   * - rreset_stale_discard_generation
+     - the first payload burst of A's 4 KiB Write on QP X is held for 3,000 cycles and the
+       second for 40,000 with SLVERR, and X goes to ERR while the descriptor waits, so the Write
+       is dropped as stale and the rest of its payload is discarded. X goes through 256
+       Modifies into RST and is connected again with the Write's PSN, and a new Write waits for
+       its ACK when the error returns. It must complete with ``SUCCESS`` and X stay in RTS.
+       +resets=N sets the number of Modifies
+     - passes at seeds 1 and 2
+   * - rreset_cut_discard_generation
+     - as rreset_stale_discard_generation, with the first burst not held, so the Write's frame
+       is cut by an underrun and the rest of its payload is discarded while X goes through the
+       Modifies straight from RTS
+     - passes at seeds 1 and 2
+   * - rreset_retx_error_generation
+     - as rsmall_retx_epoch_wrap, with SLVERR on the held read of the re-sent payload and 256
+       Modifies into RST. X is connected again with the Write's first PSN, and a new Write waits
+       for its ACK when the error returns. It must complete with ``SUCCESS`` and X stay in RTS.
+       +resets=N sets the number of Modifies
+     - passes at seeds 1 and 2
+   * - rreset_neighbour_resets
+     - eight QPs of A send Writes of up to 4 KiB both ways, with a fetch error on one WQE of one
+       of them, while A's idle QP X goes through 128 Modifies from RST to RST. Every other Write
+       must complete with ``SUCCESS`` and no retransmission, and the failed fetch's WQE with
+       ``HOST_ERR``. +resets=N sets the number of Modifies
+     - passes at seeds 1 and 2
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected
@@ -1137,7 +1191,9 @@ the whole design.
      - handshakes, sweep, one WQE per fetch, credit-bounded output queues, the expected PSN
        moving only by commits (each PSN once and in order), MSN steps, read job ring bounds,
        commits in acceptance order, completions naming only committed requests unless marked
-       aged, and marked aged only after more than 256 arrivals in the output queue
+       aged, and marked aged only after more than 256 arrivals in the output queue, a WQE return
+       changing the row only if no row reset of its QP came after its fetch command (counted in
+       32 bits) and kept if none came
      - exists
    * - rcz_retx_chk
      - producer rules, sweep, handshakes, failed completions without opcode or length, op
@@ -1149,7 +1205,9 @@ the whole design.
      - exists
    * - rcz_rresp_chk
      - handshakes, reads within what the read DMA takes, no job past the fence before its
-       writes are answered, job slots, rewinds naming a held job
+       writes are answered, job slots, rewinds naming a held job, no frame, new done report or
+       QP error from a job that a row reset of its QP has passed (by a count of row resets per
+       QP stamped on each job as it enters)
      - exists
    * - rcz_sq_sched_chk
      - handshakes, sweep, whole-WQE reads, payload reads within one packet, each QP once on

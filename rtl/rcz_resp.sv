@@ -43,6 +43,7 @@ module rcz_resp
     input  logic                              rresp_resp_job_ready,
     output read_job_t                         resp_rresp_job,
     output logic                              resp_rresp_job_aged,
+    output logic                              resp_rresp_job_reset,
     input  logic                              rresp_resp_done_valid,
     output logic                              resp_rresp_done_ready,
     input  read_job_done_t                    rresp_resp_done,
@@ -168,6 +169,8 @@ module rcz_resp
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Output queues
+  logic                                     job_reset_offer;
+  logic                                     job_reset_held;
   logic           [         CountWidth-1:0] disp_count;
   logic           [         CountWidth-1:0] cmp_count;
   logic           [         CountWidth-1:0] job_count;
@@ -728,6 +731,10 @@ module rcz_resp
     end
   end
 
+  // Row resets offered or on their way to the modify stage
+  assign job_reset_offer = qpc_resp_cfg_valid && qpc_resp_cfg.kind == CFG_ROW_RESET;
+  assign job_reset_held  = cfg_busy_q && cfg_q.kind == CFG_ROW_RESET;
+
   // Build the output events and queue them
   rcz_resp_out #(
       .OUT_DEPTH(OUT_DEPTH)
@@ -738,6 +745,10 @@ module rcz_resp
       .valid_s3            (valid_s3_q),
       .fx_s3               (fx_s3_q),
       .rx_resp_arrival_next(rx_resp_arrival_next),
+      .job_reset_offer     (job_reset_offer),
+      .job_reset_offer_qpn (qpc_resp_cfg.qpn),
+      .job_reset_held      (job_reset_held),
+      .job_reset_held_qpn  (cfg_q.qpn),
       .disp_count          (disp_count),
       .cmp_count           (cmp_count),
       .job_count           (job_count),
@@ -761,6 +772,7 @@ module rcz_resp
       .rresp_resp_job_ready(rresp_resp_job_ready),
       .resp_rresp_job      (resp_rresp_job),
       .resp_rresp_job_aged (resp_rresp_job_aged),
+      .resp_rresp_job_reset(resp_rresp_job_reset),
       .resp_cq_cmp_valid   (resp_cq_cmp_valid),
       .cq_resp_cmp_ready   (cq_resp_cmp_ready),
       .resp_cq_cmp         (resp_cq_cmp),

@@ -18,6 +18,10 @@ module rcz_resp_out
     input  resp_fx_t                               fx_s3,
     /* verilator lint_on UNUSEDSIGNAL */
     input  tag_t                                   rx_resp_arrival_next,
+    input  logic                                   job_reset_offer,
+    input  qpn_t                                   job_reset_offer_qpn,
+    input  logic                                   job_reset_held,
+    input  qpn_t                                   job_reset_held_qpn,
     output logic         [$clog2(OUT_DEPTH+1)-1:0] disp_count,
     output logic         [$clog2(OUT_DEPTH+1)-1:0] cmp_count,
     output logic         [$clog2(OUT_DEPTH+1)-1:0] job_count,
@@ -41,6 +45,7 @@ module rcz_resp_out
     input  logic                                   rresp_resp_job_ready,
     output read_job_t                              resp_rresp_job,
     output logic                                   resp_rresp_job_aged,
+    output logic                                   resp_rresp_job_reset,
     output logic                                   resp_cq_cmp_valid,
     input  logic                                   cq_resp_cmp_ready,
     output completion_t                            resp_cq_cmp,
@@ -48,13 +53,34 @@ module rcz_resp_out
     output logic         [       NUM_COUNTERS-1:0] resp_csr_count
 );
 
-  disposition_t       disp_s3;
-  completion_t        cmp_s3;
-  read_job_t          job_s3;
-  tx_ack_desc_t       ack_s2;
-  psn_t               ack_psn_s2;
-  logic         [7:0] syndrome_s2;
-  qp_err_t            err_s3;
+  localparam int JobPointerWidth = $clog2(OUT_DEPTH);
+
+  disposition_t                       disp_s3;
+  completion_t                        cmp_s3;
+  read_job_t                          job_s3;
+  tx_ack_desc_t                       ack_s2;
+  psn_t                               ack_psn_s2;
+  logic         [                7:0] syndrome_s2;
+  qp_err_t                            err_s3;
+
+  // Reset marks of the queued read jobs, in the job queue's order
+  logic                               job_push;
+  logic                               job_pop;
+  logic                               job_push_reset;
+  logic         [JobPointerWidth-1:0] job_write_q;
+  logic         [JobPointerWidth-1:0] job_read_q;
+  qpn_t                               job_qpn_q       [OUT_DEPTH];
+  logic         [      OUT_DEPTH-1:0] job_reset_match;
+  logic         [      OUT_DEPTH-1:0] job_reset_q;
+
+  // Step a job queue pointer
+  function automatic logic [JobPointerWidth-1:0] job_pointer_next(
+      input logic [JobPointerWidth-1:0] pointer);
+    if (pointer == JobPointerWidth'(OUT_DEPTH - 1)) begin
+      return '0;
+    end
+    return pointer + 1'b1;
+  endfunction
 
   // Build the output events
   assign disp_s3 = '{
@@ -154,6 +180,60 @@ module rcz_resp_out
       .pop_data  (resp_rresp_job),
       .count     (job_count)
   );
+
+  // Mark the queued jobs of a QP from the first cycle its row reset is offered until the reset's
+  // op has passed the modify stage. rcz_rresp marks a job that enters in the first cycle itself,
+  // so the marks can wait for the next edge, and a job pushed meanwhile came from an op ahead of
+  // the reset's op.
+  assign job_push = valid_s3 && fx_s3.job_valid && job_push_ready;
+  assign job_pop = resp_rresp_job_valid && rresp_resp_job_ready;
+  assign job_push_reset = (job_reset_offer && job_reset_offer_qpn == fx_s3.qpn) ||
+      (job_reset_held && job_reset_held_qpn == fx_s3.qpn);
+
+  always_comb begin
+    for (int entry = 0; entry < OUT_DEPTH; entry++) begin
+      job_reset_match[entry] = (job_reset_offer && job_reset_offer_qpn == job_qpn_q[entry]) ||
+          (job_reset_held && job_reset_held_qpn == job_qpn_q[entry]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_write_q <= '0;
+      job_read_q  <= '0;
+    end else begin
+      if (job_push) begin
+        job_write_q <= job_pointer_next(job_write_q);
+      end
+      if (job_pop) begin
+        job_read_q <= job_pointer_next(job_read_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_push) begin
+      job_qpn_q[job_write_q] <= fx_s3.qpn;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_reset_q <= '0;
+    end else begin
+      for (int entry = 0; entry < OUT_DEPTH; entry++) begin
+        if (job_push && job_write_q == JobPointerWidth'(entry)) begin
+          job_reset_q[entry] <= job_push_reset;
+        end else if (job_reset_match[entry]) begin
+          job_reset_q[entry] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pointers stay below OUT_DEPTH, so the read is guarded only to keep it within the array
+  assign resp_rresp_job_reset = ((OUT_DEPTH == (1 << JobPointerWidth)) ||
+                                 (32'(job_read_q) < OUT_DEPTH)) ? job_reset_q[job_read_q] : 1'b0;
 
   rcz_fifo #(
       .WIDTH($bits(tx_ack_desc_t)),

@@ -15,6 +15,7 @@ module rcz_rresp
     output logic                               rresp_resp_job_ready,
     input  read_job_t                          resp_rresp_job,
     input  logic                               resp_rresp_job_aged,
+    input  logic                               resp_rresp_job_reset,
     input  tag_t                               rx_rresp_drain_next,
     input  tag_t                               rx_rresp_arrival_next,
     input  logic           [WRITE_COUNT_W-1:0] dma_wr_fence_issued,
@@ -348,7 +349,8 @@ module rcz_rresp
 
   // Mark every job held here whose QP has a row reset, as the reset is taken. A row reset
   // leaves its QP in RST, so each such job is older than the reset and must not act on the new
-  // QP, even once the generation has come round to its own. A mark is never cleared.
+  // QP, even once the generation has come round to its own. A mark is never cleared. A job comes
+  // in marked if the reset reached the responder while the job waited there.
   assign cfg_reset = cfg_seen && qpc_rresp_cfg.kind == CFG_ROW_RESET;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -379,7 +381,8 @@ module rcz_rresp
     end else begin
       for (int entry = 0; entry < JOB_DEPTH; entry++) begin
         if (job_push && job_wr_ptr_q == job_ptr_t'(entry)) begin
-          job_reset_q[entry] <= cfg_reset && qpc_rresp_cfg.qpn == resp_rresp_job.qpn;
+          job_reset_q[entry] <= resp_rresp_job_reset ||
+              (cfg_reset && qpc_rresp_cfg.qpn == resp_rresp_job.qpn);
         end else if (cfg_reset && qpc_rresp_cfg.qpn == job_qpn_q[entry]) begin
           job_reset_q[entry] <= 1'b1;
         end

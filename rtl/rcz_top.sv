@@ -292,6 +292,7 @@ module rcz_top
   logic                                                    rresp_resp_job_ready;
   read_job_t                                               resp_rresp_job;
   logic                                                    resp_rresp_job_aged;
+  logic                                                    resp_rresp_job_reset;
   logic                                                    rresp_resp_done_valid;
   logic                                                    resp_rresp_done_ready;
   read_job_done_t                                          rresp_resp_done;
@@ -709,6 +710,7 @@ module rcz_top
       .rresp_resp_job_ready  (rresp_resp_job_ready),
       .resp_rresp_job        (resp_rresp_job),
       .resp_rresp_job_aged   (resp_rresp_job_aged),
+      .resp_rresp_job_reset  (resp_rresp_job_reset),
       .rresp_resp_done_valid (rresp_resp_done_valid),
       .resp_rresp_done_ready (resp_rresp_done_ready),
       .rresp_resp_done       (rresp_resp_done),
@@ -736,6 +738,7 @@ module rcz_top
       .rresp_resp_job_ready   (rresp_resp_job_ready),
       .resp_rresp_job         (resp_rresp_job),
       .resp_rresp_job_aged    (resp_rresp_job_aged),
+      .resp_rresp_job_reset   (resp_rresp_job_reset),
       .rx_rresp_drain_next    (rx_all_drain_next),
       .rx_rresp_arrival_next  (rx_all_arrival_next),
       .dma_wr_fence_issued    (dma_wr_fence_issued),

@@ -28,6 +28,7 @@ module rcz_resp_chk
     input doorbell_t                              csr_resp_rq_db,
     input logic                                   qpc_resp_cfg_valid,
     input logic                                   resp_qpc_cfg_ready,
+    input qp_cfg_t                                qpc_resp_cfg,
     input logic                                   resp_build_cfg_busy,
     input logic         [         ACK_OWED_W-1:0] resp_build_ack_owed,
     input logic         [$clog2(OUT_DEPTH+1)-1:0] ack_count,
@@ -41,6 +42,7 @@ module rcz_resp_chk
     input logic                                   rresp_resp_job_ready,
     input read_job_t                              resp_rresp_job,
     input logic                                   resp_rresp_job_aged,
+    input logic                                   resp_rresp_job_reset,
     input logic                                   rresp_resp_done_valid,
     input logic                                   resp_rresp_done_ready,
     input logic                                   resp_cq_cmp_valid,
@@ -126,6 +128,15 @@ module rcz_resp_chk
   int unsigned fetch_resets_s1_q;
   int unsigned fetch_resets_s2_q;
   logic row_reset_s2;
+
+  // Row resets offered per QP, and the row resets applied when each queued read job was built
+  int unsigned offers_q[NUM_QP];
+  int unsigned job_resets[$];
+  logic cfg_offered_q;
+  logic reset_offer_new;
+  logic [QpIndexWidth-1:0] offer_qp;
+  logic [QpIndexWidth-1:0] job_qp;
+  logic job_reset_expected;
 
   // Output handshakes hold their data
   disp_hold_a :
@@ -348,6 +359,59 @@ module rcz_resp_chk
   else
     $error(
         "QP %0d WQE return dropped as stale with no row reset since its fetch", $sampled(op_s2.qpn)
+    );
+
+  // Count each QP's row resets from the first cycle they are offered, and note the row resets
+  // applied when every read job was queued
+  assign reset_offer_new = qpc_resp_cfg_valid && !cfg_offered_q &&
+      qpc_resp_cfg.kind == CFG_ROW_RESET;
+  assign offer_qp = qpc_resp_cfg.qpn[QpIndexWidth-1:0];
+  assign job_qp = resp_rresp_job.qpn[QpIndexWidth-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int qp = 0; qp < NUM_QP; qp++) begin
+        offers_q[qp] <= 0;
+      end
+      job_resets.delete();
+      cfg_offered_q <= 1'b0;
+    end else begin
+      cfg_offered_q <= qpc_resp_cfg_valid && !resp_qpc_cfg_ready;
+      if (reset_offer_new) begin
+        offers_q[offer_qp] <= offers_q[offer_qp] + 1;
+      end
+      if (resp_rresp_job_valid && rresp_resp_job_ready) begin
+        if (job_resets.size() == 0) begin
+          $error("read job QP %0d leaves without one queued", resp_rresp_job.qpn);
+        end else begin
+          void'(job_resets.pop_front());
+        end
+      end
+      if (valid_s3 && fx_s3.job_valid && job_push_ready) begin
+        job_resets.push_back(resets_q[fx_s3.qpn[QpIndexWidth-1:0]]);
+      end
+    end
+  end
+
+  // A read job leaves marked exactly if a row reset of its QP that its op came ahead of was
+  // offered before this cycle. rcz_rresp marks a job that enters in the first cycle of the offer.
+  always_comb begin
+    job_reset_expected = 1'b0;
+    if (job_resets.size() != 0) job_reset_expected = offers_q[job_qp] > job_resets[0];
+  end
+
+  job_reset_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    resp_rresp_job_valid && rresp_resp_job_ready |-> resp_rresp_job_reset == job_reset_expected)
+  else
+    $error(
+        "QP %0d read job leaves with reset mark %0d",
+        $sampled(
+            resp_rresp_job.qpn
+        ),
+        $sampled(
+            resp_rresp_job_reset
+        )
     );
 
   // Read job counts stay inside the ring

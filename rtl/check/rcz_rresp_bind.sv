@@ -9,6 +9,7 @@ bind rcz_rresp rcz_rresp_chk #(
     .resp_rresp_job_valid   (resp_rresp_job_valid),
     .rresp_resp_job_ready   (rresp_resp_job_ready),
     .resp_rresp_job         (resp_rresp_job),
+    .resp_rresp_job_reset   (resp_rresp_job_reset),
     .qpc_rresp_cfg_valid    (qpc_rresp_cfg_valid),
     .rresp_qpc_cfg_ready    (rresp_qpc_cfg_ready),
     .qpc_rresp_cfg          (qpc_rresp_cfg),

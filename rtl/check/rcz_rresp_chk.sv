@@ -11,6 +11,7 @@ module rcz_rresp_chk
     input logic                               resp_rresp_job_valid,
     input logic                               rresp_resp_job_ready,
     input read_job_t                          resp_rresp_job,
+    input logic                               resp_rresp_job_reset,
     input logic                               qpc_rresp_cfg_valid,
     input logic                               rresp_qpc_cfg_ready,
     input qp_cfg_t                            qpc_rresp_cfg,
@@ -79,13 +80,13 @@ module rcz_rresp_chk
   logic   [          JOB_W:0] used;
   logic   [          JOB_W:0] error_job_age;
   logic   [FRAME_COUNT_W-1:0] outstanding;
-  frame_t                     frames_q            [Frames];
+  frame_t                     frames_q        [Frames];
   frame_t                     report_expected;
   logic                       cfg_fire;
   logic                       cfg_stop;
   logic                       cfg_report;
-  logic   [         Frames-1:0] stop_watch;
-  logic   [         Frames-1:0] stop_watch_q;
+  logic   [       Frames-1:0] stop_watch;
+  logic   [       Frames-1:0] stop_watch_q;
   logic   [   (1<<QPN_W)-1:0] quiet_q;
 
   // Row resets of each QP, and the count each job saw as it came in
@@ -149,7 +150,9 @@ module rcz_rresp_chk
     end
   end
 
-  // Stamp every job with its QP's row resets so far, and carry the stamp into its slot
+  // Stamp every job with its QP's row resets so far, and carry the stamp into its slot. A job
+  // that comes in marked has been passed by a row reset in the responder, so its stamp is one
+  // behind.
   assign job_fire = resp_rresp_job_valid && rresp_resp_job_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -172,7 +175,8 @@ module rcz_rresp_chk
 
   always_ff @(posedge clk) begin
     if (rst_n && job_fire) begin
-      intake_stamp_q[intake_in_q] <= resets_q[resp_rresp_job.qpn];
+      intake_stamp_q[intake_in_q] <= resets_q[resp_rresp_job.qpn] -
+          reset_count_t'(resp_rresp_job_reset);
     end
     if (rst_n && seg_load) begin
       slot_stamp_q[alloc_ptr[JOB_W-1:0]] <= intake_stamp_q[intake_out_q];
@@ -275,12 +279,10 @@ module rcz_rresp_chk
   // every frame of the QP handed out before it has been reported, and no frame of the QP is
   // handed out from the stop's first cycle until the QP is live again.
   cfg_take_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    qpc_rresp_cfg_valid |-> rresp_qpc_cfg_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) qpc_rresp_cfg_valid |-> rresp_qpc_cfg_ready);
 
   stop_report_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stop_watch_q != '0 |-> rresp_qpc_tx_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) stop_watch_q != '0 |-> rresp_qpc_tx_busy);
 
   stop_emit_a :
   assert property (@(posedge clk) disable iff (!rst_n)

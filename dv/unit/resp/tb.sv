@@ -169,6 +169,7 @@ module tb
   logic                              rresp_resp_job_ready;
   read_job_t                         resp_rresp_job;
   logic                              resp_rresp_job_aged;
+  logic                              resp_rresp_job_reset;
   logic                              rresp_resp_done_valid;
   logic                              resp_rresp_done_ready;
   read_job_done_t                    rresp_resp_done;
@@ -221,6 +222,7 @@ module tb
       .rresp_resp_job_ready  (rresp_resp_job_ready),
       .resp_rresp_job        (resp_rresp_job),
       .resp_rresp_job_aged   (resp_rresp_job_aged),
+      .resp_rresp_job_reset  (resp_rresp_job_reset),
       .rresp_resp_done_valid (rresp_resp_done_valid),
       .resp_rresp_done_ready (resp_rresp_done_ready),
       .rresp_resp_done       (rresp_resp_done),

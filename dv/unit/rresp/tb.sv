@@ -59,6 +59,7 @@ module tb
   logic                        rresp_resp_job_ready;
   read_job_t                   resp_rresp_job;
   logic                        resp_rresp_job_aged;
+  logic                        resp_rresp_job_reset;
   tag_t                        rx_rresp_drain_next;
   tag_t                        rx_rresp_arrival_next;
   logic           [CountW-1:0] dma_wr_fence_issued;
@@ -101,6 +102,7 @@ module tb
       .rresp_resp_job_ready   (rresp_resp_job_ready),
       .resp_rresp_job         (resp_rresp_job),
       .resp_rresp_job_aged    (resp_rresp_job_aged),
+      .resp_rresp_job_reset   (resp_rresp_job_reset),
       .rx_rresp_drain_next    (rx_rresp_drain_next),
       .rx_rresp_arrival_next  (rx_rresp_arrival_next),
       .dma_wr_fence_issued    (dma_wr_fence_issued),
@@ -1084,6 +1086,7 @@ module tb
     resp_rresp_job_valid = 1'b0;
     resp_rresp_job = '0;
     resp_rresp_job_aged = 1'b0;
+    resp_rresp_job_reset = 1'b0;
     rx_rresp_drain_next = 16'hFFF8;
     rx_rresp_arrival_next = 16'hFFF8;
     dma_wr_fence_issued = 16'hFFF0;

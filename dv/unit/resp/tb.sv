@@ -260,6 +260,7 @@ module tb
   int                 drain_burst;
   bit                 done_hold;
   bit                 ack_hold;
+  bit                 job_hold;
   bit                 dma_hold;
   longint             dma_release_at;
   int                 post_period;
@@ -336,6 +337,10 @@ module tb
   exp_disp_t          exp_disp          [int];
   read_job_t          exp_job           [           $];
   exp_credit_t        exp_job_credit    [           $];
+  // First cycle a row reset of the job's QP was offered since the job was modelled, -1 before
+  longint             exp_job_reset     [           $];
+  int                 jobs_reset_seen;
+  int                 jobs_pushed_marked;
   completion_t        exp_cmp           [       Slots] [$];
   completion_t        opt_cmp           [       Slots] [$];
   // Arrival number a flush completion's tag must reach, TagExact for a completion of a request
@@ -561,6 +566,7 @@ module tb
       exp_job.push_back(job);
       exp_job_credit.push_back('{slot: slot, gen: m_gen[slot], ci: m_ci[slot], pi_low: m_pi[slot],
                                pi_high: m_pi[slot]});
+      exp_job_reset.push_back(-1);
       m_job_new[slot].push_back(is_new);
       m_jobs_created[slot]++;
       if (is_new) m_new_reads[slot]++;
@@ -812,7 +818,8 @@ module tb
       if (m_state[slot] == QPS_RST) return;
       m_pi[slot] = pi;
       foreach (exp_job_credit[index]) begin
-        if (exp_job_credit[index].slot == slot && exp_job_credit[index].gen == m_gen[slot]) begin
+        if (exp_job_credit[index].slot == slot && exp_job_credit[index].gen == m_gen[slot] &&
+            exp_job_reset[index] < 0) begin
           exp_job_credit[index].pi_high = pi;
         end
       end
@@ -1392,6 +1399,18 @@ module tb
       just_armed = 0;
       handed_before = acks_handed;
 
+      // Count the jobs queued while a row reset of their QP is on its way, for coverage
+      if (dut.u_out.job_push && dut.u_out.job_push_reset) jobs_pushed_marked++;
+
+      // Mark the queued jobs of a QP whose row reset is offered, before the reset is modelled
+      if (qpc_resp_cfg_valid && qpc_resp_cfg.kind == CFG_ROW_RESET) begin
+        foreach (exp_job[index]) begin
+          if (exp_job[index].qpn == qpc_resp_cfg.qpn && exp_job_reset[index] < 0) begin
+            exp_job_reset[index] = cycle;
+          end
+        end
+      end
+
       // Configuration and MR commands
       if (qpc_resp_cfg_valid && resp_qpc_cfg_ready) begin
         // A handshake comes only once the hold of the one before has ended
@@ -1527,6 +1546,8 @@ module tb
 
       // Read jobs
       if (resp_rresp_job_valid && rresp_resp_job_ready) begin
+        bit reset_expected;
+        reset_expected = 0;
         if (exp_job.size() == 0) begin
           fail($sformatf(
                "unexpected read job QP %0d psn %0d", resp_rresp_job.qpn, resp_rresp_job.first_psn));
@@ -1535,8 +1556,23 @@ module tb
           exp_credit_t credit;
           logic [4:0] credit_low;
           logic [4:0] credit_high;
+          longint reset_at;
           job = exp_job.pop_front();
           credit = exp_job_credit.pop_front();
+          reset_at = exp_job_reset.pop_front();
+          // A job leaves marked once a row reset of its QP was offered in an earlier cycle; in the
+          // first cycle of the offer rcz_rresp marks it as it enters
+          reset_expected = reset_at >= 0 && reset_at < cycle;
+          if (resp_rresp_job_reset != reset_expected) begin
+            fail($sformatf(
+                 "read job QP %0d psn %0d reset mark %0d, expected %0d (row reset offered at cycle %0d)",
+                 resp_rresp_job.qpn,
+                 resp_rresp_job.first_psn,
+                 resp_rresp_job_reset,
+                 reset_expected,
+                 reset_at
+                 ));
+          end
           // A Read of length 0 touches no memory, so its address is free
           if (job.length == 0) job.host_addr = resp_rresp_job.host_addr;
           // The credit code counts the receive WQEs posted and not consumed when the job is built
@@ -1570,9 +1606,14 @@ module tb
                  ));
           end
         end
-        done_q.push_back('{qpn: resp_rresp_job.qpn, gen: resp_rresp_job.gen,
-                         due: cycle + $urandom_range(60, 3), tag: resp_rresp_job.tag,
-                         aged: resp_rresp_job_aged, given: tags_given});
+        // rcz_rresp retires a marked job without a done report
+        if (resp_rresp_job_reset) begin
+          jobs_reset_seen++;
+        end else begin
+          done_q.push_back('{qpn: resp_rresp_job.qpn, gen: resp_rresp_job.gen,
+                           due: cycle + $urandom_range(60, 3), tag: resp_rresp_job.tag,
+                           aged: resp_rresp_job_aged, given: tags_given});
+        end
       end
 
       // Completions
@@ -1880,7 +1921,7 @@ module tb
 
       rx_resp_disp_ready <= $urandom_range(99, 0) < ready_percent;
       build_resp_ack_ready <= !ack_hold && $urandom_range(99, 0) < ready_percent;
-      rresp_resp_job_ready <= $urandom_range(99, 0) < ready_percent;
+      rresp_resp_job_ready <= !job_hold && $urandom_range(99, 0) < ready_percent;
       cq_resp_cmp_ready <= cq_model ? cq_intake.size() < 4 : $urandom_range(99, 0) < ready_percent;
       qpc_resp_err_ready <= $urandom_range(99, 0) < ready_percent;
       dma_rd_resp_req_ready <= $urandom_range(99, 0) < ready_percent;
@@ -2149,6 +2190,7 @@ module tb
       foreign_percent = 10;
       drain_burst = 2;
       done_hold = 0;
+      job_hold = 0;
       dma_hold = 0;
       post_period = 12;
       active_slots = 8;
@@ -3282,6 +3324,98 @@ module tb
       default_knobs();
     endtask
 
+    // Read jobs of QP Y wait in the responder's queue of new read jobs, which rcz_rresp does not
+    // take, while Y goes to ERR and through 256 row resets, so the generation comes round to
+    // theirs. Y is connected again at the old jobs' first PSN and gets a new Read there, and a
+    // Read of another QP joins the queue. When rcz_rresp takes jobs again, only Y's three old
+    // jobs may come marked. Then a single row reset of Y meets jobs that leave at random, or a
+    // Read whose op is in the pipeline, and every job must carry the mark the model expects.
+    task automatic phase_job_generation();
+      int slot;
+      int other;
+      gen_t old_gen;
+      int seen_before;
+      int marked;
+      int unmarked;
+      longint start;
+      slot  = 10;
+      other = Slots - 1;
+      phase = "job generation";
+      $display("[%0d] phase job generation: read jobs held in the responder across 256 row resets",
+               cycle);
+      finish_messages();
+      settle("job generation start");
+      open_qp(slot, 3, 3, 5000, 3, 4);
+      open_qp(other, slot_qpn[other], m_pmtu[other], $urandom_range(1000, 0), m_rq_log[other],
+              m_max_rd[other]);
+      old_gen = m_gen[slot];
+      seen_before = jobs_reset_seen;
+
+      // Queue three Reads of Y and one of the other QP while rcz_rresp takes no job
+      job_hold = 1;
+      send_message(slot, MsgNone, 100, va_base[slot], slot_rkey[slot]);
+      send_message(other, MsgNone, 64, va_base[other], slot_rkey[other]);
+      send_message(slot, MsgNone, 0, va_base[slot], slot_rkey[slot]);
+      send_message(slot, MsgNone, 3000, va_base[slot] + 4096, slot_rkey[slot]);
+      while (req_q.size() > 0) @(negedge clk);
+      wait_cycles(60);
+      if (exp_job.size() != 4) fail($sformatf("test setup: %0d read jobs queued", exp_job.size()));
+
+      // Y into ERR and through 256 row resets, the last one connecting it again at the same PSN
+      change_to_err(slot, 1'b1);
+      for (int reset = 0; reset < 255; reset++) reset_qp(slot);
+      open_qp(slot, 3, 3, 5000, 3, 4);
+      if (m_gen[slot] != old_gen) fail("test setup: the generation did not come round");
+
+      // A new Read of Y at the old PSN and one of the other QP, then rcz_rresp takes jobs again
+      send_message(slot, MsgNone, 64, va_base[slot] + 8192, slot_rkey[slot]);
+      send_message(other, MsgNone, 64, va_base[other] + 64, slot_rkey[other]);
+      while (req_q.size() > 0) @(negedge clk);
+      wait_cycles(60);
+      job_hold = 0;
+      settle("job generation release");
+      if (jobs_reset_seen - seen_before != 3) begin
+        fail($sformatf(
+             "%0d read jobs left marked, expected Y's 3 old ones", jobs_reset_seen - seen_before));
+      end
+
+      // One row reset of Y as its jobs leave, or while a Read's op is in the pipeline
+      marked = 0;
+      unmarked = 0;
+      jobs_pushed_marked = 0;
+      for (int round = 0; round < 12; round++) begin
+        seen_before   = jobs_reset_seen;
+        ready_percent = 30;
+        if (round % 2 == 0) begin
+          job_hold = 1;
+          for (int read = 0; read < 4; read++) begin
+            send_message(slot, MsgNone, 64 * read, va_base[slot] + 256 * read, slot_rkey[slot]);
+          end
+          while (req_q.size() > 0) @(negedge clk);
+          wait_cycles(60);
+          job_hold = 0;
+          wait_cycles(3 * (round / 2) + $urandom_range(2, 0));
+        end else begin
+          send_message(slot, MsgNone, 64, va_base[slot], slot_rkey[slot]);
+          start = cycle;
+          while (!dut.take_request && cycle - start < 1000) @(negedge clk);
+          wait_cycles($urandom_range(3, 0));
+        end
+        reset_qp(slot);
+        ready_percent = 80;
+        settle($sformatf("job generation round %0d", round));
+        marked += jobs_reset_seen - seen_before;
+        unmarked += (round % 2 == 0 ? 4 : 1) - (jobs_reset_seen - seen_before);
+        open_qp(slot, 3, 3, $urandom_range(100000, 0), 3, 4);
+      end
+      $display(
+          "[%0d] phase job generation: %0d jobs left marked and %0d unmarked around a row reset, %0d queued while it was on its way",
+          cycle, marked, unmarked, jobs_pushed_marked);
+      if (marked == 0 || unmarked == 0) fail("no row reset fell among the leaving jobs");
+      if (jobs_pushed_marked == 0) fail("no job was queued while a row reset was on its way");
+      default_knobs();
+    endtask
+
     // A duplicate or zero-length Write is classified just before a change into ERR or RST. The
     // response either leaves before the change is taken or never.
     task automatic phase_ack_stop();
@@ -3835,6 +3969,7 @@ module tb
       exp_disp.delete();
       exp_job.delete();
       exp_job_credit.delete();
+      exp_job_reset.delete();
       tag_foreign.delete();
       tag_done.delete();
       req_cycle.delete();
@@ -3959,6 +4094,7 @@ module tb
     steps.phase_fetch_error();
     steps.phase_stale();
     steps.phase_fetch_generation();
+    steps.phase_job_generation();
     steps.phase_ack_stop();
     steps.phase_nak_cancel();
     steps.phase_nak_command();

@@ -36,6 +36,7 @@ module tb
     logic [CountW-1:0] issued_at_pass;
     bit                reset_marked;
     bit                reset_silent;
+    bit                intake_marked;
   } exp_job_t;
 
   typedef struct {
@@ -282,7 +283,8 @@ module tb
     end
   endtask
 
-  task automatic offer_job(input int index, input int length, input pmtu_e pmtu, input bit stale);
+  task automatic offer_job(input int index, input int length, input pmtu_e pmtu, input bit stale,
+                           input bit marked = 1'b0);
     exp_job_t entry;
     entry.job.qpn = qpn_t'(FirstQpn + index);
     entry.job.gen = stale ? qp_gen[index] - 8'd1 : qp_gen[index];
@@ -304,16 +306,18 @@ module tb
     entry.replays = 0;
     entry.slot_known = 1'b0;
     entry.slot = '0;
-    entry.stop_allowed = stale;
+    entry.stop_allowed = stale || marked;
     entry.reports_seen = 0;
     entry.error_frames = 0;
     entry.tag_passed_seen = 1'b0;
     entry.issued_at_pass = '0;
-    entry.reset_marked = 1'b0;
-    entry.reset_silent = 1'b0;
+    entry.reset_marked = marked;
+    entry.reset_silent = marked;
+    entry.intake_marked = marked;
     plan_job(entry);
     jobs[jobs_offered] = entry;
     resp_rresp_job = entry.job;
+    resp_rresp_job_reset = marked;
     resp_rresp_job_valid = 1'b1;
     jobs_offered++;
   endtask
@@ -522,6 +526,9 @@ module tb
     if (!jobs.exists(index) || jobs[index].read_next >= jobs[index].reads.size()) begin
       fail("payload read with no job");
       return;
+    end
+    if (jobs[index].intake_marked) begin
+      fail($sformatf("job %0d came in with a reset mark and reads its payload", index));
     end
     if (s_read.addr != jobs[index].reads[jobs[index].read_next].addr ||
         s_read.length != jobs[index].reads[jobs[index].read_next].length) begin
@@ -736,7 +743,10 @@ module tb
       end
 
       // Jobs
-      if (s_job_fire) resp_rresp_job_valid = 1'b0;
+      if (s_job_fire) begin
+        resp_rresp_job_valid = 1'b0;
+        resp_rresp_job_reset = 1'b0;
+      end
       if (!resp_rresp_job_valid && jobs_left > 0 && $urandom_range(0, 99) < job_percent) begin
         offer_random_job();
         jobs_left--;
@@ -918,9 +928,10 @@ module tb
              window_descs, stops_seen);
   endtask
 
-  task automatic offer_one(input int index, input int length, input pmtu_e pmtu, input bit stale);
+  task automatic offer_one(input int index, input int length, input pmtu_e pmtu, input bit stale,
+                           input bit marked = 1'b0);
     @(negedge clk);
-    offer_job(index, length, pmtu, stale);
+    offer_job(index, length, pmtu, stale, marked);
     wait (!resp_rresp_job_valid);
   endtask
 
@@ -1046,6 +1057,42 @@ module tb
     end
   endtask
 
+  // Jobs that come in with a reset mark, because a row reset of their QP reached the responder
+  // while they waited there, send nothing, take no payload read and retire without a done
+  // report, in order among unmarked jobs of the same QPs and generations
+  task automatic intake_marks();
+    localparam int Jobs = 40;
+    int first;
+    int marked;
+    $display("intake marks: start at cycle %0d", cycle);
+    first  = jobs_offered;
+    marked = 0;
+    for (int job = 0; job < Jobs; job++) begin
+      bit mark;
+      mark = $urandom_range(0, 2) == 0;
+      if (mark) marked++;
+      offer_one($urandom_range(1, 2), $urandom_range(0, 1) == 0 ? 0 : $urandom_range(1, 2000),
+                pmtu_e'($urandom_range(1, 3)), 1'b0, mark);
+    end
+    wait_idle("intake marks");
+    for (int job = first; job < first + Jobs; job++) begin
+      if (jobs[job].intake_marked && jobs[job].desc_next != 0) begin
+        fail($sformatf("intake marks: marked job %0d sent %0d responses", job, jobs[job].desc_next
+             ));
+      end
+      if (!jobs[job].intake_marked && jobs[job].desc_next != jobs[job].descs.size()) begin
+        fail($sformatf(
+             "intake marks: job %0d sent %0d of %0d responses",
+             job,
+             jobs[job].desc_next,
+             jobs[job].descs.size()
+             ));
+      end
+    end
+    $display("intake marks: %0d of %0d jobs came in marked", marked, Jobs);
+    if (marked == 0 || marked == Jobs) fail("intake marks: test setup: no mix of marks");
+  endtask
+
   task automatic finish_run();
     if (errors == 0) begin
       $display("PASS rresp: %0d jobs in %0d cycles", jobs_retired, cycle);
@@ -1148,6 +1195,10 @@ module tb
     end
     if (only == "reset_marks") begin
       reset_marks();
+      finish_run();
+    end
+    if (only == "intake_marks") begin
+      intake_marks();
       finish_run();
     end
 
@@ -1495,6 +1546,7 @@ module tb
     error_percent = 0;
 
     reset_marks();
+    intake_marks();
 
     // Back-to-back one-packet Reads with nothing holding them. The builder raises its hold only
     // after a cut, and a hold at random would cap retirement, and with it the rate, near 0.9.

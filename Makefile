@@ -297,9 +297,7 @@ TOP_KNOWN_FAIL := \
   errq_drained_error_query.2 \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
-  unit/rresp_review_retire/default.3 \
-  rreset_responder_job_generation.1 \
-  rreset_responder_job_generation.2
+  unit/rresp_review_retire/default.3
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -347,12 +347,46 @@ no later one. A done report that was already offered when the mark was set is st
 over, and an error already in the two-entry error queue still leaves. The responder and the
 command engine take both within a few cycles, and find them stale by generation.
 
-The responder counts a QP's outstanding read jobs in its slice row, which the row reset clears,
-and takes done reports from a two-entry queue ahead of every op but broadcasts and WQE fetch
-returns, so neither needs a mark. Its queue of new read jobs for rcz_rresp (8 entries) keeps no
-reset mark, and a job waits there while rcz_rresp's job queue is full. A job that waits there
-behind the retirement hold therefore still runs on the new QP after 256 row resets (row 10 of
-"Review of the reset marks" in the design review).
+A new read job waits in the responder's output queue for rcz_rresp (8 entries) while rcz_rresp's
+job queue is full, so it can wait behind the same hold. That queue keeps a reset mark and the
+QPN of each entry in flops beside it. The mark is set on every job of a QP in the queue, and on
+every job of that QP pushed into it, from the first cycle a row reset of the QP is offered to the
+responder until the reset's op has passed the modify stage. The job hands its mark to rcz_rresp
+(resp_rresp_job_reset), which treats a job that comes in marked as one of its own marked jobs.
+The mark starts with the offer, because rcz_rresp takes the broadcast in that cycle and the
+responder may take it later. rcz_rresp itself marks a job that enters in that first cycle, so
+the responder's flops are set on the next edge. The mark ends once the op has passed the modify
+stage, because every op ahead of the reset's op has pushed its job by then, and an op behind it
+finds the QP in RST and makes no job.
+
+The responder's other queues need no mark, because 256 row resets cannot pass what they hold, or
+what they hold does not act on the new QP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Queue
+     - Why it needs no reset mark
+   * - outstanding read jobs in the slice row, done reports (2 entries)
+     - the row reset clears the row, and the done reports are taken ahead of every op but
+       broadcasts and WQE fetch returns
+   * - ACK and NAK descriptors for the builder (8 entries)
+     - a command's row reset has the builder's report wait until the descriptors built before
+       the reset's op have left (see `Responder`_)
+   * - dispositions (8 entries)
+     - the command waits until the receive drain has passed its flush tag, which needs the
+       disposition of every earlier frame
+   * - receive completions (8 entries)
+     - a completion waits only for rcz_cq's intake, which holds it until the drain has passed a
+       tag before the command's flush tag, or for room that only queued host writes give, which
+       the command's write fence waits for too. No host read holds it
+   * - QP errors (8 entries)
+     - the command engine takes every error within a few cycles, also while a command waits,
+       and a row reset discards what waits in its QP's row of the pending table
+   * - QPNs with a response to send, QPNs whose receive queue flushes
+     - an entry holds no event of the QP, only its QPN (and a tag for a response), and its op
+       works from the QP's row as it stands
 
 Command engine
 --------------
@@ -1346,7 +1380,8 @@ reports every response frame as it leaves, aborted ones included, in order, with
 mark on a frame cut by an underrun. Once a job has emitted its last descriptor and every one of
 its frames is reported, the engine reports the job done to the responder, which then releases
 the held ACKs of that QP. A job that a row reset of its QP has found in the engine retires
-without the report (see `Generations and stale events`_).
+without the report, and so does a job that the responder hands over with a reset mark (see
+`Generations and stale events`_).
 
 rcz_rresp also receives the context broadcast and takes every broadcast at once. Every broadcast
 that a command makes with a state other than RTR, RTS or SQD stops the QP's jobs from its first
@@ -1674,8 +1709,9 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - read_job_t
      - rcz_resp
      - rcz_rresp
-     - valid and ready into the job FIFO, with the aged flag beside it (see `Receive path`_),
-       which may rise while the job waits
+     - valid and ready into the job FIFO, with the aged flag and the reset mark beside it (see
+       `Receive path`_ and `Generations and stale events`_), either of which may rise while the
+       job waits
    * - read_job_done_t
      - rcz_rresp
      - rcz_resp

@@ -2522,7 +2522,7 @@ Modifies into RST take 9,000 to 9,400 cycles (about 35 cycles each), so any hold
 about 10,000 cycles that no command waits for lets the generation come round. Every run used the
 design in this branch, which has the marks. Rows 1 and 2 are faults, row 3 is a fault of the
 documents, and rows 4 to 9 are cases that hold. Row 10 is a fault that the mend of rows 1 and 2
-leaves. The responder's receive WQE fetch, which has no mark yet, is row 10 of "Faults found by
+left. The responder's receive WQE fetch, which has no mark yet, is row 10 of "Faults found by
 the top-level tests" and was not run again.
 
 .. list-table::
@@ -2584,9 +2584,8 @@ the top-level tests" and was not run again.
        wait behind the discard of another QP's cut Read response frame, which no command waits
        for either (rows 1 and 2).
      - low
-     - Fixed in the wording. The section gives the reset marks of the read jobs (rows 1 and 2),
-       and names the responder's queue of new read jobs beside the receive WQE fetch as holders
-       without one (row 10).
+     - Fixed in the wording. The section gives the reset marks of the read jobs in rcz_rresp
+       (rows 1 and 2) and in the responder's queue of new read jobs (row 10).
      - document
    * - 4
      - Request payload reads, new and sent again. The first payload burst of A's 4 KiB Write W
@@ -2669,10 +2668,13 @@ the top-level tests" and was not run again.
        response at J3's PSN (cycle 102,801, seed 1). A writes it into J3's buffer and completes
        J3 with ``SUCCESS``, 64 bytes wrong. With 255 Modifies only J3's response leaves.
      - high
-     - Open. The responder's queue of new read jobs (8 entries) needs a reset mark beside each
-       job, handed to rcz_rresp with it. To cover the jobs that the ops ahead of the row reset's
-       op push, the mark is set on every job of the QP in the queue or pushed into it from the
-       first cycle the row reset is offered to the responder until its op has passed the modify
-       stage. Listed in the README's known issues.
-     - top-level rreset_responder_job_generation, fails at seeds 1 and 2, and passes at seed 1
-       with +resets=255
+     - Fixed. The responder's queue of new read jobs keeps a reset mark and the QPN of each of
+       its 8 entries in flops. The mark is set on every job of the QP in the queue or pushed
+       into it from the first cycle the row reset is offered to the responder until its op has
+       passed the modify stage, and goes to rcz_rresp with the job, which sends nothing for it
+       and retires it without a done report ("Generations and stale events" in the
+       architecture). The responder's other queues were checked and need no mark, for the
+       reasons given there. In the run only J3's response leaves, with J3's data
+     - top-level rreset_responder_job_generation, passes at seeds 1 and 2. The job generation
+       phase of dv/unit/resp and the intake marks phase of dv/unit/rresp, which fail without
+       the marks

@@ -184,20 +184,22 @@ output.
    * - rcz_resp (dv/unit/resp)
      - requests with duplicates, gaps, empty RQ, bad rkeys and lengths, each error, RQ fetch returns
        at 17 offsets around a Send, WQE read errors, stale events, a receive WQE read held across
-       256 row resets with and without a read error, a command's change into ERR 0 to
-       23 cycles after a request that draws an error NAK, an error NAK held behind a Read job across
-       an error event's change into ERR, a Write ACK and an error NAK held behind a Read job while
-       changes into ERR reach the builder, changes into ERR and RST while the builder takes no
-       response and ACKs of five QPs wait, a change into ERR while a model of the completion writer
-       holds completions and Sends to other QPs wait, receive WQEs flushed 40,000 frames after the
-       change and again once the tags have wrapped, receive completions held by that model while
-       65,536 frames pass one per cycle, responses held at the builder while as many frames pass and
-       a stalled Send takes the number of the oldest queued one, rates
+       256 row resets with and without a read error, read jobs held in the queue for rcz_rresp
+       across 256 row resets, a row reset of a QP whose jobs leave that queue or whose Read is in
+       the pipeline, a command's change into ERR 0 to 23 cycles after a request that draws an error
+       NAK, an error NAK held behind a Read job across an error event's change into ERR, a Write ACK
+       and an error NAK held behind a Read job while changes into ERR reach the builder, changes
+       into ERR and RST while the builder takes no response and ACKs of five QPs wait, a change into
+       ERR while a model of the completion writer holds completions and Sends to other QPs wait,
+       receive WQEs flushed 40,000 frames after the change and again once the tags have wrapped,
+       receive completions held by that model while 65,536 frames pass one per cycle, responses held
+       at the builder while as many frames pass and a stalled Send takes the number of the oldest
+       queued one, rates
      - responder model in the testbench (PSN class, NAK once per gap, ACK state judged by arrival
-       numbers, MSN and credits, read jobs, completions, dispositions, counters, the hold of each
-       change and the responses owed to the builder after it). Each directed error case is also held
-       to the specification's AETH syndrome byte, error cause and receive completion codes, written
-       as literals
+       numbers, MSN and credits, read jobs and their reset marks, completions, dispositions,
+       counters, the hold of each change and the responses owed to the builder after it). Each
+       directed error case is also held to the specification's AETH syndrome byte, error cause
+       and receive completion codes, written as literals
      - NUM_QP 64, 1,024 and 4,096, 8 banks, six seeds
    * - rcz_retx (dv/unit/retx)
      - a peer and link model with loss and delay, mid-message NAK, RNR waits, lost ACK and Read
@@ -279,11 +281,14 @@ output.
        errors, each of which must retire while the error port is held. The reset marks phase
        (alone with ``+phase=reset_marks``) holds the retirement while a QP goes through 256 row
        resets with jobs of it waiting in every holder, two of them with read errors beyond the
-       error queue, and then opens the QP again at the same generation
+       error queue, and then opens the QP again at the same generation. The intake marks phase
+       (alone with ``+phase=intake_marks``) offers jobs of two QPs, a third of them with the
+       responder's reset mark
      - expected packets of each job, the replay from a cut frame on before any job it covers
        is done, fence order, done order, QP errors, the stop report against the frames
        outstanding, no done report from a job that a row reset of its QP found and no response
-       from it once the QP's stop report has fallen, rate
+       from it once the QP's stop report has fallen, no response, payload read or done report
+       from a job that comes in marked, rate
      - three seeds
    * - top-level models (dv/unit/dvinfra)
      - the memory, register, link and stream models of dv/top driven against each other, bad
@@ -1007,9 +1012,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - as rreset_queued_job_generation, with ten more zero-length Reads on a third QP behind
        the others, so that J waits in B's responder, beyond rcz_rresp's full job queue. A moves
        the third QP into ERR before Y's Modifies. +resets=N sets the number of Modifies
-     - fails at seeds 1 and 2, known issue: the responder's queue of new read jobs keeps no
-       reset mark, so J runs on the new Y and its old data lands in the new Read's buffer.
-       Passes with 255 Modifies
+     - passes at seeds 1 and 2. It failed while the responder's queue of new read jobs kept no
+       reset mark: J ran on the new Y and its old data landed in the new Read's buffer
    * - rreset_stale_discard_generation
      - the first payload burst of A's 4 KiB Write on QP X is held for 3,000 cycles and the
        second for 40,000 with SLVERR, and X goes to ERR while the descriptor waits, so the Write

@@ -2567,8 +2567,8 @@ Modifies into RST take 9,000 to 9,400 cycles (about 35 cycles each), so any hold
 about 10,000 cycles that no command waits for lets the generation come round. Every run used the
 design in this branch, which has the marks. Rows 1 and 2 are faults, row 3 is a fault of the
 documents, and rows 4 to 9 are cases that hold. Row 10 is a fault that the mend of rows 1 and 2
-left. The responder's receive WQE fetch, which has no mark yet, is row 10 of "Faults found by
-the top-level tests" and was not run again.
+left. The responder's receive WQE fetch had no mark when this review was made. It is row 10 of
+"Faults found by the top-level tests", was not run again here, and has had its own mark since.
 
 .. list-table::
    :header-rows: 1

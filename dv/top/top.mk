@@ -142,7 +142,9 @@ TOP_TESTS := \
   rreset_stale_discard_generation \
   rreset_retx_error_generation \
   rreset_cut_discard_generation \
-  rreset_neighbour_resets
+  rreset_neighbour_resets \
+  give_back_slow_peer \
+  handover_list_reset
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

@@ -30,6 +30,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_rev_hold_pkg::*;
   import rcz_tb_tests_rev_reset_pkg::*;
   import rcz_tb_tests_probe1_pkg::*;
+  import rcz_tb_tests_rev_late_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -572,6 +573,14 @@ package rcz_tb_tests_pkg;
       end
       "rreset_neighbour_resets": begin
         test_rreset_neighbour_resets test = new();
+        return test;
+      end
+      "give_back_slow_peer": begin
+        test_give_back_slow_peer test = new();
+        return test;
+      end
+      "handover_list_reset": begin
+        test_handover_list_reset test = new();
         return test;
       end
       default: return null;

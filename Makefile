@@ -295,7 +295,8 @@ TOP_KNOWN_FAIL := \
   unit/rresp_review_retire/default.2 \
   unit/rresp_review_retire/default.3 \
   rreset_responder_job_generation.1 \
-  rreset_responder_job_generation.2
+  rreset_responder_job_generation.2 \
+  give_back_slow_peer.1
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -628,8 +628,9 @@ for every release, and the WQEs are fetched again once progress lifts the limit 
 QP. A slot wake can fetch the first batch of them again at once, while the QP is still parked,
 because every QP may keep one batch fetched ahead. The pop then marks the QP with the
 scheduler's 10-bit tick count (a tick is 256 cycles) and lists it again. Progress and rewinds of
-the QP clear the mark. The list holds fewer than 4,096 QPs, so two pops of one QP come at most
-131,072 cycles (512 ticks) apart while a QP waits for slots and the walk unit has room, and the
+the QP clear the mark. The list holds at most NUM_QP QPs (4,096 at the largest size), because
+a QP stays listed when progress wakes it and can then wait for slots itself. Two pops of one QP
+thus come at most 131,072 cycles (512 ticks) apart while a QP waits for slots and the walk unit has room, and the
 mark never wraps between them. A longer pause of the pops, while no QP waits or the walk unit
 has no room, can make one mark read young once, which only delays the second give-back by up to
 4 ticks.

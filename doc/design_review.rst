@@ -2721,3 +2721,109 @@ the top-level tests" and was not run again.
        stage. Listed in the README's known issues.
      - top-level rreset_responder_job_generation, fails at seeds 1 and 2, and passes at seed 1
        with +resets=255
+
+Review of the give-back fixes and the reset marks of the responder and rcz_rresp
+--------------------------------------------------------------------------------
+
+This review covers the fixes of the second give-back (the 10-bit mark and the pop that goes
+first after 16 cycles, the pop of a head that waits alone, the tracker's heard flag, the request
+register and the hand-over list) and the reset marks of the responder's receive WQE fetch and
+of every job that rcz_rresp holds, with only the requirements and the plan. Every run used the
+design in this branch, which has all of these changes. Row 1 is a fault, row 2 is a fault of the
+documents, and rows 3 to 7 are cases that hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QP X at PMTU 256, with its ACK timeout off, posts a 16 KiB Read, whose 64 PSNs fill the
+       window, and a Write behind it, while 24 busy QPs keep other QPs waiting for slots. B's
+       host returns one read beat every 1,000 cycles, so B answers the Read in sequence, one
+       response about every 5,000 cycles. A try of the second give-back comes 769 to 1,024
+       cycles after the mark is stamped, and each try clears the heard flag, so every gap
+       between two responses holds a try that finds the flag clear and is taken. The first
+       response after it finds the Read given back and rewinds to it, the rest of B's job is
+       dropped while the rewind is under way, and B serves the re-sent Read only after that
+       job. Before its first response comes, X is given back again, so each copy of the Read is
+       lost the same way. In 808,000 cycles X sends 4 Read Requests and receives 161 responses
+       and completes nothing (seed 1). With one response about every 1,250 cycles it sends 4
+       and receives 185 in 232,000 cycles. With one about every 1,030 cycles the flag holds,
+       and X completes after one Read Request. "WQE pool" in the interface specification calls
+       such a peer "still answering", and "Ordering" has every posted WQE complete once. With
+       the ACK timeout on, the rewinds of a give-back count no retry, so the loop does not end
+       either.
+     - high
+     - Open. No silence of 768 cycles tells a peer that answers more slowly than that from a
+       dead one, so the rule of the heard flag cannot mend it alone. A Read's local address and
+       length can move into the tracker's ring entry, so that a give-back never unbinds a Read
+       and a Read response needs no slot, which is the first choice of row 2 of "Review of the
+       give-back of started WQEs".
+     - top-level give_back_slow_peer, fails at seed 1 at the default rate and with
+       +read_rate=4, and passes with +read_rate=5. Seed 2 was not run
+   * - 2
+     - "WQE pool" in the architecture said that the give-back list holds fewer than 4,096 QPs.
+       A QP stays on the list when progress wakes it and can then wait on the slot-wait list
+       itself, so with NUM_QP at 4,096 every QP can be listed while pops run.
+     - low
+     - Fixed in the wording. The list holds at most NUM_QP QPs, which still gives two pops of
+       one QP at most 131,072 cycles (512 ticks) apart, half the mark's range.
+     - document
+   * - 3
+     - Three QPs of A with 8,192 Writes each posted in SQD move into ERR and fill the scheduler's
+       job queue with their hand-overs, and A's write responses are held. QPs V and W, each with
+       64 Writes posted in SQD, move into ERR by error events, so their hand-overs wait on the
+       hand-over list. After the release V is moved into RST, connected again and given 64 new
+       Writes in SQD, and W gets a Modify from ERR to ERR, both while the list still holds them.
+     - none
+     - No fault. The entry of V that the list still holds after the row reset hands nothing of
+       the new V to the tracker, and V's new Writes succeed once it returns to RTS. W's Writes
+       each complete once with ``WR_FLUSH_ERR``.
+     - top-level handover_list_reset, passes at seeds 1 and 2
+   * - 4
+     - A peer that dies right after the heard flag made the tracker decline a request, and the
+       decline's answer meeting progress of the same QP.
+     - none
+     - No fault, shown by reading. The declined request clears the flag, the answer stamps the
+       mark again, and the next try 769 to 1,024 cycles later finds the flag clear and is
+       taken, which row 1 shows on the wire. An answer that comes after progress stamps a mark
+       no older than that progress, so a second give-back still needs 769 cycles without it.
+     - none, shown by reading
+   * - 5
+     - Every QP of NUM_QP stopped at a limit at once, and pops held back by slot wakes for long
+       stretches.
+     - none
+     - No fault, shown by reading. While every QP is stopped, none waits for slots and nothing
+       is popped. A pop that slot wakes hold back goes first after 16 more cycles, so the list
+       turns within 32 cycles times NUM_QP while the walk unit has room. A pop that finds the
+       request register taken lists its QP again, so a request that waits for the tracker's
+       start port stops only the other second give-backs. A pause of the pops past 1,024 ticks
+       makes a mark read young once and delays the second give-back by up to 4 ticks.
+     - none, shown by reading
+   * - 6
+     - A receive WQE read and a read job of rcz_rresp whose QP is reset once, twice and 256
+       times, and is created again with a new receive WQE at the same index in the cycle in
+       which the old read returns.
+     - none
+     - No fault in these marks, shown by reading. One or two row resets make the read or job
+       stale by generation, and 256 leave its mark set. The new QP's doorbell cannot come
+       before its Modify out of RST, so the command it queues enters after the reset's op and
+       is not marked, and the old read's op is dropped in the modify stage without touching
+       the receive WQE cache, which the row reset has cleared. The job that waits in the
+       responder's queue of new read jobs is row 10 of "Review of the reset marks", still
+       open.
+     - rsmall_recv_fetch_error_generation, rreset_job_done_generation and
+       rreset_queued_job_generation (not run again), and none for the same cycle
+   * - 7
+     - The throughput figures with the urgent pop and the pop of a head that waits alone.
+     - none
+     - No fault, shown by reading. Pops run only while a QP waits for slots and the list holds
+       a QP, and they take at most one SQ slice op in 16 cycles. No figure's test stops a QP at
+       a limit while another waits, so the figures do not change. The performance tests were
+       not run again.
+     - none, shown by reading

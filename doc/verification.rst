@@ -1058,6 +1058,23 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        must complete with ``SUCCESS`` and no retransmission, and the failed fetch's WQE with
        ``HOST_ERR``. +resets=N sets the number of Modifies
      - passes at seeds 1 and 2
+   * - give_back_slow_peer
+     - QP X at PMTU 256, with its ACK timeout off, posts a 16 KiB Read and a Write behind it,
+       while 24 busy QPs keep other QPs waiting for slots, and B's host returns one read beat
+       every 1,000 cycles (+read_rate=N beats per 1,000 cycles), so B answers one response
+       about every 5,000 cycles. X's Read and Write must complete with ``SUCCESS`` within three
+       times the nominal time of one pass of the Read's responses
+     - fails at seed 1, known issue: X sends 4 Read Requests, receives 161 responses in 808,000
+       cycles and completes nothing (row 1 of the design review's "Review of the give-back fixes
+       and the reset marks of the responder and rcz_rresp"). Fails with +read_rate=4 (a response every 1,250 cycles) and passes with
+       +read_rate=5 (every 1,030 cycles) with one Read Request. Seed 2 was not run
+   * - handover_list_reset
+     - three QPs of A with 8,192 Writes each posted in SQD move into ERR and A's write responses
+       are held. QPs V and W, each with 64 Writes posted in SQD, move into ERR by error events,
+       and after the release V is reset, connected again and given 64 new Writes in SQD, and W
+       changes from ERR to ERR. Once the long hand-overs have run V returns to RTS. V's new
+       Writes must succeed and W's complete once with ``WR_FLUSH_ERR``
+     - passes at seeds 1 and 2
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -51,7 +51,7 @@ package rcz_tb_tests_rev_late_pkg;
       frame_q_t frames = frames_to(0, 1'b0, pair.qpn[0]);
       int unsigned count = 0;
       foreach (frames[i])
-      if (frames[i].info.opcode inside {[OPC_READ_RESPONSE_FIRST:OPC_READ_RESPONSE_ONLY]})
+      if (frames[i].info.opcode inside {[OPC_READ_RESPONSE_FIRST : OPC_READ_RESPONSE_ONLY]})
         count++;
       return count;
     endfunction
@@ -63,7 +63,7 @@ package rcz_tb_tests_rev_late_pkg;
       int unsigned last = 0;
       int unsigned count = 0;
       foreach (frames[i])
-      if (frames[i].info.opcode inside {[OPC_READ_RESPONSE_FIRST:OPC_READ_RESPONSE_ONLY]}) begin
+      if (frames[i].info.opcode inside {[OPC_READ_RESPONSE_FIRST : OPC_READ_RESPONSE_ONLY]}) begin
         if (count == 0) first = frames[i].last_cycle;
         last = frames[i].last_cycle;
         count++;
@@ -74,7 +74,7 @@ package rcz_tb_tests_rev_late_pkg;
     // Keep every busy QP with Writes posted, so that QPs wait for slots
     task top_up_busy();
       foreach (busy[i])
-      if (qp_pending(0, busy[i].qpn[0]) < BusyLow) post_writes(busy[i], BusyWrites);
+        if (qp_pending(0, busy[i].qpn[0]) < BusyLow) post_writes(busy[i], BusyWrites);
     endtask
 
     virtual task run();
@@ -89,7 +89,7 @@ package rcz_tb_tests_rev_late_pkg;
       int unsigned busy_low_seen;
       int value;
       if ($value$plusargs("read_rate=%d", value)) rate = value;
-      gap = BeatsPerResponse * 1000 / rate;
+      gap   = BeatsPerResponse * 1000 / rate;
       limit = Passes * 64 * gap + Slack;
       for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
 
@@ -106,12 +106,21 @@ package rcz_tb_tests_rev_late_pkg;
 
       // B's host slows down, which only B's Read responses need
       env.mem_read_rate(1, rate);
-      tb_note($sformatf("%s: B's host returns %0d read beats per 1,000 cycles, a response every %0d cycles",
-                        name, rate, gap));
+      tb_note($sformatf(
+              "%s: B's host returns %0d read beats per 1,000 cycles, a response every %0d cycles",
+              name,
+              rate,
+              gap
+              ));
       top_up_busy();
       env.wait_cycles(1500);
-      tb_note($sformatf("%s: X posts a %0d-byte Read and a Write at cycle %0d, limit %0d cycles",
-                        name, ReadBytes, env.cycle(), limit));
+      tb_note($sformatf(
+              "%s: X posts a %0d-byte Read and a Write at cycle %0d, limit %0d cycles",
+              name,
+              ReadBytes,
+              env.cycle(),
+              limit
+              ));
       post_op(0, x, WQE_OP_READ, ReadBytes);
       post_op(0, x, WQE_OP_WRITE, 64, 1'b1);
       ring(0, x);
@@ -119,7 +128,9 @@ package rcz_tb_tests_rev_late_pkg;
       // Other QPs wait for slots until X is done or the limit passes
       start = env.cycle();
       busy_low_seen = 0;
-      while (qp_pending(0, x.qpn[0]) > 0 && env.cycle() - start < limit) begin
+      while (qp_pending(
+          0, x.qpn[0]
+      ) > 0 && env.cycle() - start < limit) begin
         env.wait_cycles(Poll);
         top_up_busy();
         if ((env.cycle() - start) % (16 * Poll) < Poll)
@@ -211,8 +222,8 @@ package rcz_tb_tests_rev_late_pkg;
         env.wait_cycles(16);
         arrived = frames_to(0, 1'b0, pair.qpn[0]).size() > 0;
       end
-      if (!arrived) tb_fail($sformatf("%s: test setup: the bad Write to %s never reached A", name,
-                                      who));
+      if (!arrived)
+        tb_fail($sformatf("%s: test setup: the bad Write to %s never reached A", name, who));
     endtask
 
     // Completions of a QP's send WQEs that the model has seen
@@ -231,13 +242,13 @@ package rcz_tb_tests_rev_late_pkg;
       $fdisplay(fd, "# destination QP, PSN and NAK code of each error NAK on the wire");
       for (int side = 0; side < 2; side++)
       foreach (env.model.engines[side].error_naks[i])
-        $fdisplay(fd, "%s", env.model.engines[side].error_naks[i]);
+      $fdisplay(fd, "%s", env.model.engines[side].error_naks[i]);
       $fclose(fd);
     endfunction
 
     // Check that every send WQE of a QP's present incarnation completed with one status
     function void expect_all(pair_t pair, string who, int unsigned count, bit [7:0] status);
-      rcz_ref_qp entry = env.model.qp(0, pair.qpn[0]);
+      rcz_ref_qp   entry = env.model.qp(0, pair.qpn[0]);
       int unsigned matched = 0;
       if (entry == null) begin
         tb_fail($sformatf("%s: test error: no model QP for %s", name, who));
@@ -304,17 +315,24 @@ package rcz_tb_tests_rev_late_pkg;
       bad_write(w, "W");
       env.wait_cycles(500);
       env.sw[0].query(v.qpn[0], state);
-      tb_check(state == QPS_ERR, $sformatf("%s: test setup: V is %s, expected ERR", name,
-                                           state.name()));
+      tb_check(state == QPS_ERR, $sformatf(
+               "%s: test setup: V is %s, expected ERR", name, state.name()));
       env.sw[0].query(w.qpn[0], state);
-      tb_check(state == QPS_ERR, $sformatf("%s: test setup: W is %s, expected ERR", name,
-                                           state.name()));
+      tb_check(state == QPS_ERR, $sformatf(
+               "%s: test setup: W is %s, expected ERR", name, state.name()));
       env.mem_b_hold(0, 1'b0);
       tb_note($sformatf("%s: A's write responses released at cycle %0d", name, env.cycle()));
       env.wait_cycles(ListWait);
       v_old_done = completed(v);
-      tb_note($sformatf("%s: %0d of V's and %0d of W's first Writes complete at cycle %0d", name,
-                        v_old_done, completed(w), env.cycle()));
+      tb_note($sformatf(
+              "%s: %0d of V's and %0d of W's first Writes complete at cycle %0d",
+              name,
+              v_old_done,
+              completed(
+                  w
+              ),
+              env.cycle()
+              ));
 
       // V is reset and used again, W changes from ERR to ERR
       to_state(0, v.qpn[0], QPS_RST);
@@ -325,21 +343,33 @@ package rcz_tb_tests_rev_late_pkg;
       connect_pair(env.sw[0], env.sw[1], v.qpn[0], v.qpn[1], attr_v, attributes(3'd3, random_psn()
                    ));
       post_in_sqd(v, attr_v, VictimWqes);
-      tb_note($sformatf("%s: V connected again with %0d Writes posted in SQD at cycle %0d", name,
-                        VictimWqes, env.cycle()));
+      tb_note($sformatf(
+              "%s: V connected again with %0d Writes posted in SQD at cycle %0d",
+              name,
+              VictimWqes,
+              env.cycle()
+              ));
 
       // The hand-overs of H1 to H3 run out, then V sends
       start = env.cycle();
-      while (env.model.pending(0) > VictimWqes && env.cycle() - start < DrainLimit)
+      while (env.model.pending(
+          0
+      ) > VictimWqes && env.cycle() - start < DrainLimit)
         env.wait_cycles(256);
-      tb_note($sformatf("%s: %0d WQEs of A pending at cycle %0d, V back to RTS", name,
-                        env.model.pending(0), env.cycle()));
+      tb_note($sformatf(
+              "%s: %0d WQEs of A pending at cycle %0d, V back to RTS",
+              name,
+              env.model.pending(
+                  0
+              ),
+              env.cycle()
+              ));
       env.sw[0].modify_ok(v.qpn[0], MASK_STATE, QPS_RTS, attr_v);
       wait_complete(name, DrainLimit);
       expect_all(v, "V", VictimWqes, WC_SUCCESS);
       expect_all(w, "W", VictimWqes, WC_WR_FLUSH_ERR);
-      foreach (held[i]) expect_status(0, held[i], $sformatf("H%0d", i + 1), 0, HandoverWqes,
-                                      WC_WR_FLUSH_ERR);
+      foreach (held[i])
+        expect_status(0, held[i], $sformatf("H%0d", i + 1), 0, HandoverWqes, WC_WR_FLUSH_ERR);
     endtask
   endclass
 

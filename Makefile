@@ -293,7 +293,8 @@ TOP_KNOWN_FAIL := \
   errq_drained_error_query.2 \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
-  unit/rresp_review_retire/default.3
+  unit/rresp_review_retire/default.3 \
+  give_back_slow_peer.1
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -142,7 +142,9 @@ TOP_TESTS := \
   rreset_stale_discard_generation \
   rreset_retx_error_generation \
   rreset_cut_discard_generation \
-  rreset_neighbour_resets
+  rreset_neighbour_resets \
+  give_back_slow_peer \
+  handover_list_reset
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \
@@ -156,6 +158,7 @@ top_seeds.random_traffic := 1 2 3 4 5 6
 top_seeds.random_faults := 1 2 3 4
 top_seeds.drr_rewind_fairness := 1 2 3 4
 top_seeds.review_abort_stress := 1 2 3 4
+top_seeds.give_back_slow_peer := 1
 $(foreach test,$(TOP_PERF_TESTS),$(eval top_seeds.$(test) := 1))
 top_seeds.perf_nak_loaded := 1 2
 

@@ -706,6 +706,8 @@ package rcz_tb_tests_probe2_pkg;
       check_state(1, sender.qpn[1], "held sender");
       check_state(1, stopped.qpn[1], "modified responder");
       foreach (ackers[i]) check_state(1, ackers[i].qpn[1], "acknowledging responder");
+    endtask
+  endclass
 
   // Three QPs of A, H1 to H3, each with 8,192 WQEs posted in SQD, move into ERR, so A's
   // scheduler queues three flush hand-overs, and A's write responses are then held, so the flush

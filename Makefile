@@ -287,8 +287,6 @@ TOP_KNOWN_FAIL := \
   review_two_read_errors.2 \
   errq_generation_wrap.1 \
   errq_generation_wrap.2 \
-  reread_error_release.1 \
-  reread_error_release.2 \
   errq_drained_error_query.1 \
   errq_drained_error_query.2 \
   unit/rresp_review_retire/default.1 \

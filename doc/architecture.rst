@@ -686,26 +686,33 @@ the same reason (see `Segmenter`_).
 
 A host read error on a WQE fetch marks the slot of that WQE alone, because the read DMA hands
 each WQE beat its own response. The segmenter ends the QP with HOST_ERR when it reaches a marked
-slot with the WQE still incomplete. A WQE that progress has completed is skipped before its mark
+slot with the WQE still incomplete. A started WQE fails in the tracker's ring (see `Host read
+errors of requests`_). A WQE that progress has completed is skipped before its mark
 is looked at, because nothing is sent from it. In SQD the segmenter neither starts nor fails a
 new WQE, whatever its slot holds, because the error of a new WQE takes effect only when it
 starts.
 
-The mark alone would be lost when a release gives the slot back before the WQE starts, and a
-second read may succeed. The fetch issue therefore carries the end of the QP's started WQEs
-(started_end), and the fetch unit reports with the batch's wake the first WQE read in error
-among those not started at the issue. The scheduler keeps that index (fetch_err_wqe) in the QP's row, stamped
-with the QP generation, and the segmenter treats a new WQE at that index as read in error,
-whatever its slot holds. One record per QP is enough, because the first unstarted WQE read in
-error ends the QP when it would start, and the later ones then flush. A record gives way to
-an earlier WQE and to any WQE once its own WQE has started, and progress past the WQE drops it,
-so it can never match the same index after a wrap. A read error of a WQE that had already
-started is only marked in its slot, because the record acts on a new start alone.
+The mark alone would be lost when a release gives the slot back before the segmenter reaches
+the WQE, and a second read may succeed. The fetch issue therefore carries the end of the QP's
+started WQEs (started_end), and the fetch unit reports with the batch's wake the first WQE read
+in error among those not started at the issue or, if there is none, the first started one. The
+scheduler keeps that index (fetch_err_wqe) in the QP's row, stamped with the QP generation, and
+the segmenter treats the WQE at that index as read in error whenever it reaches it, new or sent
+again, whatever its slot holds. A release does not drop the record, so a failed read of a
+started WQE takes effect when the re-send reaches it, unless an ACK completes it first.
 
-The record only helps if it reaches the row before a second read of the WQE can start it. Each
+One record per QP is kept. An unstarted WQE read in error ends the QP when it would start, and
+nothing can complete it before, so a record of one gives way only to an earlier unstarted WQE. A
+record of a started WQE, which an ACK can still complete, gives way to any unstarted WQE and to an
+earlier started one. Progress past the WQE drops the record, and no record is made for a WQE
+that progress has completed, so it can never match the same index after a wrap. One record
+cannot hold both errors of a read that fails on a started WQE and on a later unstarted one: if a
+release then gives back the started WQE's slot before the re-send reaches it, that WQE is sent
+again from a clean read and the unstarted one fails the QP.
+
+The record only helps if it reaches the row before a second read of the WQE can be sent. Each
 release therefore marks the QP's fetches still in flight as given back, and a fetch entry whose
-batch had a read error on an unstarted WQE stays taken until the scheduler has applied that
-batch's wake. While the QP has such an entry, the fetch plan gives it a batch of zero, as for a
+batch had a read error stays taken until the scheduler has applied that batch's wake. While the QP has such an entry, the fetch plan gives it a batch of zero, as for a
 full fetch table, and the QP waits on the slot-wait list. A WQE read again after a release is
 thus never read before an earlier read of it has landed and its error, if any, is in the row.
 A release made by a row reset also sets a reset mark on those fetches, and a marked fetch reports
@@ -1331,6 +1338,13 @@ and the tracker sends the command engine a QP error with cause HOST_READ. The fl
 completes that WQE with HOST_ERR and the others with WC_WR_FLUSH_ERR, in SSN order. A report for an
 acknowledged PSN, for a QP that has already failed, or of an older generation changes nothing.
 
+A WQE read of a started WQE can fail too, when the WQE is read again to be sent again (see `WQE
+pool`_). When the segmenter reaches such a WQE, it sends the tracker a fail event that names the
+WQE, behind the WQEs it has collected for the start port, and ends the visit. The tracker fails
+the WQE with HOST_ERR and sends the QP error with cause HOST_READ, as for a payload read error,
+so the flush gives the WQE its status. A fail event whose WQE an ACK has completed in the
+meantime changes nothing, and the scheduler lets the QP go on once progress passes the WQE.
+
 Flush
 ~~~~~
 
@@ -1673,8 +1687,9 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - wqe_start_t
      - rcz_sq_sched
      - rcz_retx
-     - valid and ready, up to four WQEs of one QP, flush entries, or a give-back request with
-       no WQEs, with the bind epoch of the last release the scheduler took
+     - valid and ready, up to four WQEs of one QP, flush entries, a give-back request with no
+       WQEs, or a fail event with one started WQE read in error, with the bind epoch of the
+       last release the scheduler took
    * - rewind_t
      - rcz_retx
      - rcz_sq_sched

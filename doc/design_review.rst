@@ -818,6 +818,24 @@ reviews above, and are kept here with the unit case that now covers each one.
        +error=0, and failed at both seeds before the fix. dv/unit/resp (phase fetch generation,
        with and without the read error) passes at every seed and parameter set of its
        testbench and fails without the marks
+   * - 11
+     - QP A at PMTU 256 with timeout code 1 sends Writes 0 to 3 of 1, 4, 2 and 1 packets, and
+       the link drops the first copy of every request after WQE 0. The ACK timeout rewinds
+       into WQE 1, and the read of 1 to 3 made to send them again returns SLVERR on WQE 1 and
+       is held past the second timeout, which gives the slots back. The record of a read error
+       covered only WQEs not started at the fetch's issue, so the error lived only in the slot
+       and went with it. WQE 1 was sent again from the next, clean read and all four completed
+       with ``SUCCESS``. Once the record held it, WQE 1 still completed with ``WR_FLUSH_ERR``,
+       because the segmenter's error moved the QP to ERR and the tracker, which owns a started
+       WQE's completion, flushed it.
+     - medium
+     - Fixed. The record also keeps a started WQE read in error, below any unstarted one, and
+       the segmenter acts on it whenever it reaches the WQE. For a started WQE the segmenter
+       sends the tracker a fail event, and the tracker fails the WQE with HOST_ERR and raises
+       the QP error unless an ACK has completed it. "WQE pool" and "Host read errors of
+       requests" in the architecture state the rules
+     - top-level reread_error_release, passes at seeds 1 and 2 and failed at both before the
+       fix. No unit case covers it yet
 
 Review of the read jobs kept in ERR and the visit list place taken at pop
 -------------------------------------------------------------------------

@@ -842,7 +842,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        slots back while it is in flight. The next read is clean and no ACK covers WQE 1, so 0
        completes with ``SUCCESS``, 1 with ``HOST_ERR`` and 2 and 3 with ``WR_FLUSH_ERR``, and
        the QP ends in ERR
-     - fails at seeds 1 and 2: WQE 1 is sent again and all four complete with ``SUCCESS``
+     - passes at seeds 1 and 2. Before the record kept started WQEs, WQE 1 was sent again and
+       all four completed with ``SUCCESS``
    * - txhold_modify_response_hold
      - as errq_modify_tx_hold, but the frame held on B's ``mac_tx`` is a Read response of QP R
        and software moves R into ERR. E's ``QP_ACCESS_ERR`` must be in the event FIFO within

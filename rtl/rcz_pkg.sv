@@ -815,7 +815,8 @@ package rcz_pkg;
   // Up to WQE_PER_START newly started WQEs of one QP, oldest first. A flush event hands
   // over WQEs that never started so they complete with flush status. A rebind event gives
   // re-fetched WQEs their new pool slots and leaves the rest of their ring entries alone. A
-  // give-back event carries no WQEs and asks the tracker to release the QP's slots.
+  // give-back event carries no WQEs and asks the tracker to release the QP's slots. A fail
+  // event names one started WQE whose read failed when the segmenter reached it again.
   // The bind epoch is the one of the latest rewind that gave slots back when it was sent.
   typedef struct packed {
     qpn_t qpn;
@@ -825,6 +826,7 @@ package rcz_pkg;
     wc_status_e flush_status;
     logic rebind;
     logic give_back;
+    logic fail;
     logic [$clog2(WQE_PER_START+1)-1:0] count;
     wqe_start_entry_t [WQE_PER_START-1:0] entries;
   } wqe_start_t;

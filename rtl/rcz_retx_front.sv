@@ -224,6 +224,7 @@ module rcz_retx_front
       pick_op.start_flush = sched_retx_start.flush;
       pick_op.start_rebind = sched_retx_start.rebind;
       pick_op.start_give_back = sched_retx_start.give_back;
+      pick_op.start_fail = sched_retx_start.fail;
       pick_op.start_epoch = sched_retx_start.bind_epoch;
       pick_op.flush_status = sched_retx_start.flush_status;
       pick_op.start_count = group_count_t'(sched_retx_start.count);

@@ -79,6 +79,7 @@ package rcz_retx_pkg;
     logic                          start_flush;
     logic                          start_rebind;
     logic                          start_give_back;
+    logic                          start_fail;
     epoch_t                        start_epoch;
     wc_status_e                    flush_status;
     group_count_t                  start_count;

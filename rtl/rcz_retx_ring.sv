@@ -54,7 +54,7 @@ module rcz_retx_ring
   assign row = psn_row_t'(psn_mod_row);
   assign stale = op_s2.gen != row.state.gen;
   assign append = op_s2.kind == OP_START && !stale && !op_s2.start_flush &&
-      !op_s2.start_rebind && op_s2.start_count != '0;
+      !op_s2.start_rebind && !op_s2.start_fail && op_s2.start_count != '0;
 
   // Append started WQEs and apply commands
   always_comb begin

@@ -161,6 +161,8 @@ module rcz_retx_track
   logic                       progress_sent;
   logic                       start_current;
   logic                       rebind_take;
+  logic                       fail_found;
+  index_t                     fail_entry;
   timer_action_e              timer_action;
 
   // Read pointer after the op
@@ -216,6 +218,18 @@ module rcz_retx_track
     contain_index = '0;
     for (int index = 0; index < Depth; index++) begin
       if (contain_live[index]) contain_index |= index_t'(index);
+    end
+  end
+
+  // Find the live entry of a fail event's WQE
+  always_comb begin
+    fail_found = 1'b0;
+    fail_entry = '0;
+    for (int index = 0; index < Depth; index++) begin
+      if (live[index] && row.entries[index].wqe_idx == op_s3.start_entries[0].wqe_idx) begin
+        fail_found = 1'b1;
+        fail_entry = index_t'(index);
+      end
     end
   end
 
@@ -436,6 +450,15 @@ module rcz_retx_track
           // keeps its slots and the answer makes the scheduler try again later
           give_back_take = in_send && !st.failed && !st.rnr_wait && start_current && !st.heard;
           give_back_decline = in_send && !st.failed && !st.rnr_wait && start_current && st.heard;
+        end else if (!stale && op_s3.start_fail) begin
+          // A started WQE read in error fails when the segmenter reaches it again, unless an
+          // ACK has completed it since
+          if (in_send && !st.failed && fail_found) begin
+            fail_valid  = 1'b1;
+            fail_status = WC_HOST_ERR;
+            fail_cause  = ERR_CAUSE_HOST_READ;
+            fail_index  = fail_entry;
+          end
         end else if (!stale && !op_s3.start_flush && !op_s3.start_rebind) begin
           flush_ops = 1'b1;
           if (!st.timer_armed && in_send && !st.rnr_wait && !st.failed) begin

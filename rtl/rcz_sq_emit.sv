@@ -180,6 +180,7 @@ module rcz_sq_emit
   logic acc_accepted;
   logic acc_room;
   logic add_entry;
+  logic add_fail;
   logic finish;
 
   // Take a loaded snapshot once the previous visit has finished
@@ -249,7 +250,7 @@ module rcz_sq_emit
   assign oldest_first_psn = psn_t'(ctx_q.una - ctx_q.una_offset);
   assign skip_whole = overtaken || (gap >= remaining);
   assign fetch_error = pool_emit_error ||
-      (new_start && ctx_q.fetch_err_valid && ctx_q.send_wqe == ctx_q.fetch_err_wqe);
+      (ctx_q.fetch_err_valid && ctx_q.send_wqe == ctx_q.fetch_err_wqe);
   assign bad = fetch_error ||
       (new_start && (summary.status != WC_SUCCESS || (is_read && ctx_q.max_rd_atomic == '0)));
   assign bad_status = fetch_error ? WC_HOST_ERR :
@@ -325,6 +326,9 @@ module rcz_sq_emit
         end
       end else if (overtaken) begin
         action = ACT_SKIP;
+      end else if (bad && !new_start && acc_valid_q && !acc_accepted) begin
+        // Send the collected WQEs ahead of the fail event of a started WQE
+        action = ACT_WAIT;
       end else if (bad && !(new_start && ctx_q.state != QPS_RTS)) begin
         // A new WQE in SQD neither starts nor fails, because its error takes effect at its start
         action = ACT_END;
@@ -538,6 +542,7 @@ module rcz_sq_emit
       acc_switch_q || ring_wait_q || !acc_added_q);
   assign acc_accepted = acc_send && flush_emit_start_ready;
   assign add_entry = (action == ACT_EMIT) && has_entry;
+  assign add_fail = (action == ACT_END) && (end_reason == END_ERROR) && !new_start;
   assign emit_flush_start_valid = acc_send;
   assign emit_flush_start = acc_q;
   assign emit_sched_acc_valid = acc_valid_q;
@@ -551,7 +556,7 @@ module rcz_sq_emit
       ring_wait_q  <= 1'b0;
     end else begin
       acc_added_q <= add_entry;
-      if (add_entry) begin
+      if (add_entry || add_fail) begin
         acc_valid_q <= 1'b1;
       end else if (acc_accepted) begin
         acc_valid_q <= 1'b0;
@@ -566,8 +571,18 @@ module rcz_sq_emit
     end
   end
 
+  // A started WQE read in error goes to the tracker alone, which fails it
   always_ff @(posedge clk) begin
-    if (add_entry) begin
+    if (add_fail) begin
+      acc_q <= '0;
+      acc_q.qpn <= qpn_q;
+      acc_q.gen <= ctx_q.gen;
+      acc_q.bind_epoch <= ctx_q.bind_epoch;
+      acc_q.fail <= 1'b1;
+      acc_q.count <= START_W'(1);
+      acc_q.entries[0] <= entry;
+      acc_count_q <= START_W'(1);
+    end else if (add_entry) begin
       if (!acc_valid_q || acc_accepted) begin
         acc_q <= '0;
         acc_q.qpn <= qpn_q;

@@ -82,8 +82,10 @@ module rcz_sq_fetch
   logic beat_fire;
   logic beat_last;
   batch_count_t beat_wqe;
-  logic beat_error_unstarted;
   logic beat_error_first;
+  logic beat_error_started;
+  batch_count_t beat_rank;
+  batch_count_t kept_rank;
   batch_count_t beat_error_index;
   fetch_error_t beat_wake_error;
   logic stage_valid_q;
@@ -114,9 +116,8 @@ module rcz_sq_fetch
   assign fetch_modify_entry_free = !(&entry_valid_q);
 
   // Hold the fetches of a QP while a read it gave back is on its way, or while a batch with a
-  // read error on a WQE not started yet waits for its error to reach the row. A WQE read again
-  // therefore never lands before an earlier read of it, and the segmenter finds the error in the
-  // row.
+  // read error waits for its error to reach the row. A WQE read again therefore never lands
+  // before an earlier read of it, and the segmenter finds the error in the row.
   always_comb begin
     for (int index = 0; index < FETCH_ENTRIES; index++) begin
       entry_qpn_match[index] = entry_qpn_q[index] == modify_fetch_qpn;
@@ -134,20 +135,24 @@ module rcz_sq_fetch
   assign beat_fire = dma_sched_wqe_beat_valid && sched_dma_wqe_beat_ready;
   assign beat_received = entry_received_q[beat_tag] + 1'b1;
   assign beat_last = beat_received == {entry_count_q[beat_tag], 1'b0};
-  assign beat_hold = (entry_error_q[beat_tag] || beat_error_unstarted) && !entry_reset_q[beat_tag];
+  assign beat_hold = (entry_error_q[beat_tag] || dma_sched_wqe_beat.error) &&
+      !entry_reset_q[beat_tag];
 
-  // Keep the earliest WQE of the batch with an error beat that had not started at the issue, as
-  // beats may land out of order. The error of a WQE started before is only marked in its slot,
-  // because a kept record acts only on a new start.
+  // Keep the first WQE read in error among those not started at the issue, else the first
+  // started one, as beats may land out of order. Counting from the first unstarted WQE, modulo
+  // twice the batch, ranks the unstarted WQEs ahead of the started ones in SQ order.
   assign beat_wqe = batch_count_t'(beat_index[BeatIndexWidth-1:1]);
-  assign beat_error_unstarted = dma_sched_wqe_beat.error && beat_wqe >= entry_unstarted_q[beat_tag];
-  assign beat_error_first = beat_error_unstarted &&
-      (!entry_error_q[beat_tag] || beat_wqe < entry_error_index_q[beat_tag]);
+  assign beat_rank = batch_count_t'(beat_wqe - entry_unstarted_q[beat_tag]);
+  assign kept_rank = batch_count_t'(entry_error_index_q[beat_tag] - entry_unstarted_q[beat_tag]);
+  assign beat_error_first = dma_sched_wqe_beat.error &&
+      (!entry_error_q[beat_tag] || beat_rank < kept_rank);
   assign beat_error_index = beat_error_first ? beat_wqe : entry_error_index_q[beat_tag];
+  assign beat_error_started = beat_error_index < entry_unstarted_q[beat_tag];
   assign beat_wake_error = '{
-          valid: (entry_error_q[beat_tag] || beat_error_unstarted) && !entry_reset_q[beat_tag],
+          valid: (entry_error_q[beat_tag] || dma_sched_wqe_beat.error) && !entry_reset_q[beat_tag],
           gen: entry_gen_q[beat_tag],
-          wqe: entry_first_q[beat_tag] + wqe_idx_t'(beat_error_index)
+          wqe: entry_first_q[beat_tag] + wqe_idx_t'(beat_error_index),
+          started: beat_error_started
       };
 
   // Track entries
@@ -218,7 +223,7 @@ module rcz_sq_fetch
         end
         if (modify_fetch_issue_valid && free_tag == fetch_tag_t'(index)) begin
           entry_error_q[index] <= 1'b0;
-        end else if (beat_fire && beat_error_unstarted && beat_tag == fetch_tag_t'(index)) begin
+        end else if (beat_fire && dma_sched_wqe_beat.error && beat_tag == fetch_tag_t'(index)) begin
           entry_error_q[index] <= 1'b1;
         end
       end

@@ -343,6 +343,12 @@ module rcz_sq_modify
                 )) begin
               row.fetch_err_valid = 1'b0;
             end
+            // Go on past a started WQE read in error that an ACK completed before the tracker
+            // took its failure
+            if (row.err_valid && idx_before(row.err_wqe, progress.oldest_incomplete) &&
+                (row.state == QPS_RTS || row.state == QPS_SQD)) begin
+              row.err_valid = 1'b0;
+            end
             // Entering RNR wait gives back every slot and stops the segmenter
             if (progress.rnr_wait && !row.rnr_wait) begin
               modify_fetch_release_valid = 1'b1;
@@ -489,14 +495,19 @@ module rcz_sq_modify
           mod_write = 1'b1;
           // The fetch entry of a batch read in error is held until its error is in the row
           modify_fetch_free_valid = wake_reason == WAKE_FETCH && wake_op.error.valid;
-          // Remember a WQE read in error, as its slot may be given back and fetched again. A
-          // record of a WQE that has started since is no longer needed.
+          // Remember a WQE read in error, as its slot may be given back and fetched again. An
+          // unstarted WQE displaces a started one, which an ACK can still complete, and never
+          // gives way to one.
           if (wake_reason == WAKE_FETCH && wake_op.error.valid && wake_op.error.gen == row.gen &&
-              (!row.fetch_err_valid || idx_before(
-                  wake_op.error.wqe, row.fetch_err_wqe
-              ) || idx_before(
+              !idx_before(
+                  wake_op.error.wqe, row.oldest_incomplete
+              ) && (!row.fetch_err_valid || (idx_before(
                   row.fetch_err_wqe, row.started_end
-              ))) begin
+              ) && (!wake_op.error.started || idx_before(
+                  wake_op.error.wqe, row.fetch_err_wqe
+              ))) || (!wake_op.error.started && idx_before(
+                  wake_op.error.wqe, row.fetch_err_wqe
+              )))) begin
             row.fetch_err_valid = 1'b1;
             row.fetch_err_wqe   = wake_op.error.wqe;
           end
@@ -757,12 +768,16 @@ module rcz_sq_modify
             end
 
             if (wb.epoch == row.epoch) begin
-              // Record a bad WQE; the QP goes to ERR and the WQE completes in the flush
-              if (wb.reason == END_ERROR && !row.err_valid) begin
+              // Record a bad WQE; the QP goes to ERR and the WQE completes in the flush. The
+              // tracker raises the error of a started WQE, which it fails in its own ring, and
+              // an ACK that completed the WQE first lets the QP go on.
+              if (wb.reason == END_ERROR && !row.err_valid && !idx_before(
+                      wb.send_wqe, row.oldest_incomplete
+                  )) begin
                 row.err_valid = 1'b1;
                 row.err_wqe = wb.send_wqe;
                 row.err_status = wb.err_status;
-                if (!row.err_reported) begin
+                if (!row.err_reported && !idx_before(wb.send_wqe, wb.started_end)) begin
                   row.err_reported = 1'b1;
                   modify_err_push  = 1'b1;
                 end
@@ -850,7 +865,7 @@ module rcz_sq_modify
         modify_pool_link_slot  = mod_row.tail_slot;
         modify_pool_link_next  = pool_modify_ring_slots[0];
       end
-      // Only a read error of a WQE not started yet is kept in the row
+      // Rank the read errors of WQEs not started yet first
       modify_fetch_issue.started_end = mod_row.started_end;
     end
 

@@ -193,11 +193,13 @@ package rcz_sq_pkg;
     WAKE_SLOT  = 1'b1
   } wake_e;
 
-  // First WQE of a landed batch whose read had an error
+  // WQE of a landed batch whose read had an error: the first of those not started at the
+  // issue, else the first started one
   typedef struct packed {
     logic valid;
     gen_t gen;
     wqe_idx_t wqe;
+    logic started;
   } fetch_error_t;
 
   // Wake payload, the reason in the lowest bit. A fetch wake with an error names the fetch

@@ -472,7 +472,7 @@ module rcz_retx_compl_proof
   assign hdr_fire = hdr_valid && hdr_ready;
   assign watch_cfg = cfg_fire && cfg_in.qpn == watch_q;
   assign watch_start = start_fire && start_in.qpn == watch_q && start_in.gen == ghost_gen;
-  assign watch_append = watch_start && !start_in.rebind && !start_in.give_back;
+  assign watch_append = watch_start && !start_in.rebind && !start_in.give_back && !start_in.fail;
   assign watch_hdr = hdr_fire && hdr_in.qpn == watch_q && hdr_in.gen == ghost_gen;
   assign watch_group = emit_compl_group_valid && emit_compl_group.qpn == watch_q &&
       emit_compl_group.gen == ghost_gen;
@@ -539,6 +539,8 @@ module rcz_retx_compl_proof
       assume (32'(start_in.count) <= WQE_PER_START);
       assume (!(start_in.flush && start_in.rebind));
       assume (!start_in.give_back || (!start_in.flush && !start_in.rebind && start_in.count == '0));
+      assume (!start_in.fail || (!start_in.flush && !start_in.rebind && !start_in.give_back &&
+                                 32'(start_in.count) == 1));
     end
     if (hdr_valid) begin
       assume ((QPN_W + 1)'(hdr_in.qpn) < (QPN_W + 1)'(NUM_QP));
@@ -570,7 +572,7 @@ module rcz_retx_compl_proof
     // New WQEs start in RTS or SQD, in index order, on PSNs that follow on, within the send
     // window and the ring; flushed WQEs are handed over in ERR once the ring is empty
     if (start_valid && start_in.qpn == watch_q && start_in.gen == ghost_gen && !first_cycle &&
-        !start_in.rebind && !start_in.give_back) begin
+        !start_in.rebind && !start_in.give_back && !start_in.fail) begin
       assume (32'(ghost_live) + 32'(start_in.count) <= Depth);
       for (int entry = 0; entry < WQE_PER_START; entry++) begin
         if (32'(entry) < 32'(start_in.count)) begin

@@ -432,10 +432,13 @@ module rcz_retx_track
       OP_START: begin
         if (!stale && op_s3.start_give_back) begin
           // Release every slot of a QP stopped for its peer while another QP waits, unless a
-          // response came since its last progress or rewind: the peer is alive, so the QP
-          // keeps its slots and the answer makes the scheduler try again later
-          give_back_take = in_send && !st.failed && !st.rnr_wait && start_current && !st.heard;
-          give_back_decline = in_send && !st.failed && !st.rnr_wait && start_current && st.heard;
+          // response came since its last progress or rewind, or a Read still waits for
+          // responses. The QP then keeps its slots, because a slow peer may still be serving
+          // the Read, and the answer makes the scheduler try again later.
+          give_back_take = in_send && !st.failed && !st.rnr_wait && start_current && !st.heard &&
+              !st.read_valid;
+          give_back_decline = in_send && !st.failed && !st.rnr_wait && start_current &&
+              (st.heard || st.read_valid);
         end else if (!stale && !op_s3.start_flush && !op_s3.start_rebind) begin
           flush_ops = 1'b1;
           if (!st.timer_armed && in_send && !st.rnr_wait && !st.failed) begin

@@ -2514,6 +2514,120 @@ module tb #(
     retire_all();
   endtask
 
+  // A give-back request while a Read waits for responses is declined with an answer that
+  // releases nothing, and the Read's responses still land in its own buffer. Once no Read is
+  // outstanding, a request is taken, and a Read stamped before that release starts its own
+  // re-send.
+  task automatic scenario_give_back_read_kept();
+    wqe_start_t s;
+    int qpn;
+    int first;
+    int slots[$];
+    int tag;
+    int tag_middle;
+    int tag_last;
+    longint read_buffer;
+    $display("scenario give_back_read_kept: give-back requests while a Read is outstanding");
+
+    // A Write and a three-packet Read, timeout off, nothing heard yet
+    qpn   = qp(154);
+    first = 24'hFFFFFE;
+    open_qp(qpn, first, 1, 0, 0, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    read_buffer = buffer();
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 64);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 1, first + 1, 3, WQE_OP_READ, 700);
+    start_q.push_back(s);
+    wait_quiet(10000);
+
+    // Decline a request before the first response
+    start_q.push_back(give_back_request(qpn));
+    wait_rewinds(qpn, 1, 20000);
+    wait_quiet(10000);
+    expect_true(rewind_log[qpn].size() == 1 && rewind_log[qpn][0].give_back &&
+                    !rewind_log[qpn][0].release_slots,
+                "give_back_read_kept: a request before any response should be declined");
+
+    // Land the first response, which acknowledges the Write
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 1);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "give_back_read_kept: first response");
+    expect_true(count_status(qpn, WC_SUCCESS) == 1,
+                "give_back_read_kept: the Write should complete with the first response");
+
+    // Decline a request in mid-Read, after a response that made progress
+    start_q.push_back(give_back_request(qpn));
+    wait_rewinds(qpn, 2, 20000);
+    wait_quiet(10000);
+    expect_true(rewind_log[qpn].size() == 2 && rewind_log[qpn][1].give_back &&
+                    !rewind_log[qpn][1].release_slots,
+                "give_back_read_kept: a request in mid-Read should be declined");
+    tag_middle = send_response(qpn, OP_READ_RESP_MIDDLE, first + 2, 256, 8'd0, 1);
+    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 3, 188, {AETH_ACK, 5'd16}, 2);
+    wait_quiet(10000);
+    expect_disp(tag_middle, DISP_WRITE, read_buffer + 256, "give_back_read_kept: middle response");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 512, "give_back_read_kept: last response");
+    expect_true(count_status(qpn, WC_SUCCESS) == 2 && rewind_log[qpn].size() == 2,
+                "give_back_read_kept: the Read should complete without a rewind");
+
+    // Take a request once only a Send is outstanding
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 2, first + 4, 1, WQE_OP_SEND, 100);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    start_q.push_back(give_back_request(qpn));
+    wait_rewinds(qpn, 3, 20000);
+    wait_quiet(10000);
+    expect_true(rewind_log[qpn].size() == 3 && rewind_log[qpn][2].give_back &&
+                    rewind_log[qpn][2].release_slots,
+                "give_back_read_kept: a request with no Read outstanding should be taken");
+    reuse_slot(slots[$]);
+    void'(send_response(qpn, OP_ACKNOWLEDGE, first + 4, 0, {AETH_ACK, 5'd16}, 3));
+    wait_quiet(10000);
+    expect_true(count_status(qpn, WC_SUCCESS) == 3,
+                "give_back_read_kept: every WQE should succeed");
+
+    // A Read that the scheduler stamped before it took that release enters unbound, and its
+    // first response starts the re-send without a retry count
+    read_buffer = buffer();
+    s = new_event(qpn, 0, 1'b1);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 3, first + 5, 2, WQE_OP_READ, 300);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 5, 256, 8'd0, 3);
+    wait_rewinds(qpn, 4, 20000);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_DROP, 0,
+                "give_back_read_kept: response for a Read stamped before the release");
+    expect_true(rewind_log[qpn].size() == 4 && rewind_log[qpn][3].reason == REWIND_READ &&
+                    int'(rewind_log[qpn][3].psn) == retx_model::pm(first + 5) &&
+                    rewind_log[qpn][3].release_slots && !rewind_log[qpn][3].give_back,
+                "give_back_read_kept: a releasing Read rewind to the late Read expected");
+    reuse_slot(slots[$]);
+    s = new_event(qpn, 1);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 3, first + 5, 2, WQE_OP_READ, 300);
+    start_q.push_back(s);
+    wait_quiet(10000);
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 5, 256, 8'd0, 3);
+    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 6, 44, {AETH_ACK, 5'd16}, 4);
+    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "give_back_read_kept: re-sent late Read, first");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
+                "give_back_read_kept: re-sent late Read, last");
+    expect_true(count_status(qpn, WC_SUCCESS) == 4 && count_status(qpn, WC_RETRY_EXC_ERR) == 0,
+                "give_back_read_kept: the late Read should succeed");
+    check_settled("give_back_read_kept");
+    foreach (slots[i]) engine.free_slot(slots[i]);
+    retire_all();
+  endtask
+
   // Random give-back requests beside traffic, without loss and with the ACK timeout off, and
   // with loss and timeouts
   task automatic scenario_give_back_traffic();
@@ -2527,7 +2641,8 @@ module tb #(
       p = engine.qps[qpns[i]];
       p.to_post = 150;
       p.max_packets = 4;
-      p.mix_read = 50;
+      // Post no Reads on half the QPs, whose requests can then be taken
+      p.mix_read = (i < 2) ? 50 : 0;
       p.ack_every = 2;
       p.link_delay = 20 + 10 * i;
       p.give_back_rate = 40;
@@ -2801,7 +2916,8 @@ module tb #(
     if (only == "all" || only == "rate") scenario_rate();
     if (only == "all" || only == "hard_reset") scenario_hard_reset();
     if (only == "all" || only == "rnr_flush") scenario_rnr_flush();
-    if (only == "all" || only == "give_back") scenario_give_back();
+    if (only == "give_back") scenario_give_back();
+    if (only == "all" || only == "give_back_read_kept") scenario_give_back_read_kept();
     if (only == "all" || only == "give_back_traffic") scenario_give_back_traffic();
 
     $display("slice stalls: %0d cycles at the PSN slice, %0d at the state slice", psn_stalls,

@@ -265,12 +265,12 @@ package tb_retx_model_pkg;
 
     // A give-back request: every entry loses its slot and the scheduler hears of it through a
     // rewind event that re-enters nothing ("WQE pool" in the architecture). A response heard
-    // since the QP's last progress or rewind declines it instead, with an answer that releases
-    // nothing.
+    // since the QP's last progress or rewind, or a started Read with responses still to come,
+    // declines it instead, with an answer that releases nothing.
     function void give_back(m_qp q);
       exp_rewind_t r;
       if (!(q.state == QPS_RTS || q.state == QPS_SQD) || q.failed || q.rnr_wait) return;
-      if (q.heard) begin
+      if (q.heard || oldest_read(q) >= 0) begin
         q.heard = 0;
         r = '{reason: 0, wqe_idx: 0, slot: 0, psn: 0, offset: 0, release_slots: 0, give_back: 1,
               bind_epoch: q.bind_epoch};

@@ -672,8 +672,8 @@ has no room, can make one mark read young once, which only delays the second giv
 A pop that finds the mark 4 ticks old or more is the second give-back, which takes every slot of
 the QP, started WQEs included. A younger mark lists the QP again, which the spacing of pops
 keeps cheap. A QP whose peer answers within 768 cycles thus keeps its started WQEs, and one
-whose peer has stopped answering ends up holding no slot at all while another QP waits. The
-tracker reads a Read's local address through the slot of a started WQE, so the scheduler frees a
+whose peer has stopped answering ends up holding no slot at all while another QP waits, unless
+it has a Read outstanding (see below). The tracker reads a Read's local address through the slot of a started WQE, so the scheduler frees a
 started WQE's slot only after the tracker has unbound its entry. If the chain holds a WQE before
 the started end, the pop puts a give-back request for the tracker in the flush unit's request
 register (a WQE started event with the give-back flag, no WQEs and the row's bind epoch). The
@@ -683,21 +683,32 @@ fetch nothing for the QP and no further request is made. Progress and rewinds of
 the flag, as they clear the mark.
 
 The tracker takes a give-back request only of the current bind epoch, for a QP in RTS or SQD
-that has not failed and is not in RNR wait, and only if the QP's heard flag is clear. It then
-unbinds every live entry, moves the bind epoch on, sets its own given-back flag and sends the
-give-back release, a rewind event with the release and give-back flags, through the rewind
-queue, so that it cannot overtake a rewind decided before it. The heard flag is set by every
+that has not failed and is not in RNR wait, and only if the QP's heard flag is clear and no Read
+of the QP is outstanding (started, with responses still to come). It then unbinds every live
+entry, moves the bind epoch on, sets its own given-back flag and sends the give-back release, a
+rewind event with the release and give-back flags, through the rewind queue, so that it cannot
+overtake a rewind decided before it. The heard flag is set by every
 response of the QP that sends the scheduler neither progress nor a rewind, such as a Read
 response dropped while a rewind is under way, and cleared by every response or timer event that
 does, and by every give-back request. A peer that answers, however late, is alive, so a request
 that finds the flag set is declined with an answer, a give-back rewind without the release flag.
-The scheduler then clears its given-back flag, stamps the mark again and lists the QP, which
-tries again once the new mark has aged 4 ticks. A QP whose first copy of a Read was given back
-while its peer served other work thus keeps the re-sent Read's slot while the rest of the first
-copy's responses arrive, and a QP whose peer dies again gives its slots back at the second try
-after the last response it heard. Any other declined request needs no answer, because each other
-reason to decline comes with a release of its own on the way to the scheduler: the change into
-ERR or RST, a release of a newer bind epoch, or the entry into RNR wait.
+A request that finds a Read outstanding gets the same answer, because a peer that serves the
+Reads of many QPs at once can answer each of them more slowly than one response per try. A Read
+given back between two responses would be sent again by its next response and given back again
+before the peer reached the new copy, so it would never complete. After an answer the scheduler
+clears its given-back flag, stamps the mark again and lists the QP, which tries again once the
+new mark has aged 4 ticks. A QP with a Read outstanding thus keeps its slots while it waits for
+its peer, and only a QP whose started WQEs are all Sends and Writes gives everything back, at
+the second try after the last response it heard. Any other declined request needs no answer,
+because each other reason to decline comes with a release of its own on the way to the
+scheduler: the change into ERR or RST, a release of a newer bind epoch, or the entry into RNR
+wait.
+
+The rule costs pool slots when a peer dies. A QP stopped with a Read outstanding, whose peer has
+stopped answering and whose ACK timeout is off, keeps up to WQE_INFLIGHT started WQEs and the
+batch of 16 that every QP may keep fetched ahead. Such QPs can therefore hold the whole pool: 8
+of them at the default WQE_INFLIGHT of 16, 13 at WQE_INFLIGHT 4 and 4 at WQE_INFLIGHT 64. With
+the ACK timeout on, the timeout rewind releases the chain as usual.
 
 The scheduler applies a give-back release of its newest bind epoch to a QP that is still parked
 at one of the limits outside the segmenter. It releases the whole chain, and the fetch index and
@@ -1271,7 +1282,9 @@ re-requested in mid-message gets its responses starting again with First, so the
 First at any offset but the last, and Only at the last. A Read response that arrives while the
 Read's ring entry has no bound slot is dropped. A rewind under way then brings it again, unless
 a give-back release has unbound the entry since the last rewind, as the tracker's given-back
-flag records. Nothing would send the Read again then, so the response starts a rewind to the
+flag records. The tracker takes no give-back request while a Read is outstanding (see
+`WQE pool`_), so this happens only to a Read whose start the scheduler stamped before it took the
+release and which reached the tracker after it. Nothing would send the Read again then, so the response starts a rewind to the
 expected response PSN with a release, as for a timeout but counting no retry, and the re-sent
 Read brings the responses again to a bound entry. Every rewind clears the flag. The AETH updates
 LSN. A ghost ACK, behind the

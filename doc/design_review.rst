@@ -1778,8 +1778,10 @@ therefore stays at 54 cycles, and its worst measured round trip is still at the 
        and the interface specification).
      - give_back_silent_fill, passes at seeds 1 and 2 and at every parameter end.
        give_back_read_return (15 QPs stopped at their Read limits, whose Reads complete once
-       their peers answer again), passes at seeds 1 and 2. dv/unit/sq_give_back_all and the
-       give_back scenarios of dv/unit/retx. All of them failed on the design before the fix
+       their peers answer again), passed at seeds 1 and 2 and fails under the interim rule of
+       row 1 of "Review of the give-back fixes and the reset marks of the responder and
+       rcz_rresp". dv/unit/sq_give_back_all and the give_back scenarios of dv/unit/retx. All of
+       them failed on the design before the fix
    * - 2
      - QP A, whose peer is silent and whose ACK timeout is off, fetches 240 of 250 Writes
        with no QP waiting and starts 16 of them. QP C posts 48 Writes and waits for slots, so
@@ -2274,7 +2276,9 @@ last column gives the runs before and after.
        another QP waited, so a head that was itself the only QP waiting for slots held up every
        QP behind it. It is now popped too, and only listed again.
      - give_back_mark_wrap, fails at seeds 1 and 2 on the design before the change, where C
-       completes none of its Writes, and passes after it. With +stopped_qps=100 the pool is
+       completes none of its Writes, and passed after it. It fails again under the interim
+       rule of row 1 of "Review of the give-back fixes and the reset marks of the responder and
+       rcz_rresp", because its stopped QPs have Reads outstanding. With +stopped_qps=100 the pool is
        not full and C completes in 160 cycles. dv/unit/sq_give_back_order (give_back_head),
        where a QP behind such a head kept 88 slots beyond its started WQEs and a batch before
        the fix of the head (seed 1)
@@ -2761,13 +2765,23 @@ documents, and rows 3 to 7 are cases that hold.
        the ACK timeout on, the rewinds of a give-back count no retry, so the loop does not end
        either.
      - high
-     - Open. No silence of 768 cycles tells a peer that answers more slowly than that from a
-       dead one, so the rule of the heard flag cannot mend it alone. A Read's local address and
-       length can move into the tracker's ring entry, so that a give-back never unbinds a Read
-       and a Read response needs no slot, which is the first choice of row 2 of "Review of the
-       give-back of started WQEs".
-     - top-level give_back_slow_peer, fails at seed 1 at the default rate and with
-       +read_rate=4, and passes with +read_rate=5. Seed 2 was not run
+     - Interim rule. No silence of 768 cycles tells a peer that answers more slowly than that
+       from a dead one, so the rule of the heard flag cannot mend it alone. The tracker now
+       declines a give-back request, with the answer that releases nothing, while the QP has a
+       Read outstanding, so the QP keeps its slots while its peer serves the Read ("WQE pool"
+       in the architecture and the interface specification). The cost is that QPs stopped
+       with a Read outstanding and a silent peer, with the ACK timeout off, can hold the whole
+       pool again: 8 of them at the default WQE_INFLIGHT of 16, 13 at 4 and 4 at 64. The sound
+       mend is left open. A Read's local address and length can move into the tracker's ring
+       entry, so that a give-back never unbinds a Read and a Read response needs no slot,
+       which is the first choice of row 2 of "Review of the give-back of started WQEs".
+     - top-level give_back_slow_peer, failed at seed 1 at the default rate and with
+       +read_rate=4 and passed with +read_rate=5 before the rule, and passes at seed 1 with it.
+       Seed 2 was not run. dv/unit/retx scenario give_back_read_kept, which fails on the
+       tracker before the rule. The rule's cost makes give_back_read_return and
+       give_back_mark_wrap fail at seeds 1 and 2, and the tracker's give_back scenario
+       (dv/unit/retx_give_back_read) at every seed, and they are known issues with their
+       checks unchanged
    * - 2
      - "WQE pool" in the architecture said that the give-back list holds fewer than 4,096 QPs.
        A QP stays on the list when progress wakes it and can then wait on the slot-wait list

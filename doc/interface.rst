@@ -2626,15 +2626,22 @@ to 16 of them can be read again from the host SQ at once, while the limit still 
 and the rest are read again once the limit lifts. In the second, a QP that is still stopped at
 such a limit 768 cycles or more after the first step, with no response since that acknowledged a
 new PSN or moved the LSN and no rewind, tries to give back every slot it holds, started WQEs
-included, if another QP still waits. It gives them back if it has received no response at all
-since the latest of its last rewind, its last such response and its last try. Otherwise its peer
-is still answering, as it does when it serves an earlier copy of a Read that was sent again, and
-the QP keeps its slots and tries again 768 cycles or more later. A QP that gave back its slots
-reads nothing from its SQ until a response or a rewind lets it go on. A WQE inside which the
-window stopped it is read again before its next packet is sent, and the other started WQEs are
-read again only if a rewind re-enters them. A QP whose peer no longer answers, with its ACK
-timeout off, thus ends up holding no pool slot while another QP waits, and such QPs cannot keep
-the pool from the others.
+included, if another QP still waits. It gives them back only if it has no Read outstanding (a
+started Read whose responses have not all arrived) and has received no response at all since
+the latest of its last rewind, its last such response and its last try. Otherwise its peer may
+still be serving the Read, or is still answering, as it does when it serves an earlier copy of a
+Read that was sent again, and the QP keeps its slots and tries again 768 cycles or more later. A
+QP that gave back its slots reads nothing from its SQ until a response or a rewind lets it go
+on. A WQE inside which the window stopped it is read again before its next packet is sent, and
+the other started WQEs are read again only if a rewind re-enters them. A QP whose started WQEs
+are all Sends and Writes and whose peer no longer answers, with its ACK timeout off, thus ends
+up holding no pool slot while another QP waits.
+
+A QP with a Read outstanding keeps its slots, however long its peer is silent. With the ACK
+timeout off, such a QP keeps up to ``WQE_INFLIGHT`` started WQEs and 16 read ahead, so QPs
+stopped with a Read outstanding and a silent peer can hold the whole pool: 8 of them at the
+default ``WQE_INFLIGHT`` of 16, 13 at ``WQE_INFLIGHT`` 4 and 4 at ``WQE_INFLIGHT`` 64. Another
+QP then waits for a pool slot until one of them hears from its peer or is moved to ERR or RST.
 
 Acknowledgement and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2671,9 +2678,9 @@ Read response acknowledges every request PSN before the Read it belongs to.
      - Dropped.
    * - Read response at the expected response PSN of the oldest incomplete Read
      - The payload is written to the Read's ``local_addr`` plus its offset in the message. If
-       the second step of "WQE pool" has given the Read's WQE back, the response is dropped
-       instead, and unless the QP has rewound since that step, a rewind to the expected
-       response PSN follows, which counts no retry.
+       the Read started while the second step of "WQE pool" gave back its QP's slots, the
+       response is dropped instead, and unless the QP has rewound since that step, a rewind to
+       the expected response PSN follows, which counts no retry.
    * - Read response before the expected response PSN
      - Dropped. It is a duplicate.
    * - Read response after the expected response PSN and before n

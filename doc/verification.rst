@@ -220,10 +220,14 @@ output.
        such a flush waits, a change from ERR to ERR during a long hand-over, changes into ERR
        and SQD taken within 100 cycles while that model holds completions and the outputs are
        full, a hand-over run once the tags have wrapped, completions held by that model while
-       65,534 frames pass one per cycle, give-back requests of the current and an older bind
-       epoch and in RNR wait, Read responses for given-back Reads with and without a rewind under
-       way, a request declined after a dropped response of a Read's first copy, random
-       give-back requests beside traffic with and without loss
+       65,534 frames pass one per cycle, give-back requests declined before and in the middle
+       of a Read and taken once only a Send is outstanding, the response of a Read stamped
+       before that release, random give-back requests beside traffic with and without loss
+       (two of the four lossless QPs post no Reads). With ``+scenario=give_back``
+       (dv/unit/retx_give_back_read) it runs only give-back requests of the current and an
+       older bind epoch and in RNR wait, taken while a Read is outstanding, Read responses for
+       given-back Reads with and without a rewind under way, and a request declined after a
+       dropped response of a Read's first copy, a known issue
      - go-back-N model of the ring, window, counters and timers
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_sq_sched (dv/unit/sq_sched)
@@ -810,7 +814,10 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        two, which fills the pool. QP C, with timeout code 3, then posts 8 inline Writes, and
        they must complete within 5,000 cycles. The link then lets the Read requests through, and
        every Read succeeds with its data
-     - passes at seeds 1 and 2
+     - fails at seeds 1 and 2, known issue: the tracker declines every give-back request of a
+       QP with a Read outstanding, so the 15 QPs keep the pool and C's Writes complete only
+       after the Reads (row 1 of the design review's "Review of the give-back fixes and the
+       reset marks of the responder and rcz_rresp")
    * - give_back_stress
      - twelve QPs at PMTU 256, timeout code 2 and max_rd_atomic 2 send random Sends, Writes
        and Reads, 40 per QP in each of three rounds, with random host latency, a few dropped,
@@ -837,8 +844,11 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        16 KiB Read and a Write behind it, so 128 of them stop at their windows with two slots
        each and fill the pool. QP C's 8 Writes must complete within 30,000 cycles.
        +stopped_qps=N sets the number of stopped QPs
-     - passes at seeds 1 and 2. It failed before the mark was widened to 10 bits, when C
-       completed none of its Writes
+     - fails at seeds 1 and 2, known issue: the stopped QPs have Reads outstanding, whose
+       give-back requests the tracker declines, so C completes its Writes only after they are
+       moved to ERR (row 1 of the design review's "Review of the give-back fixes and the reset
+       marks of the responder and rcz_rresp"). It also failed before the mark was widened to 10
+       bits
    * - reread_error_release
      - QP A at PMTU 256 with timeout code 1 sends Writes 0 to 3 of 1, 4, 2 and 1 packets, and
        the link drops the first copy of every request after WQE 0, so the ACK timeout rewinds
@@ -1068,11 +1078,9 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        every 1,000 cycles (+read_rate=N beats per 1,000 cycles), so B answers one response
        about every 5,000 cycles. X's Read and Write must complete with ``SUCCESS`` within three
        times the nominal time of one pass of the Read's responses
-     - fails at seed 1, known issue: X sends 4 Read Requests, receives 161 responses in 808,000
-       cycles and completes nothing (row 1 of the design review's "Review of the give-back fixes
-       and the reset marks of the responder and rcz_rresp"). Fails with +read_rate=4 (a response
-       every 1,250 cycles) and passes with +read_rate=5 (every 1,030 cycles) with one Read
-       Request. It runs at seed 1 only, because one run takes about 15 minutes
+     - passes at seed 1. It runs at seed 1 only, because one run takes about 15 minutes. Before
+       the tracker declined give-back requests of QPs with a Read outstanding, X sent 4 Read
+       Requests, received 161 responses in 808,000 cycles and completed nothing
    * - handover_list_reset
      - three QPs of A with 8,192 Writes each posted in SQD move into ERR and A's write responses
        are held. QPs V and W, each with 64 Writes posted in SQD, move into ERR by error events,

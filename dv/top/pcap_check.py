@@ -33,9 +33,13 @@ def read_exemptions(path):
 
 # Recompute every ICRC with scapy's RoCE layer
 def check_icrc(path, exempt):
+    # Import only these layers, because loading scapy.all takes longer than checking most captures
     try:
-        from scapy.all import IP, UDP, Ether, rdpcap, raw
+        from scapy.compat import raw
         from scapy.contrib.roce import BTH
+        from scapy.layers.inet import IP, UDP
+        from scapy.layers.l2 import Ether
+        from scapy.utils import rdpcap
     except ImportError as error:
         fail(f"scapy is not available ({error})")
 

@@ -135,7 +135,7 @@ synth:
 # Every dv/unit/NAME/tb.f (top module tb) runs under the simulator at each seed and parameter set.
 # An optional dv/unit/NAME/test.mk may set SEEDS, PARAMS (sets such as DEPTH=4,WIDTH=8, or default), ARGS (plusargs),
 # DUT (the module whose flops start from random values, seeded by the run's seed)
-# and PREPARE, a generator command run first in the test's build folder, where every run starts (HERE is the test folder).
+# and PREPARE, a generator command run first in each run's own build folder, where the run starts (HERE is the test folder).
 TESTS := $(patsubst dv/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 TEST_RESULTS :=
 
@@ -155,41 +155,33 @@ $1.dut := $$(DUT)
 $1.prepare := $$(PREPARE)
 endef
 
-# Run a test folder's generator step
-define prepare_rule
-$(BUILD_DIR)/test/$1/prepare.result: FORCE
-	@mkdir -p $(BUILD_DIR)/test/$1
-	@cd $(BUILD_DIR)/test/$1 && \
-	if { $$(or $$($1.prepare),true); } > prepare.log 2>&1; then echo PASS; else echo FAIL; fi > prepare.result; \
-	grep -qx PASS prepare.result || echo "FAIL $1 prepare, see $(BUILD_DIR)/test/$1/prepare.log"
-endef
-
 # Run one test with one parameter set and seed; it passes on exit 0 with the word PASS and without the word FAIL in its output
 run_name = $(subst =,-,$(subst $(comma),+,$2)).$3
-# Runs of one test share its folder and the files they write there, so they run one after
-# another even under make -j; different tests still run side by side.
+# Each run works in a folder of its own, where the test's generator step runs first, so the runs
+# of one test run side by side under make -j. Its log and result sit beside that folder.
 define run_rule
-$(BUILD_DIR)/test/$1/$(run_name).result: $(BUILD_DIR)/test/$1/prepare.result FORCE | $($1.last)
+$(BUILD_DIR)/test/$1/$(run_name).result: FORCE
 	@echo "test: $1 $2 seed $3"
-	@cd $(BUILD_DIR)/test/$1 && \
-	if grep -qx PASS prepare.result; then \
+	@rm -rf $(BUILD_DIR)/test/$1/$(run_name)
+	@mkdir -p $(BUILD_DIR)/test/$1/$(run_name)
+	@cd $(BUILD_DIR)/test/$1/$(run_name) && \
+	if { $(or $($1.prepare),true); } > prepare.log 2>&1; then \
 	  timeout $(TEST_TIMEOUT) $(call SIM_CMD,$(CURDIR)/dv/$1/tb.f,tb,$3,$(subst $(comma), ,$(filter-out default,$2)),$($1.args),$($1.dut)) \
-	    > $(run_name).log 2>&1; \
+	    > ../$(run_name).log 2>&1; \
 	  status=$$$$?; \
 	else \
-	  echo "generator step failed" > $(run_name).log; \
+	  echo "generator step failed, see $(BUILD_DIR)/test/$1/$(run_name)/prepare.log" > ../$(run_name).log; \
 	  status=1; \
 	fi; \
+	cd .. && \
 	if [ $$$$status -eq 124 ]; then echo "timed out after $(TEST_TIMEOUT) s" >> $(run_name).log; fi; \
 	if [ $$$$status -eq 0 ] && grep -qw PASS $(run_name).log && ! grep -qw FAIL $(run_name).log; then result=PASS; else result=FAIL; tail -n 20 $(run_name).log; fi; \
 	echo $$$$result > $(run_name).result; \
 	echo "$$$$result $1 $2 seed $3, exit $$$$status, log $(BUILD_DIR)/test/$1/$(run_name).log"
 TEST_RESULTS += $(BUILD_DIR)/test/$1/$(run_name).result
-$1.last := $(BUILD_DIR)/test/$1/$(run_name).result
 endef
 
 $(foreach test,$(TESTS),$(eval $(call read_test,$(test))))
-$(foreach test,$(TESTS),$(eval $(call prepare_rule,$(test))))
 $(foreach test,$(TESTS),$(foreach set,$($(test).params),$(foreach seed,$($(test).seeds),$(eval $(call run_rule,$(test),$(set),$(seed))))))
 
 # Top-level tests of the two-engine testbench

@@ -75,41 +75,32 @@ $(call cov_compile,$(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2)),$1 $2,--top
 COV_BINARIES += $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb
 endef
 
-# Run the test's generator step in its coverage folder
-define cov_prepare_rule
-$(COV_DIR)/$1/prepare.result: FORCE
-	@mkdir -p $(COV_DIR)/$1
-	@cd $(COV_DIR)/$1 && \
-	if { $$(or $$($1.prepare),true); } > prepare.log 2>&1; then echo PASS; else echo FAIL; fi > prepare.result; \
-	grep -qx PASS prepare.result || echo "FAIL coverage $1 prepare, see $(COV_DIR)/$1/prepare.log"
-endef
-
-# Run one unit test at one parameter set and seed; runs of one test share its folder, so they
-# run one after another, as in make test
+# Run one unit test at one parameter set and seed, in a folder of its own where the test's
+# generator step runs first, as in make test; its counts, log and result sit beside that folder
 define cov_run_rule
-$(COV_DIR)/$1/$(run_name).result: $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb \
-    $(COV_DIR)/$1/prepare.result FORCE | $(cov.$1.last)
+$(COV_DIR)/$1/$(run_name).result: $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb FORCE
 	@echo "coverage: run $1 $2 seed $3"
-	@cd $(COV_DIR)/$1 && rm -f $(run_name).dat && \
-	if grep -qx PASS prepare.result; then \
-	  timeout $(COV_TIMEOUT) ./$(subst =,-,$(subst $(comma),+,$2))/tb $(call cov_seed_args,$3) $($1.args) \
-	    +verilator+coverage+file+$(run_name).dat > $(run_name).log 2>&1; \
+	@rm -rf $(COV_DIR)/$1/$(run_name) $(COV_DIR)/$1/$(run_name).dat
+	@mkdir -p $(COV_DIR)/$1/$(run_name)
+	@cd $(COV_DIR)/$1/$(run_name) && \
+	if { $(or $($1.prepare),true); } > prepare.log 2>&1; then \
+	  timeout $(COV_TIMEOUT) ../$(subst =,-,$(subst $(comma),+,$2))/tb $(call cov_seed_args,$3) $($1.args) \
+	    +verilator+coverage+file+../$(run_name).dat > ../$(run_name).log 2>&1; \
 	  status=$$$$?; \
 	else \
-	  echo "generator step failed" > $(run_name).log; \
+	  echo "generator step failed, see $(COV_DIR)/$1/$(run_name)/prepare.log" > ../$(run_name).log; \
 	  status=1; \
 	fi; \
+	cd .. && \
 	if [ $$$$status -eq 124 ]; then echo "timed out after $(COV_TIMEOUT) s" >> $(run_name).log; fi; \
 	if [ $$$$status -eq 0 ] && [ -s $(run_name).dat ] && grep -qw PASS $(run_name).log && \
 	   ! grep -qw FAIL $(run_name).log; then result=PASS; else result=FAIL; tail -n 20 $(run_name).log; fi; \
 	echo "$$$$result $1 $2 seed $3" > $(run_name).result; \
 	echo "$$$$result coverage $1 $2 seed $3, exit $$$$status, log $(COV_DIR)/$1/$(run_name).log"
 COV_RESULTS += $(COV_DIR)/$1/$(run_name).result
-cov.$1.last := $(COV_DIR)/$1/$(run_name).result
 endef
 
 $(foreach test,$(TESTS),$(foreach set,$($(test).params),$(eval $(call cov_build_rule,$(test),$(set)))))
-$(foreach test,$(TESTS),$(eval $(call cov_prepare_rule,$(test))))
 $(foreach test,$(TESTS),$(foreach set,$($(test).params),$(foreach seed,$($(test).seeds), \
   $(eval $(call cov_run_rule,$(test),$(set),$(seed))))))
 

@@ -12,9 +12,11 @@ COV_TOP_TIMEOUT ?= 3600
 
 # Split the generated C++ into many small files and compile them through this make's own job
 # slots, so a large build spreads over every job and make -jN bounds all compilers at once.
-# Verilator would otherwise group the files into as many units as it has build jobs.
+# Verilator then joins the pieces into COV_GROUPS files, because each file first loads the
+# precompiled header (about 150 MB), which took longer than compiling most of the small files.
 COV_SPLIT ?= 20000
 COV_SPLIT_FUNCS ?= 5000
+COV_GROUPS ?= 16
 
 # Compile at a low optimization level, because the build, not the run, is the long part. Builds
 # share the compiled Verilator runtime through ccache where it is installed.
@@ -23,7 +25,8 @@ export CCACHE_DIR := $(abspath $(COV_DIR))/ccache
 
 COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --output-split $(COV_SPLIT) --output-split-cfuncs $(COV_SPLIT_FUNCS)
+  --output-split $(COV_SPLIT) --output-split-cfuncs $(COV_SPLIT_FUNCS) \
+  --output-groups $(COV_GROUPS)
 
 # Flops start from random values drawn from the run's seed, like the random start state of make test
 cov_seed_args = +verilator+seed+$1 +verilator+rand+reset+2

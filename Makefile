@@ -19,11 +19,13 @@ comma := ,
 .DELETE_ON_ERROR:
 
 # Lint, elaboration, the tests, the proofs and coverage share one make's job slots, so the serial
-# checks run beside the simulations. The mutants follow, because they schedule their own jobs.
+# checks run beside the simulations. Make starts jobs in the order of its goals, so the coverage
+# builds, which most coverage runs wait for, come first and the long proofs next, and the short
+# checks end the list. The mutants follow, because they schedule their own jobs.
 # Every check runs even after another has failed, and any failure fails the target.
 ci:
 	@status=0; \
-	$(MAKE) -k -j$(JOBS) lint elab test formal coverage || status=1; \
+	$(MAKE) -k -j$(JOBS) coverage-build formal test coverage lint elab || status=1; \
 	$(MAKE) mutants || status=1; \
 	exit $$status
 
@@ -208,7 +210,7 @@ TOP_KNOWN_FAIL := \
 include dv/coverage.mk
 
 # Count the runs
-test: $(TEST_RESULTS) $(TOP_RESULTS)
+test: $(TOP_RESULTS) $(TEST_RESULTS)
 ifeq ($(TESTS),)
 	@echo "test: no testbench found"
 	@echo "0 passed, 0 failed"

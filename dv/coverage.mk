@@ -138,17 +138,17 @@ $(if $(filter default,$2),COV_TOP_RESULTS,COV_END_RESULTS) += $(call cov_top_run
 endef
 
 $(foreach set,default $(TOP_PARAM_ENDS),$(eval $(call cov_top_build_rule,$(set))))
-$(foreach test,$(TOP_TESTS) $(TOP_PERF_TESTS),$(foreach seed,$(top_seeds.$(test)), \
+$(foreach test,$(TOP_ORDER),$(foreach seed,$(top_seeds.$(test)), \
   $(eval $(call cov_top_run_rule,$(test),default,$(seed)))))
 $(foreach test,$(TOP_PARAM_TESTS),$(foreach set,$(TOP_PARAM_ENDS),$(foreach seed,$(TOP_SEEDS), \
   $(eval $(call cov_top_run_rule,$(test),$(set),$(seed))))))
 
-coverage-build: $(COV_BINARIES)
+# Build the two-engine testbench first, because most runs wait for it
+coverage-build: $(filter $(COV_DIR)/top/%,$(COV_BINARIES)) $(filter-out $(COV_DIR)/top/%,$(COV_BINARIES))
 
-# Merge every run's counts and check the goal and the cover points. The default top-level runs
-# come first, so that make -j starts their build at once, the unit builds fill the other jobs,
-# and the parameter ends follow.
-COV_ALL_RESULTS = $(COV_TOP_RESULTS) $(COV_RESULTS) $(COV_END_RESULTS)
+# Merge every run's counts and check the goal and the cover points. The top-level runs come
+# first, because they are the longest, and the short unit runs fill the last job slots.
+COV_ALL_RESULTS = $(COV_TOP_RESULTS) $(COV_END_RESULTS) $(COV_RESULTS)
 coverage: $(COV_ALL_RESULTS)
 	@echo "coverage: merge $(words $(COV_ALL_RESULTS)) runs"
 	python3 dv/coverage.py --goal $(COV_GOAL) --exclude dv/coverage_exclude.txt --rtl-list rtl/rcz.f \

@@ -126,6 +126,14 @@ top_seeds.review_abort_stress := 1 2 3 4
 $(foreach test,$(TOP_PERF_TESTS),$(eval top_seeds.$(test) := 1))
 top_seeds.perf_nak_loaded := 1 2
 
+# The longest runs, under make test and under coverage, come first in every list of runs, because
+# make starts jobs in the order of its lists and one of them started last would end the run alone
+TOP_LONG_TESTS := errq_every_qp give_back_stress give_back_release_race rnr_release_walk perf_4k_64qp \
+  perf_64b_256qp tag_wrap_ack_hold tag_wrap_modify_fence drr_rewind_fairness tag_wrap_read_fence \
+  tag_wrap_recv_cqe perf_64b_1qp tag_wrap_cqe_stall perf_nak_loaded
+TOP_ORDER := $(filter $(TOP_TESTS) $(TOP_PERF_TESTS),$(TOP_LONG_TESTS)) \
+  $(filter-out $(TOP_LONG_TESTS),$(TOP_TESTS) $(TOP_PERF_TESTS))
+
 TOP_ARGS = +pcap_check=$(CURDIR)/dv/top/pcap_check.py
 TOP_RESULTS :=
 
@@ -145,7 +153,7 @@ $(BUILD_DIR)/test/top/$1.$2/result: FORCE
 TOP_RESULTS += $(BUILD_DIR)/test/top/$1.$2/result
 endef
 
-$(foreach test,$(TOP_TESTS) $(TOP_PERF_TESTS),$(foreach seed,$(top_seeds.$(test)),$(eval $(call top_run_rule,$(test),$(seed)))))
+$(foreach test,$(TOP_ORDER),$(foreach seed,$(top_seeds.$(test)),$(eval $(call top_run_rule,$(test),$(seed)))))
 
 # The parameter ends, each with every other parameter at its default, passed to both engines
 TOP_PARAM_ENDS := NUM_QP=64 NUM_QP=4096 PMTU_MAX=256 PMTU_MAX=4096 WQE_INFLIGHT=4 WQE_INFLIGHT=64

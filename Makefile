@@ -20,14 +20,12 @@ comma := ,
 
 # Lint, elaboration, the tests, the proofs and coverage share one make's job slots, so the serial
 # checks run beside the simulations. Make starts jobs in the order of its goals, so the coverage
-# builds, which most coverage runs wait for, come first and the long proofs next, and the short
-# checks end the list. The mutants follow, because they schedule their own jobs.
+# builds, which most coverage runs wait for, come first and the long proofs next. The mutants,
+# which schedule their own jobs, are the last goal: they start once every other job has started,
+# and fill the slots that the last runs leave free.
 # Every check runs even after another has failed, and any failure fails the target.
 ci:
-	@status=0; \
-	$(MAKE) -k -j$(JOBS) coverage-build formal test coverage lint elab || status=1; \
-	$(MAKE) mutants || status=1; \
-	exit $$status
+	$(MAKE) -k -j$(JOBS) coverage-build formal test coverage lint elab mutants
 
 # A build is FILE_LIST:TOP or FILE_LIST:TOP:NAME=VALUE,NAME=VALUE; each unit adds its own.
 # Lint reads the bound checkers too; elaboration reads the synthesized RTL alone.

@@ -12,9 +12,11 @@ COV_TOP_TIMEOUT ?= 3600
 
 # Split the generated C++ into many small files and compile them through this make's own job
 # slots, so a large build spreads over every job and make -jN bounds all compilers at once.
-# Verilator would otherwise group the files into as many units as it has build jobs.
+# Verilator then joins the pieces into COV_GROUPS files, because each file first loads the
+# precompiled header (about 150 MB), which took longer than compiling most of the small files.
 COV_SPLIT ?= 20000
 COV_SPLIT_FUNCS ?= 5000
+COV_GROUPS ?= 16
 
 # Compile at a low optimization level, because the build, not the run, is the long part. Builds
 # share the compiled Verilator runtime through ccache where it is installed.
@@ -23,7 +25,8 @@ export CCACHE_DIR := $(abspath $(COV_DIR))/ccache
 
 COV_VERILATOR := verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --output-split $(COV_SPLIT) --output-split-cfuncs $(COV_SPLIT_FUNCS)
+  --output-split $(COV_SPLIT) --output-split-cfuncs $(COV_SPLIT_FUNCS) \
+  --output-groups $(COV_GROUPS)
 
 # Flops start from random values drawn from the run's seed, like the random start state of make test
 cov_seed_args = +verilator+seed+$1 +verilator+rand+reset+2
@@ -75,41 +78,32 @@ $(call cov_compile,$(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2)),$1 $2,--top
 COV_BINARIES += $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb
 endef
 
-# Run the test's generator step in its coverage folder
-define cov_prepare_rule
-$(COV_DIR)/$1/prepare.result: FORCE
-	@mkdir -p $(COV_DIR)/$1
-	@cd $(COV_DIR)/$1 && \
-	if { $$(or $$($1.prepare),true); } > prepare.log 2>&1; then echo PASS; else echo FAIL; fi > prepare.result; \
-	grep -qx PASS prepare.result || echo "FAIL coverage $1 prepare, see $(COV_DIR)/$1/prepare.log"
-endef
-
-# Run one unit test at one parameter set and seed; runs of one test share its folder, so they
-# run one after another, as in make test
+# Run one unit test at one parameter set and seed, in a folder of its own where the test's
+# generator step runs first, as in make test; its counts, log and result sit beside that folder
 define cov_run_rule
-$(COV_DIR)/$1/$(run_name).result: $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb \
-    $(COV_DIR)/$1/prepare.result FORCE | $(cov.$1.last)
+$(COV_DIR)/$1/$(run_name).result: $(COV_DIR)/$1/$(subst =,-,$(subst $(comma),+,$2))/tb FORCE
 	@echo "coverage: run $1 $2 seed $3"
-	@cd $(COV_DIR)/$1 && rm -f $(run_name).dat && \
-	if grep -qx PASS prepare.result; then \
-	  timeout $(COV_TIMEOUT) ./$(subst =,-,$(subst $(comma),+,$2))/tb $(call cov_seed_args,$3) $($1.args) \
-	    +verilator+coverage+file+$(run_name).dat > $(run_name).log 2>&1; \
+	@rm -rf $(COV_DIR)/$1/$(run_name) $(COV_DIR)/$1/$(run_name).dat
+	@mkdir -p $(COV_DIR)/$1/$(run_name)
+	@cd $(COV_DIR)/$1/$(run_name) && \
+	if { $(or $($1.prepare),true); } > prepare.log 2>&1; then \
+	  timeout $(COV_TIMEOUT) ../$(subst =,-,$(subst $(comma),+,$2))/tb $(call cov_seed_args,$3) $($1.args) \
+	    +verilator+coverage+file+../$(run_name).dat > ../$(run_name).log 2>&1; \
 	  status=$$$$?; \
 	else \
-	  echo "generator step failed" > $(run_name).log; \
+	  echo "generator step failed, see $(COV_DIR)/$1/$(run_name)/prepare.log" > ../$(run_name).log; \
 	  status=1; \
 	fi; \
+	cd .. && \
 	if [ $$$$status -eq 124 ]; then echo "timed out after $(COV_TIMEOUT) s" >> $(run_name).log; fi; \
 	if [ $$$$status -eq 0 ] && [ -s $(run_name).dat ] && grep -qw PASS $(run_name).log && \
 	   ! grep -qw FAIL $(run_name).log; then result=PASS; else result=FAIL; tail -n 20 $(run_name).log; fi; \
 	echo "$$$$result $1 $2 seed $3" > $(run_name).result; \
 	echo "$$$$result coverage $1 $2 seed $3, exit $$$$status, log $(COV_DIR)/$1/$(run_name).log"
 COV_RESULTS += $(COV_DIR)/$1/$(run_name).result
-cov.$1.last := $(COV_DIR)/$1/$(run_name).result
 endef
 
 $(foreach test,$(TESTS),$(foreach set,$($(test).params),$(eval $(call cov_build_rule,$(test),$(set)))))
-$(foreach test,$(TESTS),$(eval $(call cov_prepare_rule,$(test))))
 $(foreach test,$(TESTS),$(foreach set,$($(test).params),$(foreach seed,$($(test).seeds), \
   $(eval $(call cov_run_rule,$(test),$(set),$(seed))))))
 
@@ -144,17 +138,17 @@ $(if $(filter default,$2),COV_TOP_RESULTS,COV_END_RESULTS) += $(call cov_top_run
 endef
 
 $(foreach set,default $(TOP_PARAM_ENDS),$(eval $(call cov_top_build_rule,$(set))))
-$(foreach test,$(TOP_TESTS) $(TOP_PERF_TESTS),$(foreach seed,$(top_seeds.$(test)), \
+$(foreach test,$(TOP_ORDER),$(foreach seed,$(top_seeds.$(test)), \
   $(eval $(call cov_top_run_rule,$(test),default,$(seed)))))
 $(foreach test,$(TOP_PARAM_TESTS),$(foreach set,$(TOP_PARAM_ENDS),$(foreach seed,$(TOP_SEEDS), \
   $(eval $(call cov_top_run_rule,$(test),$(set),$(seed))))))
 
-coverage-build: $(COV_BINARIES)
+# Build the two-engine testbench first, because most runs wait for it
+coverage-build: $(filter $(COV_DIR)/top/%,$(COV_BINARIES)) $(filter-out $(COV_DIR)/top/%,$(COV_BINARIES))
 
-# Merge every run's counts and check the goal and the cover points. The default top-level runs
-# come first, so that make -j starts their build at once, the unit builds fill the other jobs,
-# and the parameter ends follow.
-COV_ALL_RESULTS = $(COV_TOP_RESULTS) $(COV_RESULTS) $(COV_END_RESULTS)
+# Merge every run's counts and check the goal and the cover points. The top-level runs come
+# first, because they are the longest, and the short unit runs fill the last job slots.
+COV_ALL_RESULTS = $(COV_TOP_RESULTS) $(COV_END_RESULTS) $(COV_RESULTS)
 coverage: $(COV_ALL_RESULTS)
 	@echo "coverage: merge $(words $(COV_ALL_RESULTS)) runs"
 	python3 dv/coverage.py --goal $(COV_GOAL) --exclude dv/coverage_exclude.txt --rtl-list rtl/rcz.f \

@@ -164,7 +164,7 @@ top_seeds.perf_nak_loaded := 1 2
 
 # The longest runs, under make test and under coverage, come first in every list of runs, because
 # make starts jobs in the order of its lists and one of them started last would end the run alone
-TOP_LONG_TESTS := errq_every_qp give_back_stress give_back_release_race rnr_release_walk perf_4k_64qp \
+TOP_LONG_TESTS := give_back_slow_peer give_back_read_late_peer errq_every_qp give_back_stress give_back_release_race rnr_release_walk perf_4k_64qp \
   perf_64b_256qp tag_wrap_ack_hold tag_wrap_modify_fence drr_rewind_fairness tag_wrap_read_fence \
   tag_wrap_recv_cqe perf_64b_1qp tag_wrap_cqe_stall perf_nak_loaded
 TOP_ORDER := $(filter $(TOP_TESTS) $(TOP_PERF_TESTS),$(TOP_LONG_TESTS)) \

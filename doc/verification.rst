@@ -53,7 +53,7 @@ The table says what has been run and what has not.
        Makefile and in the README's known issues.
    * - coverage
      - make coverage exists and builds the top-level parameter ends. Its full run passes, with
-       98.6% of lines, 97.5% of branches and every cover point hit, and the README names the
+       98.5% of lines, 97.2% of branches and every cover point hit, and the README names the
        files under 90% in one measure. make ci runs it.
    * - synthesis and layout
      - make synth synthesizes the whole default build at the slow corner with the RAM macros and

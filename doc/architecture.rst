@@ -194,6 +194,10 @@ attributes its owner needs. A datapath operation is then one row read and one ro
      - rcz_retx
      - NUM_QP entries per 512 cycles at most, plus updates
      - 42 bits per QP
+   * - tracker Read address table
+     - rcz_retx
+     - 1 write of up to 4 addresses and 1 read per cycle
+     - 1,024 bits at WQE_INFLIGHT 16
    * - responder slice
      - rcz_resp
      - 0.5 op per cycle
@@ -214,6 +218,11 @@ attributes its owner needs. A datapath operation is then one row read and one ro
      - rcz_qpc
      - 1 event per cycle
      - 17 bits, and a pending flag per QP in flops
+
+The Read address table holds min(16, WQE_INFLIGHT) local addresses of 64 bits per QP (see
+`Retransmission tracker`_). That is 1,048,576 bits at the default parameters, 65,536 at NUM_QP
+64, 4,194,304 at NUM_QP 4,096, 262,144 at WQE_INFLIGHT 4 and 1,048,576 at WQE_INFLIGHT 64, in
+four one-read one-write banks.
 
 The slice primitive
 ~~~~~~~~~~~~~~~~~~~
@@ -579,10 +588,10 @@ WQE pool
 ~~~~~~~~
 
 The pool holds 256 WQEs of 128 bytes. A WQE stays in its slot after it starts, because a rewind
-re-enters the WQE without reading the host SQ again, and the tracker reads a Read's local
-address and length through the scheduler's slot address table (a read port with slot in,
-address and length out, latency 1). The slots of each QP form a linked chain in SQ order, which
-freeing and release walk one slot per cycle. Each slot is in one of four states.
+re-enters the WQE without reading the host SQ again. The tracker reads nothing from the pool,
+because it keeps each started Read's local address itself (see `Retransmission tracker`_). The
+slots of each QP form a linked chain in SQ order, which freeing and release walk one slot per
+cycle. Each slot is in one of four states.
 
 .. list-table::
    :header-rows: 1
@@ -635,9 +644,8 @@ These cases release slots as well:
 In each case FILLED slots become FREE and FETCHING slots become CANCELLED. When the QP is sent
 again, the released WQEs are fetched again from the host SQ, and a WQE started event with the
 rebind flag gives their tracker entries the new slots. The entries keep their SSN, first PSN and
-opcode. A Read response that arrives while its entry has no slot is dropped, because the re-sent
-Read request brings it again, or, after a second give-back, because the response starts that
-re-send itself (see `ACK and NAK processing`_). A QP whose peer has died therefore holds no pool
+opcode, and a Read's responses are written to the host whether or not its entry has a slot (see
+`ACK and NAK processing`_). A QP whose peer has died therefore holds no pool
 slots once its ACK timer has expired, and software must leave a posted WQE unchanged until its
 CQE arrives.
 
@@ -672,43 +680,25 @@ has no room, can make one mark read young once, which only delays the second giv
 A pop that finds the mark 4 ticks old or more is the second give-back, which takes every slot of
 the QP, started WQEs included. A younger mark lists the QP again, which the spacing of pops
 keeps cheap. A QP whose peer answers within 768 cycles thus keeps its started WQEs, and one
-whose peer has stopped answering ends up holding no slot at all while another QP waits, unless
-it has a Read outstanding (see below). The tracker reads a Read's local address through the slot of a started WQE, so the scheduler frees a
-started WQE's slot only after the tracker has unbound its entry. If the chain holds a WQE before
-the started end, the pop puts a give-back request for the tracker in the flush unit's request
+whose peer has stopped answering ends up holding no slot at all while another QP waits, whatever
+its started WQEs are. A rewind names the pool slot of its WQE from the tracker's entry, so the
+scheduler frees a started WQE's slot only after the tracker has unbound its entry. If the chain
+holds a WQE before the started end, the pop puts a give-back request for the tracker in the flush unit's request
 register (a WQE started event with the give-back flag, no WQEs and the row's bind epoch). The
 register holds one request, and a pop that finds it taken lists the QP again. Otherwise the pop
 releases the chain at once. Either way it sets the QP's given-back flag, with which slot wakes
 fetch nothing for the QP and no further request is made. Progress and rewinds of the QP clear
 the flag, as they clear the mark.
 
-The tracker takes a give-back request only of the current bind epoch, for a QP in RTS or SQD
-that has not failed and is not in RNR wait, and only if the QP's heard flag is clear and no Read
-of the QP is outstanding (started, with responses still to come). It then unbinds every live
-entry, moves the bind epoch on, sets its own given-back flag and sends the give-back release, a
-rewind event with the release and give-back flags, through the rewind queue, so that it cannot
-overtake a rewind decided before it. The heard flag is set by every
-response of the QP that sends the scheduler neither progress nor a rewind, such as a Read
-response dropped while a rewind is under way, and cleared by every response or timer event that
-does, and by every give-back request. A peer that answers, however late, is alive, so a request
-that finds the flag set is declined with an answer, a give-back rewind without the release flag.
-A request that finds a Read outstanding gets the same answer, because a peer that serves the
-Reads of many QPs at once can answer each of them more slowly than one response per try. A Read
-given back between two responses would be sent again by its next response and given back again
-before the peer reached the new copy, so it would never complete. After an answer the scheduler
-clears its given-back flag, stamps the mark again and lists the QP, which tries again once the
-new mark has aged 4 ticks. A QP with a Read outstanding thus keeps its slots while it waits for
-its peer, and only a QP whose started WQEs are all Sends and Writes gives everything back, at
-the second try after the last response it heard. Any other declined request needs no answer,
-because each other reason to decline comes with a release of its own on the way to the
-scheduler: the change into ERR or RST, a release of a newer bind epoch, or the entry into RNR
-wait.
-
-The rule costs pool slots when a peer dies. A QP stopped with a Read outstanding, whose peer has
-stopped answering and whose ACK timeout is off, keeps up to WQE_INFLIGHT started WQEs and the
-batch of 16 that every QP may keep fetched ahead. Such QPs can therefore hold the whole pool: 8
-of them at the default WQE_INFLIGHT of 16, 13 at WQE_INFLIGHT 4 and 4 at WQE_INFLIGHT 64. With
-the ACK timeout on, the timeout rewind releases the chain as usual.
+The tracker takes a give-back request of the current bind epoch for a QP in RTS or SQD that has
+not failed and is not in RNR wait. It then unbinds every live entry, moves the bind epoch on and
+sends the give-back release, a rewind event with the release and give-back flags, through the
+rewind queue, so that it cannot overtake a rewind decided before it. A request that the tracker
+does not take needs no answer, because each reason to decline comes with a release of its own
+on the way to the scheduler: the change into ERR or RST, a release of a newer bind epoch, or the
+entry into RNR wait. Outstanding Reads do not hold a QP's slots, because their responses need
+only the tracker's entries and its Read address table. A peer that answers after the give-back,
+however late, completes the Reads from there.
 
 The scheduler applies a give-back release of its newest bind epoch to a QP that is still parked
 at one of the limits outside the segmenter. It releases the whole chain, and the fetch index and
@@ -719,8 +709,8 @@ unbound and releases and fetches again as for a timeout. When the window stopped
 its newest started WQE, the rebind range from the send WQE to the started end makes the
 segmenter rebind that WQE at its next packet, once the WQE has been fetched again. A give-back
 release that finds its QP woken or in the segmenter only moves the bind epoch. The QP then keeps
-its slots while its entries stay unbound, which is safe, because the tracker reads no unbound
-slot and a rewind into an unbound entry releases.
+its slots while its entries stay unbound, which is safe, because a rewind into an unbound entry
+releases.
 
 The batch that a parked QP keeps is the one that every QP may fetch ahead of its started WQEs
 while others wait (see `Active list and deficit round robin`_), so a QP that parks at its ring
@@ -809,8 +799,7 @@ group register, and it leaves through the flush unit's output register behind an
 so no give-back release passes a waiting start. The request register goes to the output register
 ahead of the groups of a flush hand-over, so a request waits only for the tracker's start port,
 which takes a start at least every few ops while it issues any, and the tracker makes no release
-while it issues none. The rewind that a Read response starts after a give-back needs that
-response, and at most one response passes a waiting start. A flush hand-over or give-back
+while it issues none. A flush hand-over or give-back
 request carries the bind epoch of the QP's row when the scheduler queues it. The tracker does
 not match a flush hand-over, no release follows the change into ERR, and a request of an older
 epoch is declined, so both trail by no more than the releases still on their way to the
@@ -1272,6 +1261,17 @@ each slice forwards its own result to a same-QP follower, so the tracker takes o
 on one QP as on many. The last PSN of an entry is the next entry's first PSN minus one, or the
 QP's next PSN for the newest entry.
 
+The Read address table holds the local address of each outstanding Read. The WQE started event
+carries every WQE's local address, and the tracker numbers the Reads it appends to a QP's ring
+(a 5-bit Read ordinal, kept in the state slice with the ordinal of the oldest outstanding Read).
+In the cycle after stage 2 it writes each new Read's address at the QP and the ordinal's low
+bits, whether the entry is bound or not. A Read response at the expected response PSN reads the
+address of the oldest outstanding Read in that same cycle of its own op, as the disposition is
+built, so the writes of every earlier op have landed. The max_rd_atomic limit keeps at most 16 Reads outstanding, and
+the ring at most WQE_INFLIGHT, so the table has min(16, WQE_INFLIGHT) entries per QP. It is
+split into four banks by the ordinal's two low bits, so the up to four Reads of one started event
+are written in one cycle.
+
 One op completes at most 4 WQEs. When more complete at once (a coalesced ACK over more than 4
 WQEs, or an ERR flush of up to 64), the tracker issues internal drain ops through the same
 pipeline, which finish them in SSN order. Completions carry the tag of the frame they depend on,
@@ -1284,18 +1284,12 @@ ACK and NAK processing
 An ACK or NAK is processed in one op. WQEs whose last PSN it covers complete in SSN order. A Read
 WQE completes only with its last response packet, whose tag its completion carries. A Read
 response is checked against the expected response PSN of the oldest outstanding Read, and its
-payload goes to the Read's local address (from the slot address table) plus the offset. A Read
+payload goes to the Read's local address (from the Read address table) plus the offset. A Read
 re-requested in mid-message gets its responses starting again with First, so the tracker takes
-First at any offset but the last, and Only at the last. A Read response that arrives while the
-Read's ring entry has no bound slot is dropped. A rewind under way then brings it again, unless
-a give-back release has unbound the entry since the last rewind, as the tracker's given-back
-flag records. The tracker takes no give-back request while a Read is outstanding (see
-`WQE pool`_), so this happens only to a Read whose start the scheduler stamped before it took the
-release and which reached the tracker after it. Nothing would send the Read again then, so the response starts a rewind to the
-expected response PSN with a release, as for a timeout but counting no retry, and the re-sent
-Read brings the responses again to a bound entry. Every rewind clears the flag. The AETH updates
-LSN. A ghost ACK, behind the
-oldest unacknowledged PSN, only updates LSN.
+First at any offset but the last, and Only at the last. The response needs no pool slot, so it
+is taken whether or not the Read's entry is bound, also while a rewind, an RNR wait or a
+give-back has released the Read's WQE. The AETH updates LSN. A ghost ACK, behind the oldest
+unacknowledged PSN, only updates LSN.
 
 A response never moves the oldest unacknowledged PSN past an outstanding Read's expected
 response PSN. An ACK inside the Read's range completes only the WQEs before the Read and does not
@@ -1317,9 +1311,6 @@ Go-back-N
    * - Read response past the expected response PSN
      - the expected response PSN
      - retry
-   * - Read response at the expected response PSN of a Read given back since the last rewind
-     - the expected response PSN
-     - none
    * - ACK that passes a Read whose responses are missing
      - the expected response PSN
      - retry
@@ -1339,8 +1330,7 @@ ERR. A remote access, invalid request or remote operational NAK completes the WQ
 status and moves the QP to ERR.
 
 A rewind sets a rewind-pending flag in the tracker slice. The flag clears when an ACK or Read
-response moves past the PSN it rewound to. A timeout rewinds regardless and sets the flag again,
-and so does a Read response that finds its Read given back.
+response moves past the PSN it rewound to. A timeout rewinds regardless and sets the flag again.
 While it is set, further out-of-sequence Read responses, ACKs that pass the Read and sequence
 NAKs for the same PSN are dropped without another rewind or retry count. A single lost Read
 response therefore costs one duplicate Read request.
@@ -1419,9 +1409,7 @@ with its hand-over, goes on and does not wait.
 
 The change into ERR stops the QP's ACK and RNR timers, whether its flush starts at once or
 waits. The tracker acts on a response or a timer event only while the QP is in RTS or SQD. In ERR
-a response, also one taken while the flush waits, gets DISP_DROP and reads no pool slot, so it
-never looks up a slot that the scheduler freed at the change and another QP has filled again. A
-timer event only stops the timer, so no rewind, release or retry count follows the change.
+a response, also one taken while the flush waits, gets DISP_DROP. A timer event only stops the timer, so no rewind, release or retry count follows the change.
 
 Read-response engine
 --------------------
@@ -1700,10 +1688,6 @@ and the producer holds the struct stable while valid is high and ready is low.
      - rcz_tx_build
      - valid, with a flag on the update of a row reset, written into the epoch table and the
        marks of the queued descriptors before any descriptor of the new epoch
-   * - slot address table
-     - rcz_sq_sched
-     - rcz_retx
-     - read port, slot in, local address and length out, latency 1
    * - tx_ack_desc_t
      - rcz_resp
      - rcz_tx_build
@@ -1736,7 +1720,7 @@ and the producer holds the struct stable while valid is high and ready is low.
    * - wqe_start_t
      - rcz_sq_sched
      - rcz_retx
-     - valid and ready, up to four WQEs of one QP, flush entries, a give-back request with no
+     - valid and ready, up to four WQEs of one QP with their local addresses, flush entries, a give-back request with no
        WQEs, or a fail event with one started WQE read in error, with the bind epoch of the
        last release the scheduler took
    * - rewind_t

@@ -2625,23 +2625,14 @@ started gives all of those back, unless it stopped while sending a WQE again aft
 to 16 of them can be read again from the host SQ at once, while the limit still stops the QP,
 and the rest are read again once the limit lifts. In the second, a QP that is still stopped at
 such a limit 768 cycles or more after the first step, with no response since that acknowledged a
-new PSN or moved the LSN and no rewind, tries to give back every slot it holds, started WQEs
-included, if another QP still waits. It gives them back only if it has no Read outstanding (a
-started Read whose responses have not all arrived) and has received no response at all since
-the latest of its last rewind, its last such response and its last try. Otherwise its peer may
-still be serving the Read, or is still answering, as it does when it serves an earlier copy of a
-Read that was sent again, and the QP keeps its slots and tries again 768 cycles or more later. A
-QP that gave back its slots reads nothing from its SQ until a response or a rewind lets it go
-on. A WQE inside which the window stopped it is read again before its next packet is sent, and
-the other started WQEs are read again only if a rewind re-enters them. A QP whose started WQEs
-are all Sends and Writes and whose peer no longer answers, with its ACK timeout off, thus ends
-up holding no pool slot while another QP waits.
-
-A QP with a Read outstanding keeps its slots, however long its peer is silent. With the ACK
-timeout off, such a QP keeps up to ``WQE_INFLIGHT`` started WQEs and 16 read ahead, so QPs
-stopped with a Read outstanding and a silent peer can hold the whole pool: 8 of them at the
-default ``WQE_INFLIGHT`` of 16, 13 at ``WQE_INFLIGHT`` 4 and 4 at ``WQE_INFLIGHT`` 64. Another
-QP then waits for a pool slot until one of them hears from its peer or is moved to ERR or RST.
+new PSN or moved the LSN and no rewind, gives back every slot it holds, started WQEs included,
+if another QP still waits. A QP that gave back its slots reads nothing from its SQ until a
+response or a rewind lets it go on. A WQE inside which the window stopped it is read again
+before its next packet is sent, and the other started WQEs are read again only if a rewind
+re-enters them. Outstanding Reads keep no slot, because the requester keeps their local
+addresses, and their responses are written to host memory as usual when they arrive. A QP whose
+peer no longer answers, with its ACK timeout off, thus ends up holding no pool slot while
+another QP waits, whatever WQEs it has started.
 
 Acknowledgement and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2677,10 +2668,7 @@ Read response acknowledges every request PSN before the Read it belongs to.
    * - any NAK with p outside u to n - 1
      - Dropped.
    * - Read response at the expected response PSN of the oldest incomplete Read
-     - The payload is written to the Read's ``local_addr`` plus its offset in the message. If
-       the Read started while the second step of "WQE pool" gave back its QP's slots, the
-       response is dropped instead, and unless the QP has rewound since that step, a rewind to
-       the expected response PSN follows, which counts no retry.
+     - The payload is written to the Read's ``local_addr`` plus its offset in the message.
    * - Read response before the expected response PSN
      - Dropped. It is a duplicate.
    * - Read response after the expected response PSN and before n
@@ -2728,8 +2716,7 @@ and moves the QP to ERR instead of rewinding (see "QP states" for the other WQEs
 
 After a rewind the requester ignores further rewind causes for the same PSN (a sequence NAK,
 an out-of-order Read response or an ACK passing the Read), without another rewind or retry
-count, until an ACK or Read response moves u past that PSN. A timeout rewinds in any case, and
-so does a Read response whose WQE was given back since the last rewind.
+count, until an ACK or Read response moves u past that PSN. A timeout rewinds in any case.
 
 Send and Write WQEs complete with ``SUCCESS`` once their last PSN is acknowledged. A Read
 completes once its last response has been written to host memory. Completions are written in
@@ -2751,8 +2738,8 @@ of its QP come meanwhile, and neither a rewind nor a Modify waits for that read.
 
 After an ACK timeout or an RNR wait, and after a rewind into WQEs given back (see "WQE pool"),
 the WQEs from the rewind PSN onward are read again from the host SQ, with their SSNs and PSNs
-unchanged. A Read response that arrives for a Read whose WQE is being read again is dropped,
-and the re-sent Read Request brings it again. A WQE that an ACK completes before it is read
+unchanged. A Read response at the expected response PSN is taken as usual while its WQE is
+being read again. A WQE that an ACK completes before it is read
 again is not read again, and sending resumes at the oldest unacknowledged PSN. A read already
 issued when the completion reaches the requester still returns, but no packet is sent from it,
 and a read error in it is only counted in ``HOST_RD_ERRS``.

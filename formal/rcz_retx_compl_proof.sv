@@ -137,8 +137,10 @@ module rcz_retx_compl_proof
   logic                              emit_timer_write;
   qpn_t                              emit_timer_qpn;
   timer_entry_t                      emit_timer_entry;
-  logic                              slot_read;
-  slot_t                             slot;
+  logic                              address_read;
+  ordinal_t                          address_ordinal;
+  group_mask_t                       address_write;
+  ordinals_t                         address_write_ordinal;
   logic                              progress_valid;
   progress_t                         progress;
   logic                              rewind_valid;
@@ -162,10 +164,10 @@ module rcz_retx_compl_proof
   logic                              first_cycle = 1'b1;
   // verilator lint_on PROCASSINIT
 
-  // Inputs as the tracker sees them. Tags, MSNs, pool slots and the upper length bits reach no
-  // completion decision, so they are tied to zero to keep the search small, as are the tick
-  // count and the slot addresses. The arrival tag is 0 or 1, so a change into ERR finds its
-  // flush tag passed or not and a waiting flush may start in any cycle.
+  // Inputs as the tracker sees them. Tags, MSNs, pool slots, local addresses and the upper
+  // length bits reach no completion decision, so they are tied to zero to keep the search
+  // small, as are the tick count and the Read addresses. The arrival tag is 0 or 1, so a change
+  // into ERR finds its flush tag passed or not and a waiting flush may start in any cycle.
   qp_cfg_t                           cfg_in;
   wqe_start_t                        start_in;
   rx_rsp_hdr_t                       hdr_in;
@@ -214,6 +216,7 @@ module rcz_retx_compl_proof
     start_in = start_any;
     for (int entry = 0; entry < WQE_PER_START; entry++) begin
       start_in.entries[entry].slot = '0;
+      start_in.entries[entry].local_addr = '0;
       start_in.entries[entry].length[LEN_W-1:10] = '0;
     end
     hdr_in = hdr_any;
@@ -361,7 +364,9 @@ module rcz_retx_compl_proof
       .first_eq_s3            (first_eq_s3),
       .below_next_s3          (below_next_s3),
       .at_next_s3             (at_next_s3),
-      .result_s3              (result_s3)
+      .result_s3              (result_s3),
+      .track_address_write    (address_write),
+      .track_address_ordinal  (address_write_ordinal)
   );
 
   // Register the decisions and count the ops in flight, as the tracker top does
@@ -405,9 +410,9 @@ module rcz_retx_compl_proof
       .emit_timer_write         (emit_timer_write),
       .emit_timer_qpn           (emit_timer_qpn),
       .emit_timer_entry         (emit_timer_entry),
-      .retx_sched_slot_read     (slot_read),
-      .retx_sched_slot          (slot),
-      .sched_retx_slot_addr     ('0),
+      .emit_address_read        (address_read),
+      .emit_address_ordinal     (address_ordinal),
+      .address_emit_data        ('0),
       .drain_front_valid        (drain_front_valid),
       .front_drain_ready        (front_drain_ready),
       .drain_front_op           (drain_front_op),

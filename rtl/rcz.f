@@ -44,6 +44,7 @@ rcz_retx_front.sv
 rcz_retx_ring.sv
 rcz_retx_step.sv
 rcz_retx_track.sv
+rcz_retx_address.sv
 rcz_retx_emit.sv
 rcz_retx_compl.sv
 rcz_retx_timer.sv

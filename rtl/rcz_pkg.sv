@@ -810,6 +810,7 @@ package rcz_pkg;
     logic [23:0] packets;
     wqe_opcode_e opcode;
     len_t length;
+    addr_t local_addr;
   } wqe_start_entry_t;
 
   // Up to WQE_PER_START newly started WQEs of one QP, oldest first. A flush event hands

@@ -36,9 +36,6 @@ module rcz_retx
     input  logic                            sched_retx_flushed_ready,
     output qpn_t                            retx_sched_flushed_qpn,
     output gen_t                            retx_sched_flushed_gen,
-    output logic                            retx_sched_slot_read,
-    output slot_t                           retx_sched_slot,
-    input  addr_t                           sched_retx_slot_addr,
     output logic                            retx_cq_cpl_valid,
     input  logic                            cq_retx_cpl_ready,
     output completion_t                     retx_cq_cpl,
@@ -118,6 +115,14 @@ module rcz_retx
   logic                          track_state_mod_write;
   logic          [StateRowW-1:0] track_state_mod_row_new;
   track_result_t                 result_s3;
+
+  // Read address table
+  group_mask_t                   track_address_write;
+  ordinals_t                     track_address_ordinal;
+  addresses_t                    track_address_data;
+  logic                          emit_address_read;
+  ordinal_t                      emit_address_ordinal;
+  addr_t                         address_emit_data;
 
   // Slice outputs compared with the op record by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -313,7 +318,32 @@ module rcz_retx
       .first_eq_s3            (first_eq_s3),
       .below_next_s3          (below_next_s3),
       .at_next_s3             (at_next_s3),
-      .result_s3              (result_s3)
+      .result_s3              (result_s3),
+      .track_address_write    (track_address_write),
+      .track_address_ordinal  (track_address_ordinal)
+  );
+
+  // Local addresses of the outstanding Reads
+  always_comb begin
+    for (int entry = 0; entry < GROUP_WQES; entry++) begin
+      track_address_data[entry] = op_s3.start_entries[entry].local_addr;
+    end
+  end
+
+  rcz_retx_address #(
+      .NUM_QP      (NUM_QP),
+      .WQE_INFLIGHT(WQE_INFLIGHT)
+  ) u_address (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .track_address_write  (track_address_write),
+      .track_address_ordinal(track_address_ordinal),
+      .track_address_qpn    (op_s3.qpn),
+      .track_address_data   (track_address_data),
+      .emit_address_read    (emit_address_read),
+      .emit_address_qpn     (result_s4.qpn),
+      .emit_address_ordinal (emit_address_ordinal),
+      .address_emit_data    (address_emit_data)
   );
 
   // Register the decisions
@@ -358,9 +388,9 @@ module rcz_retx
       .emit_timer_write         (emit_timer_write),
       .emit_timer_qpn           (emit_timer_qpn),
       .emit_timer_entry         (emit_timer_entry),
-      .retx_sched_slot_read     (retx_sched_slot_read),
-      .retx_sched_slot          (retx_sched_slot),
-      .sched_retx_slot_addr     (sched_retx_slot_addr),
+      .emit_address_read        (emit_address_read),
+      .emit_address_ordinal     (emit_address_ordinal),
+      .address_emit_data        (address_emit_data),
       .drain_front_valid        (drain_front_valid),
       .front_drain_ready        (front_drain_ready),
       .drain_front_op           (drain_front_op),

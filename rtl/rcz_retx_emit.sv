@@ -21,9 +21,9 @@ module rcz_retx_emit
     output logic                             emit_timer_write,
     output qpn_t                             emit_timer_qpn,
     output timer_entry_t                     emit_timer_entry,
-    output logic                             retx_sched_slot_read,
-    output slot_t                            retx_sched_slot,
-    input  addr_t                            sched_retx_slot_addr,
+    output logic                             emit_address_read,
+    output ordinal_t                         emit_address_ordinal,
+    input  addr_t                            address_emit_data,
     output logic                             drain_front_valid,
     input  logic                             front_drain_ready,
     output drain_op_t                        drain_front_op,
@@ -299,9 +299,9 @@ module rcz_retx_emit
     end
   end
 
-  // Read the Read's local address from the slot table
-  assign retx_sched_slot_read = result_valid_s4 && result_s4.disp_valid && result_s4.disp_read;
-  assign retx_sched_slot = result_s4.disp_slot;
+  // Read the Read's local address from the tracker's own table
+  assign emit_address_read = result_valid_s4 && result_s4.disp_valid && result_s4.disp_read;
+  assign emit_address_ordinal = result_s4.disp_ordinal;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,7 +332,7 @@ module rcz_retx_emit
   always_comb begin
     disp_push = disp_s5;
     if (disp_read_s5) begin
-      disp_push.addr = sched_retx_slot_addr + disp_bytes_s5;
+      disp_push.addr = address_emit_data + disp_bytes_s5;
     end
   end
 

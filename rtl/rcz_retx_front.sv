@@ -233,6 +233,7 @@ module rcz_retx_front
         pick_op.start_entries[entry].wqe_idx = sched_retx_start.entries[entry].wqe_idx;
         pick_op.start_entries[entry].first_psn = psn_t'(sched_retx_start.entries[entry].first_psn);
         pick_op.start_entries[entry].length = sched_retx_start.entries[entry].length;
+        pick_op.start_entries[entry].local_addr = sched_retx_start.entries[entry].local_addr;
         case (sched_retx_start.entries[entry].opcode)
           WQE_OP_READ: pick_op.start_entries[entry].opcode = RING_READ;
           WQE_OP_SEND: pick_op.start_entries[entry].opcode = RING_SEND;

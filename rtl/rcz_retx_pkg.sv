@@ -10,7 +10,16 @@ package rcz_retx_pkg;
   localparam int POS_W = 7;
   localparam int TIMER_SEQ_W = 6;
 
+  // Reads outstanding per QP, which max_rd_atomic keeps at 16 or fewer. Read ordinals run
+  // modulo twice that, so a full table and an empty one differ.
+  localparam int READS_MAX = 16;
+  localparam int ORDINAL_W = $clog2(READS_MAX) + 1;
+
   typedef logic [POS_W-1:0] pos_t;
+  typedef logic [ORDINAL_W-1:0] ordinal_t;
+  typedef logic [GROUP_WQES-1:0] group_mask_t;
+  typedef ordinal_t [GROUP_WQES-1:0] ordinals_t;
+  typedef addr_t [GROUP_WQES-1:0] addresses_t;
   typedef logic [TIMER_SEQ_W-1:0] timer_seq_t;
   typedef logic [TIMER_DEADLINE_W-1:0] deadline_t;
   typedef logic [GROUP_COUNT_W-1:0] group_count_t;
@@ -56,6 +65,7 @@ package rcz_retx_pkg;
     psn_t         first_psn;
     ring_opcode_e opcode;
     len_t         length;
+    addr_t        local_addr;
   } start_entry_t;
 
   // An op as it travels the pipeline
@@ -126,12 +136,12 @@ package rcz_retx_pkg;
     logic       rewind_pending;
     logic       rnr_wait;
     epoch_t     bind_epoch;
-    logic       given_back;
-    logic       heard;
     psn_t       rewind_psn;
     logic       read_valid;
     pos_t       read_pos;
     psn_t       read_psn;
+    ordinal_t   read_ordinal;
+    ordinal_t   read_next_ordinal;
     logic       failed;
     pos_t       fail_pos;
     wc_status_e fail_status;
@@ -198,7 +208,7 @@ package rcz_retx_pkg;
     gen_t           disp_gen;
     tag_t           disp_tag;
     logic           disp_read;
-    slot_t          disp_slot;
+    ordinal_t       disp_ordinal;
     psn_t           disp_psn;
     psn_t           disp_first;
     logic           progress_valid;

@@ -25,7 +25,9 @@ module rcz_retx_track
     input  logic          [WQE_INFLIGHT-1:0] first_eq_s3,
     input  logic                             below_next_s3,
     input  logic                             at_next_s3,
-    output track_result_t                    result_s3
+    output track_result_t                    result_s3,
+    output group_mask_t                      track_address_write,
+    output ordinals_t                        track_address_ordinal
 );
 
   localparam int Depth = WQE_INFLIGHT;
@@ -114,9 +116,7 @@ module rcz_retx_track
   rewind_reason_e             cause_reason;
   index_t                     cause_index;
   logic                       cause_retry;
-  logic                       cause_forced;
   logic                       give_back_take;
-  logic                       give_back_decline;
   logic                       fail_valid;
   wc_status_e                 fail_status;
   err_cause_e                 fail_cause;
@@ -172,6 +172,8 @@ module rcz_retx_track
   logic                       append_read_found;
   entry_t                     append_read_entry;
   wqe_idx_t                   append_last_wqe;
+  logic                       append;
+  ordinal_t                   append_reads;
 
   // Completion step
   group_count_t               done_count;
@@ -283,9 +285,7 @@ module rcz_retx_track
     cause_reason = REWIND_SEQ_NAK;
     cause_index = '0;
     cause_retry = 1'b1;
-    cause_forced = 1'b0;
     give_back_take = 1'b0;
-    give_back_decline = 1'b0;
     fail_valid = 1'b0;
     fail_status = WC_BAD_RESP_ERR;
     fail_cause = ERR_CAUSE_BAD_RESP;
@@ -373,29 +373,17 @@ module rcz_retx_track
                     cause_source = CAUSE_READ;
                     cause_reason = REWIND_READ;
                     cause_index = read_index;
-                  end else if (row.entries[read_index].bound) begin
-                    if (!opcode_ok || !length_ok) begin
-                      fail_valid = 1'b1;
-                      fail_index = read_index;
-                    end else begin
-                      disp_kind  = (op_s3.payload_length == '0) ? DISP_NO_PAYLOAD : DISP_WRITE;
-                      disp_read  = op_s3.payload_length != '0;
-                      lsn_apply  = 1'b1;
-                      use_cover  = 1'b1;
-                      read_done  = read_last;
-                      una_source = UNA_NEXT;
-                    end
-                  end else if (st.given_back) begin
-                    // A give-back unbound the Read since the last rewind, so nothing sends it
-                    // again: this response does, whatever rewind is pending
-                    use_cover    = 1'b1;
-                    una_source   = UNA_READ;
-                    cause_valid  = 1'b1;
-                    cause_source = CAUSE_READ;
-                    cause_reason = REWIND_READ;
-                    cause_index  = read_index;
-                    cause_retry  = 1'b0;
-                    cause_forced = 1'b1;
+                  end else if (!opcode_ok || !length_ok) begin
+                    fail_valid = 1'b1;
+                    fail_index = read_index;
+                  end else begin
+                    // Taken bound or not, because the address is the tracker's own
+                    disp_kind  = (op_s3.payload_length == '0) ? DISP_NO_PAYLOAD : DISP_WRITE;
+                    disp_read  = op_s3.payload_length != '0;
+                    lsn_apply  = 1'b1;
+                    use_cover  = 1'b1;
+                    read_done  = read_last;
+                    una_source = UNA_NEXT;
                   end
                 end
               end
@@ -445,14 +433,9 @@ module rcz_retx_track
       end
       OP_START: begin
         if (!stale && op_s3.start_give_back) begin
-          // Release every slot of a QP stopped for its peer while another QP waits, unless a
-          // response came since its last progress or rewind, or a Read still waits for
-          // responses. The QP then keeps its slots, because a slow peer may still be serving
-          // the Read, and the answer makes the scheduler try again later.
-          give_back_take = in_send && !st.failed && !st.rnr_wait && start_current && !st.heard &&
-              !st.read_valid;
-          give_back_decline = in_send && !st.failed && !st.rnr_wait && start_current &&
-              (st.heard || st.read_valid);
+          // Release every slot of a QP stopped for its peer while another QP waits. A request
+          // not taken needs no answer, because its reason brings a release of its own.
+          give_back_take = in_send && !st.failed && !st.rnr_wait && start_current;
         end else if (!stale && op_s3.start_fail) begin
           // A started WQE read in error fails when the segmenter reaches it again, unless an
           // ACK has completed it since
@@ -547,7 +530,7 @@ module rcz_retx_track
 
   assign retry_base = una_moved ? st.retry_cnt : st.retry_left;
   assign rnr_base = una_moved ? st.rnr_retry : st.rnr_left;
-  assign suppressed = cause_valid && pending_kept && cause_is_rewind && !cause_forced;
+  assign suppressed = cause_valid && pending_kept && cause_is_rewind;
   assign retry_out = cause_valid && !suppressed && cause_retry && retry_base == '0;
   assign rewind_now = cause_valid && !suppressed && !retry_out;
   assign rnr_out = rnr_enter && st.rnr_retry != 3'd7 && rnr_base == '0;
@@ -621,7 +604,7 @@ module rcz_retx_track
         end
       end
     end
-    if (flush_ops && op_s3.kind == OP_START) begin
+    if (append) begin
       for (int entry = 0; entry < GROUP_WQES; entry++) begin
         if (group_count_t'(entry) < op_s3.start_count) begin
           entries_new[index_t'(tail_s3+pos_t'(entry))] = '{
@@ -664,6 +647,20 @@ module rcz_retx_track
         append_read_found = 1'b1;
         append_read_entry = entry_t'(entry);
       end
+    end
+  end
+
+  // Number the appended Reads and write their local addresses
+  assign append = flush_ops && op_s3.kind == OP_START;
+
+  always_comb begin
+    append_reads = '0;
+    for (int entry = 0; entry < GROUP_WQES; entry++) begin
+      track_address_write[entry] = state_mod_valid && append &&
+          group_count_t'(entry) < op_s3.start_count &&
+          op_s3.start_entries[entry].opcode == RING_READ;
+      track_address_ordinal[entry] = st.read_next_ordinal + append_reads;
+      append_reads = append_reads + ordinal_t'(track_address_write[entry]);
     end
   end
 
@@ -730,8 +727,6 @@ module rcz_retx_track
         st_new.read_valid = 1'b0;
         st_new.failed = 1'b0;
         st_new.flush_reported = 1'b0;
-        st_new.given_back = 1'b0;
-        st_new.heard = 1'b0;
       end
       if (op_s3.cfg_kind == CFG_ROW_RESET) begin
         st_new.gen = op_s3.gen;
@@ -740,6 +735,8 @@ module rcz_retx_track
         st_new.drain_queued = 1'b0;
         st_new.bind_epoch = '0;
         st_new.flush_wait = 1'b0;
+        st_new.read_ordinal = '0;
+        st_new.read_next_ordinal = '0;
       end
       if (enter_err) begin
         st_new.rnr_wait = 1'b0;
@@ -771,16 +768,11 @@ module rcz_retx_track
     if (rewind_now) begin
       st_new.rewind_pending = 1'b1;
       st_new.rewind_psn = cause_psn;
-      st_new.given_back = 1'b0;
       if (cause_retry) st_new.retry_left = retry_base - 1'b1;
-    end
-    if (give_back_take) begin
-      st_new.given_back = 1'b1;
     end
 
     if (rnr_enter && !rnr_out) begin
       st_new.rnr_wait = 1'b1;
-      st_new.given_back = 1'b0;
       st_new.rewind_pending = 1'b0;
       st_new.rewind_psn = una_new;
       st_new.rnr_left = (st.rnr_retry == 3'd7) ? rnr_base : rnr_base - 1'b1;
@@ -803,18 +795,21 @@ module rcz_retx_track
 
     // Oldest outstanding Read
     if (read_done) begin
-      st_new.read_valid = next_read_found;
-      st_new.read_pos   = st.head + pos_t'(next_read_rel);
-      st_new.read_psn   = first_s3[index_t'(head_index+next_read_rel)];
+      st_new.read_valid   = next_read_found;
+      st_new.read_pos     = st.head + pos_t'(next_read_rel);
+      st_new.read_psn     = first_s3[index_t'(head_index+next_read_rel)];
+      st_new.read_ordinal = st.read_ordinal + 1'b1;
     end else if (una_source == UNA_NEXT) begin
       st_new.read_psn = op_s3.x_next;
     end
-    if (flush_ops && op_s3.kind == OP_START) begin
+    if (append) begin
       st_new.next_wqe = wqe_idx_t'(append_last_wqe + 1'b1);
+      st_new.read_next_ordinal = st.read_next_ordinal + append_reads;
       if (!st.read_valid && append_read_found) begin
-        st_new.read_valid = 1'b1;
-        st_new.read_pos   = tail_s3 + pos_t'(append_read_entry);
-        st_new.read_psn   = op_s3.start_entries[append_read_entry].first_psn;
+        st_new.read_valid   = 1'b1;
+        st_new.read_pos     = tail_s3 + pos_t'(append_read_entry);
+        st_new.read_psn     = op_s3.start_entries[append_read_entry].first_psn;
+        st_new.read_ordinal = st.read_next_ordinal;
       end
     end
 
@@ -832,13 +827,6 @@ module rcz_retx_track
     row_new.entries = entries_new;
     row_new.state = st_new;
     row_new.state.head = st_new.head + pos_t'(done_count);
-    // Note a response that sends the scheduler neither progress nor a rewind, which shows a
-    // live peer to the next give-back request
-    if (op_s3.kind == OP_RSP && !stale && in_send) begin
-      row_new.state.heard = !(progress_sent || rewind_now);
-    end else if (rewind_now || give_back_take || give_back_decline) begin
-      row_new.state.heard = 1'b0;
-    end
     if (op_s3.kind == OP_DRAIN) begin
       row_new.state.drain_queued = drain_spawn;
     end else if (drain_spawn) begin
@@ -866,7 +854,7 @@ module rcz_retx_track
     result_s3.disp_gen = op_s3.gen;
     result_s3.disp_tag = op_s3.tag;
     result_s3.disp_read = disp_read;
-    result_s3.disp_slot = row.entries[read_index].slot;
+    result_s3.disp_ordinal = st.read_ordinal;
     result_s3.disp_psn = op_s3.psn;
     result_s3.disp_first = first_s3[read_index];
 
@@ -883,9 +871,9 @@ module rcz_retx_track
     result_s3.bind_epoch = st_new.bind_epoch;
     result_s3.idle = live_after == '0;
 
-    result_s3.rewind_valid = rewind_now || give_back_take || give_back_decline;
+    result_s3.rewind_valid = rewind_now || give_back_take;
     result_s3.rewind_release = unbind_valid;
-    result_s3.rewind_give_back = give_back_take || give_back_decline;
+    result_s3.rewind_give_back = give_back_take;
     result_s3.rewind_reason = cause_reason;
     result_s3.rewind_wqe = entries_new[cause_index].wqe_idx;
     result_s3.rewind_slot = entries_new[cause_index].slot;

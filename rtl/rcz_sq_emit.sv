@@ -432,7 +432,8 @@ module rcz_sq_emit
           first_psn: wire_psn_t'(psn_t'(ctx_q.next_psn - ctx_q.send_offset)),
           packets: 24'(summary.packets),
           opcode: summary.opcode,
-          length: summary.length
+          length: summary.length,
+          local_addr: summary.local_addr
       };
 
   // Queue descriptors and payload reads

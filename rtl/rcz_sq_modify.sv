@@ -404,22 +404,6 @@ module rcz_sq_modify
             row = rw.row;
             walk_first = rw.job;
           end
-          // The tracker declined the request because the peer answered: keep the slots, and
-          // try again once a fresh mark has aged
-          if (rewind.gen == row.gen && rewind.give_back && !rewind.release_slots) begin
-            row.given_back = 1'b0;
-            if (!row.sched && peer_park(
-                    row.park
-                ) && may_send(
-                    row
-                ) && !sched_modify_in_emitter) begin
-              row.give_back_stamp = sched_modify_tick;
-              if (!row.give_back_wait) begin
-                row.give_back_wait = 1'b1;
-                give_back_push = 1'b1;
-              end
-            end
-          end
           if (rewind.gen == row.gen && !rewind.give_back) begin
             row.give_back_marked = 1'b0;
           end

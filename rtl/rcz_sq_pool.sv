@@ -37,13 +37,9 @@ module rcz_sq_pool
     input  slot_t                         emit_pool_slot,
     output slot_state_e                   pool_emit_state,
     output slot_t                         pool_emit_link,
-    output logic                          pool_emit_error,
-    input  slot_t                         retx_sched_slot,
-    output addr_t                         sched_retx_slot_local_addr,
-    output len_t                          sched_retx_slot_length
+    output logic                          pool_emit_error
 );
 
-  localparam int AddressWidth = ADDR_W + LEN_W;
 
   // Slot tables
   slot_state_e state_q[POOL_SLOTS];
@@ -87,7 +83,6 @@ module rcz_sq_pool
   slot_t summary_slot_q;
   wqe_decode_t beat_decode_q;
   wqe_summary_t beat_summary;
-  logic [AddressWidth-1:0] address_rd_data;
 
   // The free list fills only from the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -294,21 +289,5 @@ module rcz_sq_pool
       .wr_addr(fetch_pool_beat_slot),
       .wr_data(fetch_pool_beat_data)
   );
-
-  rcz_ram_1r1w #(
-      .WIDTH(AddressWidth),
-      .DEPTH(POOL_SLOTS)
-  ) u_address (
-      .clk    (clk),
-      .rd_en  (1'b1),
-      .rd_addr(retx_sched_slot),
-      .rd_data(address_rd_data),
-      .wr_en  (summary_write_q),
-      .wr_addr(summary_slot_q),
-      .wr_data({beat_summary.local_addr, beat_summary.length})
-  );
-
-  assign sched_retx_slot_local_addr = address_rd_data[AddressWidth-1:LEN_W];
-  assign sched_retx_slot_length = address_rd_data[LEN_W-1:0];
 
 endmodule

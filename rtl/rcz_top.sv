@@ -228,13 +228,6 @@ module rcz_top
   logic                                                    sched_retx_flushed_ready;
   qpn_t                                                    retx_sched_flushed_qpn;
   gen_t                                                    retx_sched_flushed_gen;
-  // The slot table is read every cycle and the tracker needs only the address
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                    retx_sched_slot_read;
-  len_t                                                    sched_retx_slot_length;
-  /* verilator lint_on UNUSEDSIGNAL */
-  slot_t                                                   retx_sched_slot;
-  addr_t                                                   sched_retx_slot_local_addr;
 
   // Builder
   logic                                                    resp_build_ack_valid;
@@ -513,10 +506,7 @@ module rcz_top
       .retx_sched_flushed_valid    (retx_sched_flushed_valid),
       .sched_retx_flushed_ready    (sched_retx_flushed_ready),
       .retx_sched_flushed_qpn      (retx_sched_flushed_qpn),
-      .retx_sched_flushed_gen      (retx_sched_flushed_gen),
-      .retx_sched_slot             (retx_sched_slot),
-      .sched_retx_slot_local_addr  (sched_retx_slot_local_addr),
-      .sched_retx_slot_length      (sched_retx_slot_length)
+      .retx_sched_flushed_gen      (retx_sched_flushed_gen)
   );
 
   // The payload clients of the read DMA feed the builder in client order
@@ -803,9 +793,6 @@ module rcz_top
       .sched_retx_flushed_ready (sched_retx_flushed_ready),
       .retx_sched_flushed_qpn   (retx_sched_flushed_qpn),
       .retx_sched_flushed_gen   (retx_sched_flushed_gen),
-      .retx_sched_slot_read     (retx_sched_slot_read),
-      .retx_sched_slot          (retx_sched_slot),
-      .sched_retx_slot_addr     (sched_retx_slot_local_addr),
       .retx_cq_cpl_valid        (retx_cq_cpl_valid),
       .cq_retx_cpl_ready        (cq_retx_cpl_ready),
       .retx_cq_cpl              (retx_cq_cpl),

@@ -59,8 +59,8 @@ bind rcz_retx rcz_retx_chk #(
     .track_stale     (u_track.stale),
     .live_count      (u_track.live_count),
     .track_state     (u_track.st),
-    .read_bound      (u_track.row.entries[u_track.read_index].bound),
-    .read_forced     (u_track.cause_forced && u_track.rewind_now),
+    .read_unbound    (u_track.disp_read && !u_track.row.entries[u_track.read_index].bound),
+    .address_write   (u_track.track_address_write),
     .start_current   (u_track.start_current),
     .done_count      (u_track.done_count)
 );

@@ -71,8 +71,8 @@ module rcz_retx_chk
     input pos_t                live_count,
     /* verilator lint_off UNUSEDSIGNAL */
     input track_state_t        track_state,
-    input logic                read_bound,
-    input logic                read_forced,
+    input logic                read_unbound,
+    input group_mask_t         address_write,
     input logic                start_current,
     /* verilator lint_on UNUSEDSIGNAL */
     input group_count_t        done_count
@@ -354,24 +354,33 @@ module rcz_retx_chk
       state_mod_valid && op_s3.kind != OP_CFG && !(op_s3.kind == OP_START && op_s3.start_flush) |->
       pos_t'(done_count) <= live_count);
 
-  // The answer to a give-back request re-enters nothing and counts no retry. A taken request
-  // gives every slot back, and a declined one releases nothing. A give-back request appends no
-  // entry.
+  // A give-back release re-enters nothing, counts no retry and gives every slot back. A
+  // give-back request appends no entry.
   give_back_release_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid_s4 && result_s4.rewind_give_back |->
-      result_s4.rewind_valid && !result_s4.count_retransmit);
+      result_s4.rewind_valid && result_s4.rewind_release && !result_s4.count_retransmit);
   give_back_append_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid && start.give_back |-> start.count == '0 && !start.flush && !start.rebind);
 
-  // A Read response is written only through a slot bound in the current bind epoch
-  write_bound_a :
+  // The Read address table holds every outstanding Read of a sending QP, the oldest at its
+  // Read ordinal
+  localparam int ReadsHeld = (WQE_INFLIGHT < READS_MAX) ? WQE_INFLIGHT : READS_MAX;
+  reads_held_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid_s4 && result_s4.disp_valid && result_s4.disp_kind == DISP_WRITE |->
-      $past(
-      read_bound
-  ));
+      state_mod_valid && !track_stale && track_state.read_valid && !track_state.failed &&
+      (track_state.state == QPS_RTS || track_state.state == QPS_SQD) |->
+      ordinal_t'(track_state.read_next_ordinal - track_state.read_ordinal) != '0 &&
+      32'(ordinal_t'(track_state.read_next_ordinal - track_state.read_ordinal)) <= ReadsHeld);
+  reads_appended_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_mod_valid && !track_stale && track_state.read_valid && !track_state.failed &&
+      (track_state.state == QPS_RTS || track_state.state == QPS_SQD) && address_write != '0 |->
+      32'(ordinal_t'(track_state.read_next_ordinal - track_state.read_ordinal)) +
+      $countones(
+      address_write
+  ) <= ReadsHeld);
 
   // Known control outputs
   known_a :
@@ -415,10 +424,9 @@ module rcz_retx_chk
   cover_give_back_c :
   cover property (@(posedge clk)
       result_valid_s4 && result_s4.rewind_give_back && result_s4.rewind_release);
-  cover_give_back_decline_c :
-  cover property (@(posedge clk)
-      result_valid_s4 && result_s4.rewind_give_back && !result_s4.rewind_release);
-  cover_read_given_back_c :
-  cover property (@(posedge clk) state_mod_valid && read_forced);
+  cover_read_unbound_c :
+  cover property (@(posedge clk) state_mod_valid && read_unbound);
+  cover_four_reads_c :
+  cover property (@(posedge clk) address_write == '1);
 
 endmodule

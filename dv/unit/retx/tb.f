@@ -4,6 +4,7 @@
 ../../../rtl/rcz_retx_ring.sv
 ../../../rtl/rcz_retx_step.sv
 ../../../rtl/rcz_retx_track.sv
+../../../rtl/rcz_retx_address.sv
 ../../../rtl/rcz_retx_emit.sv
 ../../../rtl/rcz_retx_compl.sv
 ../../../rtl/rcz_retx_timer.sv

@@ -49,9 +49,6 @@ module tb #(
   logic                            flushed_ready;
   qpn_t                            flushed_qpn;
   gen_t                            flushed_gen;
-  logic                            slot_read;
-  slot_t                           slot;
-  addr_t                           slot_addr;
   logic                            cpl_valid;
   logic                            cpl_ready;
   logic                            cpl_aged;
@@ -172,9 +169,6 @@ module tb #(
       .sched_retx_flushed_ready (flushed_ready),
       .retx_sched_flushed_qpn   (flushed_qpn),
       .retx_sched_flushed_gen   (flushed_gen),
-      .retx_sched_slot_read     (slot_read),
-      .retx_sched_slot          (slot),
-      .sched_retx_slot_addr     (slot_addr),
       .retx_cq_cpl_valid        (cpl_valid),
       .cq_retx_cpl_ready        (cpl_ready),
       .retx_cq_cpl              (cpl),
@@ -457,11 +451,6 @@ module tb #(
       reset_slots_due = -1;
     end
     if (engine_on) engine.step(cycle, 4);
-    while (engine.slot_writes.size() != 0) begin
-      int s;
-      s = engine.slot_writes.pop_front();
-      model.slot_addr[s] = engine.slot_addr[s];
-    end
     while (engine.start_out.size() != 0) begin
       wqe_start_t s;
       s = engine.start_out.pop_front();
@@ -587,7 +576,6 @@ module tb #(
       cpl_ready <= 1'b0;
       err_ready <= 1'b0;
       drained_ready <= 1'b0;
-      slot_addr <= '0;
     end else begin
       cycle++;
       observe();
@@ -610,7 +598,6 @@ module tb #(
       cpl_ready <= cq_model ? cq_intake.size() < 4 : $urandom_range(0, 99) < ready_pct;
       err_ready <= $urandom_range(0, 99) < ready_pct;
       drained_ready <= $urandom_range(0, 99) < ready_pct;
-      if (slot_read) slot_addr <= addr_t'(engine.slot_addr[int'(slot)]);
     end
   end
 
@@ -956,33 +943,17 @@ module tb #(
   // RNR NAKs with unlimited retries, then with a limit that runs out
   task automatic scenario_rnr();
     peer_qp p;
-    p_wqe read;
-    rx_rsp_hdr_t h;
-    longint start_cycle;
     int qpn = qp(40);
     $display("scenario rnr: nine RNR NAKs with unlimited retries, then a limit of one");
     open_qp(qpn, 100, 1, 0, 1, 7, 4);
     p = engine.qps[qpn];
     void'(engine.post_one(p, 1, 300));
     void'(engine.post_one(p, 0, 600));
-    read = engine.post_one(p, 2, 700);
+    void'(engine.post_one(p, 2, 700));
     void'(engine.post_one(p, 0, 50));
     p.rnr_give  = 9;
     p.rnr_code  = 1;
     engine_on   = 1;
-
-    // A Read response that reaches an entry whose slot went back during RNR wait is dropped
-    start_cycle = cycle;
-    while (!model.get(qpn).rnr_wait && cycle - start_cycle < 20000) @(posedge clk);
-    h = '0;
-    h.qpn = qpn_t'(qpn);
-    h.gen = setups[qpn].gen;
-    h.opcode = OP_READ_RESP_FIRST;
-    h.psn = wire_psn_t'(read.first);
-    h.payload_length = 13'd256;
-    h.syndrome = {AETH_ACK, 5'd4};
-    h.msn = 24'd1;
-    push_rsp(h);
     run_traffic(300000);
     wait_quiet(50000);
     expect_true(count_rewinds(qpn, REWIND_RNR) == 9, "rnr: nine RNR rewinds expected");
@@ -1337,9 +1308,6 @@ module tb #(
     repeat (20) @(posedge clk);
     expect_true(dut.flush_front_valid && response_waits(x),
                 "flush_wait_read: the flush must wait with the Read's responses at the input");
-
-    // Another QP fetches a WQE into the slot the scheduler gave back
-    reuse_slot(slot);
     repeat (200) @(posedge clk);
     release_held("flush_wait_read");
     foreach (tags[i]) expect_disp(tags[i], DISP_DROP, 0, "flush_wait_read: response after ERR");
@@ -1997,6 +1965,7 @@ module tb #(
     s.entries[e].packets = 24'(packets);
     s.entries[e].opcode = opcode;
     s.entries[e].length = len_t'(length);
+    s.entries[e].local_addr = addr_t'(engine.slot_addr[slot]);
     s.count = s.count + 1'b1;
   endfunction
 
@@ -2016,11 +1985,6 @@ module tb #(
     tag = tag_next;
     push_rsp(h);
     return tag;
-  endfunction
-
-  // Another QP takes a slot the scheduler gave back, with a buffer of its own
-  function automatic void reuse_slot(int slot);
-    engine.slot_addr[slot] = {$urandom, $urandom} & 64'h0000_7FFF_FFFF_F000 | 64'h0000_8000_0000_0000;
   endfunction
 
   function automatic longint buffer();
@@ -2091,18 +2055,15 @@ module tb #(
     slots.push_back(read_slot);
     add_entry(s, read_slot, 1, first + 1, 2, WQE_OP_READ, 300);
     start_q.push_back(s);
-    reuse_slot(read_slot);
     wait_quiet(10000);
 
-    // Its response finds no slot and is dropped
+    // Its response needs no slot and lands at the address its start carried
     tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 0);
     wait_quiet(10000);
-    expect_disp(tag, DISP_DROP, 0, "stale_start: response through a given-back slot");
+    expect_disp(tag, DISP_WRITE, read_buffer, "stale_start: first response with no slot bound");
 
-    // The rebind binds both WQEs again and the re-sent Read completes
+    // The rebind binds the Read again, and its duplicate and last responses follow
     s = new_event(qpn, 1);
-    slots.push_back(engine.bind_slot(write_buffer));
-    add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 200);
     slots.push_back(engine.bind_slot(read_buffer));
     add_entry(s, slots[$], 1, first + 1, 2, WQE_OP_READ, 300);
     start_q.push_back(s);
@@ -2110,7 +2071,7 @@ module tb #(
     tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 0);
     tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 2, 44, {AETH_ACK, 5'd16}, 2);
     wait_quiet(10000);
-    expect_disp(tag, DISP_WRITE, read_buffer, "stale_start: first response after the rebind");
+    expect_disp(tag, DISP_DROP, 0, "stale_start: duplicate first response after the rebind");
     expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
                 "stale_start: last response after the rebind");
     expect_true(count_status(qpn, WC_SUCCESS) == 2 && count_rewinds(qpn, REWIND_TIMEOUT) == 1,
@@ -2142,14 +2103,11 @@ module tb #(
     slots.push_back(stale_slot);
     add_entry(s, stale_slot, 4, first + 1, 2, WQE_OP_READ, 512);
     start_q.push_back(s);
-    reuse_slot(stale_slot);
     wait_quiet(10000);
     tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 0);
     wait_quiet(10000);
-    expect_disp(tag, DISP_DROP, 0, "stale_start: response after a rebind left over");
+    expect_disp(tag, DISP_WRITE, read_buffer, "stale_start: response after a rebind left over");
     s = new_event(qpn, 1);
-    slots.push_back(engine.bind_slot(write_buffer));
-    add_entry(s, slots[$], 3, first, 1, WQE_OP_WRITE, 64);
     slots.push_back(engine.bind_slot(read_buffer));
     add_entry(s, slots[$], 4, first + 1, 2, WQE_OP_READ, 512);
     start_q.push_back(s);
@@ -2157,7 +2115,7 @@ module tb #(
     tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 0);
     tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 2, 256, {AETH_ACK, 5'd16}, 2);
     wait_quiet(10000);
-    expect_disp(tag, DISP_WRITE, read_buffer, "stale_start: first response after the rebind");
+    expect_disp(tag, DISP_DROP, 0, "stale_start: duplicate first response after the rebind");
     expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
                 "stale_start: last response after the rebind");
     expect_true(count_status(qpn, WC_SUCCESS) == 2 && count_rewinds(qpn, REWIND_TIMEOUT) == 2,
@@ -2184,22 +2142,11 @@ module tb #(
     slots.push_back(read_slot);
     add_entry(s, read_slot, 10, first + 1, 1, WQE_OP_READ, 80);
     start_q.push_back(s);
-    reuse_slot(read_slot);
-    wait_quiet(10000);
-    tag = send_response(qpn, OP_READ_RESP_ONLY, first + 1, 80, {AETH_ACK, 5'd16}, 2);
     wait_rewinds(qpn, 1, 20000);
-    expect_disp(tag, DISP_DROP, 0, "stale_start: response during RNR wait");
-    s = new_event(qpn, 1);
-    slots.push_back(engine.bind_slot(write_buffer));
-    add_entry(s, slots[$], 9, first, 1, WQE_OP_SEND, 100);
-    slots.push_back(engine.bind_slot(read_buffer));
-    add_entry(s, slots[$], 10, first + 1, 1, WQE_OP_READ, 80);
-    start_q.push_back(s);
     wait_quiet(10000);
-    void'(send_response(qpn, OP_ACKNOWLEDGE, first, 0, {AETH_ACK, 5'd16}, 1));
     tag = send_response(qpn, OP_READ_RESP_ONLY, first + 1, 80, {AETH_ACK, 5'd16}, 2);
     wait_quiet(10000);
-    expect_disp(tag, DISP_WRITE, read_buffer, "stale_start: response after the RNR rebind");
+    expect_disp(tag, DISP_WRITE, read_buffer, "stale_start: response after the RNR wait, no slot bound");
     expect_true(count_status(qpn, WC_SUCCESS) == 2 && count_rewinds(qpn, REWIND_RNR) == 1,
                 "stale_start: one RNR rewind and two successful WQEs expected");
     check_settled("stale_start rnr");
@@ -2271,11 +2218,11 @@ module tb #(
     slots.push_back(stale_slot);
     add_entry(s, stale_slot, 5, first, 2, WQE_OP_READ, 400);
     start_q.push_back(s);
-    reuse_slot(stale_slot);
     wait_quiet(10000);
     tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 0);
     wait_quiet(10000);
-    expect_disp(tag, DISP_DROP, 0, "rebind_epoch: response through the rebind of the first rewind");
+    expect_disp(tag, DISP_WRITE, read_buffer,
+                "rebind_epoch: response after the rebind of the first rewind, no slot bound");
     s = new_event(qpn, 1);
     slots.push_back(engine.bind_slot(read_buffer));
     add_entry(s, slots[$], 5, first, 2, WQE_OP_READ, 400);
@@ -2284,7 +2231,7 @@ module tb #(
     tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 0);
     tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 1, 144, {AETH_ACK, 5'd16}, 1);
     wait_quiet(10000);
-    expect_disp(tag, DISP_WRITE, read_buffer, "rebind_epoch: first response after the rebind");
+    expect_disp(tag, DISP_DROP, 0, "rebind_epoch: duplicate first response after the rebind");
     expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
                 "rebind_epoch: last response after the rebind");
     expect_true(count_status(qpn, WC_SUCCESS) == 1 && count_rewinds(qpn, REWIND_TIMEOUT) == 2,
@@ -2294,13 +2241,13 @@ module tb #(
     retire_all();
   endtask
 
-  // Give-back releases in the log of a QP, or the answers of declined requests
-  function automatic int count_give_backs(int qpn, bit declined = 1'b0);
+  // Give-back releases in the log of a QP
+  function automatic int count_give_backs(int qpn);
     int n;
     n = 0;
     if (rewind_log.exists(qpn)) begin
       for (int i = 0; i < rewind_log[qpn].size(); i++) begin
-        if (rewind_log[qpn][i].give_back && rewind_log[qpn][i].release_slots != declined) n++;
+        if (rewind_log[qpn][i].give_back) n++;
       end
     end
     return n;
@@ -2314,15 +2261,15 @@ module tb #(
   endfunction
 
   // A scheduler's give-back request: the tracker unbinds the QP's entries and sends a release
-  // back, and a Read response that then finds its Read unbound starts the re-send itself
+  // back, and the responses of a given-back Read land at the address its start carried
   task automatic scenario_give_back();
     wqe_start_t s;
     int qpn;
     int first;
     int slots[$];
     int tag;
+    int tag_middle;
     int tag_last;
-    int rewinds_before;
     longint write_buffer;
     longint read_buffer;
     $display("scenario give_back: give-back requests, and Read responses for given-back Reads");
@@ -2351,47 +2298,25 @@ module tb #(
     wait_rewinds(qpn, 1, 20000);
     expect_true(count_give_backs(qpn) == 1 && rewind_log[qpn][0].release_slots,
                 "give_back: one give-back release expected");
-    foreach (slots[i]) reuse_slot(slots[i]);
     wait_quiet(10000);
 
-    // The first response finds the Read given back: dropped, the Write before it acknowledged,
-    // and a rewind to the Read that counts no retry, so the QP does not fail
+    // The given-back Read's responses land, the first acknowledging the Write before it, with
+    // no rewind
     tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 1);
-    wait_rewinds(qpn, 2, 20000);
     wait_quiet(10000);
-    expect_disp(tag, DISP_DROP, 0, "give_back: response for a given-back Read");
-    expect_true(rewind_log[qpn][1].reason == REWIND_READ &&
-                    int'(rewind_log[qpn][1].psn) == retx_model::pm(first + 1) &&
-                    rewind_log[qpn][1].release_slots && !rewind_log[qpn][1].give_back,
-                "give_back: a releasing Read rewind to the Read expected");
+    expect_disp(tag, DISP_WRITE, read_buffer, "give_back: first response of a given-back Read");
     expect_true(count_status(qpn, WC_SUCCESS) == 1 && count_status(qpn, WC_RETRY_EXC_ERR) == 0,
                 "give_back: the Write completes and nothing fails");
-
-    // The response of the first request that follows meets the rewind under way and is dropped
-    tag = send_response(qpn, OP_READ_RESP_LAST, first + 2, 44, {AETH_ACK, 5'd16}, 2);
-    wait_quiet(10000);
-    expect_disp(tag, DISP_DROP, 0, "give_back: late response of the first request");
-    expect_true(rewind_log[qpn].size() == 2, "give_back: no further rewind expected");
-
-    // The re-sent Read is bound again and its responses land
-    s = new_event(qpn, 1);
-    slots.push_back(engine.bind_slot(read_buffer));
-    add_entry(s, slots[$], 1, first + 1, 2, WQE_OP_READ, 300);
-    start_q.push_back(s);
-    wait_quiet(10000);
-    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 1);
     tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 2, 44, {AETH_ACK, 5'd16}, 2);
     wait_quiet(10000);
-    expect_disp(tag, DISP_WRITE, read_buffer, "give_back: first response after the rebind");
     expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
-                "give_back: last response after the rebind");
-    expect_true(count_status(qpn, WC_SUCCESS) == 2, "give_back: both WQEs should succeed");
+                "give_back: last response of a given-back Read");
+    expect_true(count_status(qpn, WC_SUCCESS) == 2 && rewind_log[qpn].size() == 1,
+                "give_back: both WQEs should succeed with no rewind");
     check_settled("give_back read");
 
-    // A response that the tracker drops still shows a live peer: the next request is declined
-    // with an answer that releases nothing, and one after it with no response between is
-    // taken. A Read whose first copy answers late thus keeps its slots while that copy's
-    // responses arrive after the re-send it started.
+    // A peer that answers a given-back Read late: its responses land whenever they come, and a
+    // request between two of them is taken again
     qpn   = qp(153);
     first = 24'h123400;
     open_qp(qpn, first, 1, 0, 0, 7, 4);
@@ -2406,39 +2331,28 @@ module tb #(
     start_q.push_back(give_back_request(qpn));
     wait_rewinds(qpn, 1, 20000);
     expect_true(rewind_log[qpn][0].give_back && rewind_log[qpn][0].release_slots,
-                "give_back: a request with nothing heard should be taken");
-    reuse_slot(slots[$]);
+                "give_back: a request with a Read outstanding should be taken");
     wait_quiet(10000);
     tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 1);
-    wait_rewinds(qpn, 2, 20000);
+    tag_middle = send_response(qpn, OP_READ_RESP_MIDDLE, first + 1, 256, 8'd0, 1);
     wait_quiet(10000);
-    expect_disp(tag, DISP_DROP, 0, "give_back: late first response of a given-back Read");
-    tag = send_response(qpn, OP_READ_RESP_MIDDLE, first + 1, 256, 8'd0, 1);
-    wait_quiet(10000);
-    expect_disp(tag, DISP_DROP, 0, "give_back: later response of the first copy");
-    expect_true(rewind_log[qpn].size() == 2, "give_back: no rewind for the first copy's rest");
-    s = new_event(qpn, 1);
-    slots.push_back(engine.bind_slot(read_buffer));
-    add_entry(s, slots[$], 4, first, 3, WQE_OP_READ, 700);
-    start_q.push_back(s);
-    wait_quiet(10000);
+    expect_disp(tag, DISP_WRITE, read_buffer, "give_back: late first response");
+    expect_disp(tag_middle, DISP_WRITE, read_buffer + 256, "give_back: late middle response");
     start_q.push_back(give_back_request(qpn));
-    wait_rewinds(qpn, 3, 20000);
-    expect_true(rewind_log[qpn][2].give_back && !rewind_log[qpn][2].release_slots &&
+    wait_rewinds(qpn, 2, 20000);
+    expect_true(rewind_log[qpn][1].give_back && rewind_log[qpn][1].release_slots &&
                     count_status(qpn, WC_SUCCESS) == 0,
-                "give_back: a request after a dropped response should be declined");
-    tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 1);
-    void'(send_response(qpn, OP_READ_RESP_MIDDLE, first + 1, 256, 8'd0, 1));
+                "give_back: a request in mid-Read should be taken");
+    wait_quiet(10000);
     tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 2, 188, {AETH_ACK, 5'd16}, 1);
     wait_quiet(10000);
-    expect_disp(tag, DISP_WRITE, read_buffer, "give_back: re-sent Read after a declined request");
-    expect_disp(tag_last, DISP_WRITE, read_buffer + 512,
-                "give_back: last response after a declined request");
-    expect_true(count_status(qpn, WC_SUCCESS) == 1, "give_back: the kept Read should succeed");
-    check_settled("give_back heard");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 512, "give_back: late last response");
+    expect_true(count_status(qpn, WC_SUCCESS) == 1 && rewind_log[qpn].size() == 2,
+                "give_back: the Read should succeed with no rewind");
+    check_settled("give_back late peer");
 
     // A rewind to a Read is under way when the give-back comes: the response at the rewind PSN
-    // still starts the re-send
+    // lands and ends the rewind, and a duplicate of it is dropped
     qpn   = qp(151);
     first = 24'h0F0000;
     open_qp(qpn, first, 1, 0, 7, 7, 4);
@@ -2454,34 +2368,19 @@ module tb #(
     wait_rewinds(qpn, 1, 20000);
     start_q.push_back(give_back_request(qpn));
     wait_rewinds(qpn, 2, 20000);
-    reuse_slot(slots[$]);
     wait_quiet(10000);
     tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 1);
-    wait_rewinds(qpn, 3, 20000);
     wait_quiet(10000);
-    expect_disp(tag, DISP_DROP, 0, "give_back: response at a pending rewind's PSN");
-    expect_true(rewind_log[qpn][2].reason == REWIND_READ &&
-                    int'(rewind_log[qpn][2].psn) == first && rewind_log[qpn][2].release_slots,
-                "give_back: a releasing Read rewind despite the pending one expected");
-    rewinds_before = rewind_log[qpn].size();
+    expect_disp(tag, DISP_WRITE, read_buffer, "give_back: response at a pending rewind's PSN");
     tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 1);
-    wait_quiet(10000);
-    expect_disp(tag, DISP_DROP, 0, "give_back: response before the rebind");
-    expect_true(rewind_log[qpn].size() == rewinds_before,
-                "give_back: no rewind for a response the rewind under way brings again");
-    s = new_event(qpn, 1);
-    slots.push_back(engine.bind_slot(read_buffer));
-    add_entry(s, slots[$], 7, first, 3, WQE_OP_READ, 700);
-    start_q.push_back(s);
-    wait_quiet(10000);
-    tag = send_response(qpn, OP_READ_RESP_FIRST, first, 256, 8'd0, 1);
-    void'(send_response(qpn, OP_READ_RESP_MIDDLE, first + 1, 256, 8'd0, 1));
+    tag_middle = send_response(qpn, OP_READ_RESP_MIDDLE, first + 1, 256, 8'd0, 1);
     tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 2, 188, {AETH_ACK, 5'd16}, 1);
     wait_quiet(10000);
-    expect_disp(tag, DISP_WRITE, read_buffer, "give_back: first response after the rebind");
-    expect_disp(tag_last, DISP_WRITE, read_buffer + 512,
-                "give_back: last response after the rebind");
-    expect_true(count_status(qpn, WC_SUCCESS) == 1, "give_back: the Read should succeed");
+    expect_disp(tag, DISP_DROP, 0, "give_back: duplicate of the response at the rewind PSN");
+    expect_disp(tag_middle, DISP_WRITE, read_buffer + 256, "give_back: middle response");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 512, "give_back: last response");
+    expect_true(count_status(qpn, WC_SUCCESS) == 1 && rewind_log[qpn].size() == 2,
+                "give_back: the Read should succeed with no rewind of its own");
     check_settled("give_back pending");
 
     // In RNR wait a request is declined
@@ -2514,11 +2413,10 @@ module tb #(
     retire_all();
   endtask
 
-  // A give-back request while a Read waits for responses is declined with an answer that
-  // releases nothing, and the Read's responses still land in its own buffer. Once no Read is
-  // outstanding, a request is taken, and a Read stamped before that release starts its own
-  // re-send.
-  task automatic scenario_give_back_read_kept();
+  // Give-back requests are taken while a Read waits for responses, before its first response
+  // and in mid-Read, and the Read's responses land in its own buffer. A Read that the scheduler
+  // stamped before a release enters unbound, and its responses land as well.
+  task automatic scenario_give_back_read_taken();
     wqe_start_t s;
     int qpn;
     int first;
@@ -2527,9 +2425,9 @@ module tb #(
     int tag_middle;
     int tag_last;
     longint read_buffer;
-    $display("scenario give_back_read_kept: give-back requests while a Read is outstanding");
+    $display("scenario give_back_read_taken: give-back requests while a Read is outstanding");
 
-    // A Write and a three-packet Read, timeout off, nothing heard yet
+    // A Write and a three-packet Read, timeout off
     qpn   = qp(154);
     first = 24'hFFFFFE;
     open_qp(qpn, first, 1, 0, 0, 7, 4);
@@ -2544,86 +2442,59 @@ module tb #(
     start_q.push_back(s);
     wait_quiet(10000);
 
-    // Decline a request before the first response
+    // Take a request before the first response
     start_q.push_back(give_back_request(qpn));
     wait_rewinds(qpn, 1, 20000);
     wait_quiet(10000);
     expect_true(rewind_log[qpn].size() == 1 && rewind_log[qpn][0].give_back &&
-                    !rewind_log[qpn][0].release_slots,
-                "give_back_read_kept: a request before any response should be declined");
+                    rewind_log[qpn][0].release_slots,
+                "give_back_read_taken: a request before any response should be taken");
 
     // Land the first response, which acknowledges the Write
     tag = send_response(qpn, OP_READ_RESP_FIRST, first + 1, 256, 8'd0, 1);
     wait_quiet(10000);
-    expect_disp(tag, DISP_WRITE, read_buffer, "give_back_read_kept: first response");
+    expect_disp(tag, DISP_WRITE, read_buffer, "give_back_read_taken: first response");
     expect_true(count_status(qpn, WC_SUCCESS) == 1,
-                "give_back_read_kept: the Write should complete with the first response");
+                "give_back_read_taken: the Write should complete with the first response");
 
-    // Decline a request in mid-Read, after a response that made progress
+    // Take a request in mid-Read, after a response that made progress
     start_q.push_back(give_back_request(qpn));
     wait_rewinds(qpn, 2, 20000);
     wait_quiet(10000);
     expect_true(rewind_log[qpn].size() == 2 && rewind_log[qpn][1].give_back &&
-                    !rewind_log[qpn][1].release_slots,
-                "give_back_read_kept: a request in mid-Read should be declined");
+                    rewind_log[qpn][1].release_slots,
+                "give_back_read_taken: a request in mid-Read should be taken");
     tag_middle = send_response(qpn, OP_READ_RESP_MIDDLE, first + 2, 256, 8'd0, 1);
     tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 3, 188, {AETH_ACK, 5'd16}, 2);
     wait_quiet(10000);
-    expect_disp(tag_middle, DISP_WRITE, read_buffer + 256, "give_back_read_kept: middle response");
-    expect_disp(tag_last, DISP_WRITE, read_buffer + 512, "give_back_read_kept: last response");
+    expect_disp(tag_middle, DISP_WRITE, read_buffer + 256,
+                "give_back_read_taken: middle response");
+    expect_disp(tag_last, DISP_WRITE, read_buffer + 512, "give_back_read_taken: last response");
     expect_true(count_status(qpn, WC_SUCCESS) == 2 && rewind_log[qpn].size() == 2,
-                "give_back_read_kept: the Read should complete without a rewind");
+                "give_back_read_taken: the Read should complete without a rewind");
 
-    // Take a request once only a Send is outstanding
-    s = new_event(qpn, 0);
-    slots.push_back(engine.bind_slot(buffer()));
-    add_entry(s, slots[$], 2, first + 4, 1, WQE_OP_SEND, 100);
+    // A Read that the scheduler stamped before the last release enters unbound, and a request
+    // of the current epoch takes it too
+    read_buffer = buffer();
+    s = new_event(qpn, 0, 1'b1);
+    slots.push_back(engine.bind_slot(read_buffer));
+    add_entry(s, slots[$], 2, first + 4, 2, WQE_OP_READ, 300);
     start_q.push_back(s);
     wait_quiet(10000);
     start_q.push_back(give_back_request(qpn));
     wait_rewinds(qpn, 3, 20000);
     wait_quiet(10000);
-    expect_true(rewind_log[qpn].size() == 3 && rewind_log[qpn][2].give_back &&
-                    rewind_log[qpn][2].release_slots,
-                "give_back_read_kept: a request with no Read outstanding should be taken");
-    reuse_slot(slots[$]);
-    void'(send_response(qpn, OP_ACKNOWLEDGE, first + 4, 0, {AETH_ACK, 5'd16}, 3));
+    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 4, 256, 8'd0, 2);
+    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 5, 44, {AETH_ACK, 5'd16}, 3);
     wait_quiet(10000);
-    expect_true(count_status(qpn, WC_SUCCESS) == 3,
-                "give_back_read_kept: every WQE should succeed");
-
-    // A Read that the scheduler stamped before it took that release enters unbound, and its
-    // first response starts the re-send without a retry count
-    read_buffer = buffer();
-    s = new_event(qpn, 0, 1'b1);
-    slots.push_back(engine.bind_slot(read_buffer));
-    add_entry(s, slots[$], 3, first + 5, 2, WQE_OP_READ, 300);
-    start_q.push_back(s);
-    wait_quiet(10000);
-    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 5, 256, 8'd0, 3);
-    wait_rewinds(qpn, 4, 20000);
-    wait_quiet(10000);
-    expect_disp(tag, DISP_DROP, 0,
-                "give_back_read_kept: response for a Read stamped before the release");
-    expect_true(rewind_log[qpn].size() == 4 && rewind_log[qpn][3].reason == REWIND_READ &&
-                    int'(rewind_log[qpn][3].psn) == retx_model::pm(first + 5) &&
-                    rewind_log[qpn][3].release_slots && !rewind_log[qpn][3].give_back,
-                "give_back_read_kept: a releasing Read rewind to the late Read expected");
-    reuse_slot(slots[$]);
-    s = new_event(qpn, 1);
-    slots.push_back(engine.bind_slot(read_buffer));
-    add_entry(s, slots[$], 3, first + 5, 2, WQE_OP_READ, 300);
-    start_q.push_back(s);
-    wait_quiet(10000);
-    tag = send_response(qpn, OP_READ_RESP_FIRST, first + 5, 256, 8'd0, 3);
-    tag_last = send_response(qpn, OP_READ_RESP_LAST, first + 6, 44, {AETH_ACK, 5'd16}, 4);
-    wait_quiet(10000);
-    expect_disp(tag, DISP_WRITE, read_buffer, "give_back_read_kept: re-sent late Read, first");
+    expect_disp(tag, DISP_WRITE, read_buffer, "give_back_read_taken: late-stamped Read, first");
     expect_disp(tag_last, DISP_WRITE, read_buffer + 256,
-                "give_back_read_kept: re-sent late Read, last");
-    expect_true(count_status(qpn, WC_SUCCESS) == 4 && count_status(qpn, WC_RETRY_EXC_ERR) == 0,
-                "give_back_read_kept: the late Read should succeed");
-    check_settled("give_back_read_kept");
+                "give_back_read_taken: late-stamped Read, last");
+    expect_true(count_status(qpn, WC_SUCCESS) == 3 && count_status(qpn, WC_RETRY_EXC_ERR) == 0 &&
+                    rewind_log[qpn].size() == 3 && rewind_log[qpn][2].give_back &&
+                    rewind_log[qpn][2].release_slots,
+                "give_back_read_taken: the late-stamped Read should succeed with no rewind");
+    check_settled("give_back_read_taken");
     foreach (slots[i]) engine.free_slot(slots[i]);
     retire_all();
   endtask
@@ -2641,8 +2512,7 @@ module tb #(
       p = engine.qps[qpns[i]];
       p.to_post = 150;
       p.max_packets = 4;
-      // Post no Reads on half the QPs, whose requests can then be taken
-      p.mix_read = (i < 2) ? 50 : 0;
+      p.mix_read = 50;
       p.ack_every = 2;
       p.link_delay = 20 + 10 * i;
       p.give_back_rate = 40;
@@ -2660,9 +2530,9 @@ module tb #(
                   ));
       give_backs += count_give_backs(qpns[i]);
       $display(
-          "  give_back_traffic: qp %0d: %0d requests, %0d releases, %0d declined, %0d Read rewinds",
+          "  give_back_traffic: qp %0d: %0d requests, %0d releases, %0d Read rewinds",
           qpns[i], engine.qps[qpns[i]].give_backs, count_give_backs(qpns[i]),
-          count_give_backs(qpns[i], 1'b1), count_rewinds(qpns[i], REWIND_READ));
+          count_rewinds(qpns[i], REWIND_READ));
     end
     expect_true(give_backs > 0, "give_back_traffic: no give-back was taken");
     check_settled("give_back_traffic");
@@ -2917,7 +2787,7 @@ module tb #(
     if (only == "all" || only == "hard_reset") scenario_hard_reset();
     if (only == "all" || only == "rnr_flush") scenario_rnr_flush();
     if (only == "give_back") scenario_give_back();
-    if (only == "all" || only == "give_back_read_kept") scenario_give_back_read_kept();
+    if (only == "all" || only == "give_back_read_taken") scenario_give_back_read_taken();
     if (only == "all" || only == "give_back_traffic") scenario_give_back_traffic();
 
     $display("slice stalls: %0d cycles at the PSN slice, %0d at the state slice", psn_stalls,

@@ -71,8 +71,6 @@ package tb_retx_model_pkg;
     int          rewind_psn;
     bit          rnr_wait;
     int          bind_epoch;
-    bit          given_back;
-    bit          heard;
     bit          failed;
     int          fail_wqe;
     int          fail_status;
@@ -99,7 +97,6 @@ package tb_retx_model_pkg;
 
   class retx_model;
     m_qp       qps[int];
-    longint    slot_addr[int];
     exp_disp_t disps[int];
     int        counters       [NUM_COUNTERS];
     int        errors;
@@ -227,11 +224,10 @@ package tb_retx_model_pkg;
       q.armed = 0;
     endfunction
 
-    // Go-back-N to psn, held in WQE wqe_pos; returns 1 if a rewind left. A forced rewind is not
-    // held back by a rewind to the same PSN under way.
-    function bit rewind(m_qp q, int reason, int psn, int wqe_pos, bit counts, bit forced = 0);
+    // Go-back-N to psn, held in WQE wqe_pos; returns 1 if a rewind left
+    function bit rewind(m_qp q, int reason, int psn, int wqe_pos, bit counts);
       exp_rewind_t r;
-      if (reason != REWIND_RNR && reason != REWIND_TIMEOUT && !forced && q.pending &&
+      if (reason != REWIND_RNR && reason != REWIND_TIMEOUT && q.pending &&
           q.rewind_psn == psn) begin
         return 0;
       end
@@ -258,29 +254,18 @@ package tb_retx_model_pkg;
       q.rewind_total++;
       q.pending = 1;
       q.rewind_psn = psn;
-      q.given_back = 0;
       counters[CNT_RETRANSMITS]++;
       return 1;
     endfunction
 
     // A give-back request: every entry loses its slot and the scheduler hears of it through a
-    // rewind event that re-enters nothing ("WQE pool" in the architecture). A response heard
-    // since the QP's last progress or rewind, or a started Read with responses still to come,
-    // declines it instead, with an answer that releases nothing.
+    // rewind event that re-enters nothing ("WQE pool" in the architecture). Outstanding Reads
+    // keep nothing back, because the tracker keeps their local addresses.
     function void give_back(m_qp q);
       exp_rewind_t r;
       if (!(q.state == QPS_RTS || q.state == QPS_SQD) || q.failed || q.rnr_wait) return;
-      if (q.heard || oldest_read(q) >= 0) begin
-        q.heard = 0;
-        r = '{reason: 0, wqe_idx: 0, slot: 0, psn: 0, offset: 0, release_slots: 0, give_back: 1,
-              bind_epoch: q.bind_epoch};
-        q.rewinds.push_back(r);
-        return;
-      end
-      q.heard = 0;
       q.bind_epoch = (q.bind_epoch + 1) & 15;
       foreach (q.wq[i]) q.wq[i].bound = 0;
-      q.given_back = 1;
       r = '{reason: 0, wqe_idx: 0, slot: 0, psn: 0, offset: 0, release_slots: 1, give_back: 1,
             bind_epoch: q.bind_epoch};
       q.rewinds.push_back(r);
@@ -328,8 +313,6 @@ package tb_retx_model_pkg;
         q.rnr_wait = 0;
         q.failed = 0;
         q.flush_reported = 0;
-        q.given_back = 0;
-        q.heard = 0;
       end
       if (c.kind == CFG_ROW_RESET) begin
         q.gen = c.gen;
@@ -416,7 +399,6 @@ package tb_retx_model_pkg;
             if (q.wq[i].wqe_idx == int'(s.entries[e].wqe_idx)) begin
               q.wq[i].slot = s.entries[e].slot;
               q.wq[i].bound = 1;
-              q.wq[i].local_addr = slot_addr[q.wq[i].slot];
             end
           end
         end else begin
@@ -429,7 +411,7 @@ package tb_retx_model_pkg;
           w.length = s.entries[e].length;
           w.slot = s.entries[e].slot;
           w.bound = int'(s.bind_epoch) == q.bind_epoch;
-          w.local_addr = slot_addr[w.slot];
+          w.local_addr = longint'(s.entries[e].local_addr);
           q.wq.push_back(w);
           q.next_psn = pm(w.first + w.packets);
           q.next_wqe = (w.wqe_idx + 1) & 16'hffff;
@@ -475,9 +457,6 @@ package tb_retx_model_pkg;
       bit capped;
       int read_pos;
       int resume;
-      int lsn_before;
-      bit rnr_before;
-      int done_before;
       q = get(int'(h.qpn));
       psn = int'(h.psn);
       stype = h.syndrome >> 5;
@@ -503,13 +482,9 @@ package tb_retx_model_pkg;
         end
       end
       if (!(q.state == QPS_RTS || q.state == QPS_SQD) || q.failed) begin
-        if (q.state == QPS_RTS || q.state == QPS_SQD) q.heard = 1;
         disps[h.tag] = d;
         return;
       end
-      lsn_before = q.lsn;
-      rnr_before = q.rnr_wait;
-      done_before = q.cpls.size();
 
       if (h.opcode == OP_ACKNOWLEDGE && stype == AETH_ACK && h.payload_length == 0) begin
         // ACK: valid from u to n-1, a ghost only updates the LSN, past n it is dropped
@@ -545,7 +520,6 @@ package tb_retx_model_pkg;
                 q.rnr_wait = 1;
                 q.bind_epoch = (q.bind_epoch + 1) & 15;
                 q.pending = 0;
-                q.given_back = 0;
                 q.rewind_psn = resume;
                 q.armed = 1;
                 q.armed_rnr = 1;
@@ -587,12 +561,8 @@ package tb_retx_model_pkg;
               ack_before(q, q.wq[r].first, h.tag, seq);
               moved   = move_una(q, expected, h.tag);
               rewound = rewind(q, REWIND_READ, expected, 0, 1);
-            end else if (psn == expected && !q.wq[r].bound && q.given_back) begin
-              // Nothing sends a given-back Read again, so its response does, counting no retry
-              ack_before(q, q.wq[r].first, h.tag, seq);
-              moved   = move_una(q, expected, h.tag);
-              rewound = rewind(q, REWIND_READ, expected, 0, 0, 1);
-            end else if (psn == expected && q.wq[r].bound) begin
+            end else if (psn == expected) begin
+              // Taken whether or not the Read has a slot, at the address its start carried
               if (!read_response_fits(q, q.wq[r], psn, h)) begin
                 set_fail(q, r, WC_BAD_RESP_ERR, ERR_CAUSE_BAD_RESP);
               end else begin
@@ -625,9 +595,6 @@ package tb_retx_model_pkg;
           set_fail(q, holding(q, psn), WC_BAD_RESP_ERR, ERR_CAUSE_BAD_RESP);
         end
       end
-      // A response that makes neither progress nor a rewind shows the give-back a live peer
-      q.heard = !(moved || rewound || q.lsn != lsn_before || q.rnr_wait != rnr_before ||
-                  q.cpls.size() != done_before);
       timer_after(q, moved, rewound, cycle);
       disps[h.tag] = d;
     endfunction
@@ -669,13 +636,11 @@ package tb_retx_model_pkg;
         if (rewind(q, REWIND_TIMEOUT, q.una, 0, 1)) begin
           foreach (q.wq[i]) q.wq[i].bound = 0;
           timer_restart(q, cycle);
-          q.heard = 0;
         end
       end else begin
         q.rnr_wait = 0;
         void'(rewind(q, REWIND_RNR, q.rewind_psn, 0, 0));
         timer_restart(q, cycle);
-        q.heard = 0;
       end
     endfunction
 

@@ -110,7 +110,6 @@ package tb_retx_peer_pkg;
     qp_cfg_t cfg_out[$];
     longint slot_addr[Slots];
     bit slot_busy[Slots];
-    int slot_writes[$];
     int slots_free;
     int errors;
     int seed;
@@ -141,7 +140,6 @@ package tb_retx_peer_pkg;
           slot_busy[s] = 1;
           slots_free--;
           slot_addr[s] = {$urandom, $urandom} & 64'hFFFF_FFFF_FFFF_FFC0;
-          slot_writes.push_back(s);
           return s;
         end
       end
@@ -210,11 +208,15 @@ package tb_retx_peer_pkg;
       return w;
     endfunction
 
-    // Start up to four posted WQEs while the ring has room
+    // Start up to four posted WQEs while the ring has room, with at most 16 Reads started and
+    // not complete, as max_rd_atomic allows
     function void start_some(peer_qp p, int limit);
       wqe_start_t s;
       int room;
       int count;
+      int reads;
+      reads = 0;
+      foreach (p.ring[i]) if (p.ring[i].opcode == 2) reads++;
       room  = p.depth - p.ring.size();
       count = $urandom_range(1, 4);
       if (count > limit) count = limit;
@@ -222,6 +224,10 @@ package tb_retx_peer_pkg;
       if (count > p.posted.size()) count = p.posted.size();
       // Keep a reserve for the re-binds after RNR waits and timeouts
       if (count > slots_free - 64) count = slots_free - 64;
+      for (int e = 0; e < count; e++) begin
+        if (p.posted[e].opcode == 2) reads++;
+        if (reads > 16) count = e;
+      end
       if (count <= 0) return;
       s = '0;
       s.qpn = p.qpn;
@@ -241,6 +247,7 @@ package tb_retx_peer_pkg;
         s.entries[e].opcode = (w.opcode == 2) ? WQE_OP_READ : (w.opcode == 0) ? WQE_OP_SEND :
             WQE_OP_WRITE;
         s.entries[e].length = len_t'(w.length);
+        s.entries[e].local_addr = addr_t'(w.local_addr);
         p.ring.push_back(w);
         p.started++;
       end

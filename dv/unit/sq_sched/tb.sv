@@ -139,9 +139,6 @@ module tb
   logic sched_retx_flushed_ready;
   qpn_t retx_sched_flushed_qpn;
   gen_t retx_sched_flushed_gen;
-  slot_t retx_sched_slot;
-  addr_t sched_retx_slot_local_addr;
-  len_t sched_retx_slot_length;
 
   rcz_sq_sched #(
       .NUM_QP(NUM_QP),
@@ -201,10 +198,7 @@ module tb
       .retx_sched_flushed_valid    (retx_sched_flushed_valid),
       .sched_retx_flushed_ready    (sched_retx_flushed_ready),
       .retx_sched_flushed_qpn      (retx_sched_flushed_qpn),
-      .retx_sched_flushed_gen      (retx_sched_flushed_gen),
-      .retx_sched_slot             (retx_sched_slot),
-      .sched_retx_slot_local_addr  (sched_retx_slot_local_addr),
-      .sched_retx_slot_length      (sched_retx_slot_length)
+      .retx_sched_flushed_gen      (retx_sched_flushed_gen)
   );
 
   // ---------------------------------------------------------------------------
@@ -306,9 +300,6 @@ module tb
   int reads_started[NUM_QP];
   int give_back_requests;
   int give_backs_taken;
-  int give_backs_declined;
-  // Give-back requests of a QP the tracker declines before it takes one, as for a peer heard
-  int give_back_declines[NUM_QP];
   // Releases of each QP so far, and the count when a QP's give-back lag is watched from
   int releases[NUM_QP];
   int lag_qpn;
@@ -371,16 +362,8 @@ module tb
   longint qp_wqe_reads[NUM_QP];
   int expected_events;
   qp_err_t err_reports[$];
-  int slot_check_qp;
-  bit slot_check_valid;
-  int slot_check_idx;
-  int slot_drive_qp;
-  bit slot_drive_valid;
-  int slot_drive_idx;
-  wqe_t slot_drive_wqe;
-  wqe_t slot_check_wqe;
   int live_qpns[$];
-  longint slot_checks;
+  longint address_checks;
 
   // Throughput window
   longint window_start;
@@ -798,18 +781,6 @@ module tb
           !(qp_state[qpn] == int'(QPS_RTS) || qp_state[qpn] == int'(QPS_SQD))) begin
         return;
       end
-      // A declined request unbinds nothing and is answered, so the scheduler tries again
-      if (give_back_declines[qpn] > 0) begin
-        give_back_declines[qpn]--;
-        rw = '0;
-        rw.qpn = qpn_t'(qpn);
-        rw.gen = gen_t'(qp_gen[qpn]);
-        rw.give_back = 1'b1;
-        rw.bind_epoch = epoch_t'(bind_epoch[qpn]);
-        rewind_queue.push_back(rw);
-        give_backs_declined++;
-        return;
-      end
       for (int index = 0; index < ring[qpn].size(); index++) ring[qpn][index].bound = 1'b0;
       bind_epoch[qpn] = (bind_epoch[qpn] + 1) % 16;
       releases[qpn]++;
@@ -916,6 +887,17 @@ module tb
                w.first_psn,
                e.packets,
                w.packets
+               ));
+        end
+        // The tracker keeps a Read's local address from its start
+        address_checks++;
+        if (e.local_addr != addr_t'(w.local_addr)) begin
+          fail($sformatf(
+               "QP %0d WQE %0d started with local address %0h, expected %0h",
+               qpn,
+               next_start[qpn],
+               e.local_addr,
+               w.local_addr
                ));
         end
         // Limits as the tracker last reported them
@@ -1330,8 +1312,6 @@ module tb
       new_pays.delete();
       retx_pays.delete();
       err_reports.delete();
-      slot_check_valid = 1'b0;
-      slot_drive_valid = 1'b0;
       live_qpns.delete();
       sink_gap = 0;
       order_on = 1'b0;
@@ -1394,7 +1374,6 @@ module tb
       ack_hold_qpn = -1;
       ack_stop_any = 1'b0;
       for (int qpn = 0; qpn < NUM_QP; qpn++) ack_stop[qpn] = 1'b0;
-      for (int qpn = 0; qpn < NUM_QP; qpn++) give_back_declines[qpn] = 0;
       lag_qpn = -1;
       lag_from = -1;
       lag_seen = 0;
@@ -1467,9 +1446,9 @@ module tb
 
     task automatic report(input string name);
       $display(
-          "[%0d] %s: %0d packets, %0d stale, %0d starts (%0d stale), %0d rebinds (%0d stale), %0d flushed, %0d rewinds, %0d slot checks",
+          "[%0d] %s: %0d packets, %0d stale, %0d starts (%0d stale), %0d rebinds (%0d stale), %0d flushed, %0d rewinds, %0d address checks",
           cycle, name, packets_sent, packets_stale, starts_seen, stale_starts, rebinds_seen,
-          stale_rebinds, flushes_seen, rewinds_sent, slot_checks);
+          stale_rebinds, flushes_seen, rewinds_sent, address_checks);
     endtask
 
     // Post n WQEs per QP in doorbell batches of up to batch
@@ -3582,7 +3561,6 @@ module tb
       check_bound_frees = 1'b1;
       give_back_requests = 0;
       give_backs_taken = 0;
-      give_backs_declined = 0;
       reset_all();
       if (kind == "window") started = (WQE_INFLIGHT < 13) ? WQE_INFLIGHT : 13;
       else if (kind == "reads") started = 2;
@@ -3599,8 +3577,6 @@ module tb
         open_qp(silent[i], 1, 2, 7);
         open_qp(healthy[i], 3, 4, 8);
         ack_stop[silent[i]] = 1'b1;
-        // Every other silent QP has its first request declined, as if its peer had spoken
-        give_back_declines[silent[i]] = i % 2;
         for (int k = 0; k < per_qp; k++) post_stuck(silent[i], kind, 1'b0);
         ring_doorbell(silent[i], posted[silent[i]]);
         repeat (400) @(posedge clk);
@@ -3647,12 +3623,8 @@ module tb
                ));
         end
       end
-      $display("[%0d] %s: %0d give-back requests, %0d declined, %0d taken", cycle, name,
-               give_back_requests, give_backs_declined, give_backs_taken);
-      if (give_backs_declined != count / 2) begin
-        fail($sformatf("%0d give-back requests declined, expected %0d", give_backs_declined,
-                       count / 2));
-      end
+      $display("[%0d] %s: %0d give-back requests, %0d taken", cycle, name, give_back_requests,
+               give_backs_taken);
 
       // The silent peers answer again
       foreach (silent[i]) ack_stop[silent[i]] = 1'b0;
@@ -3749,7 +3721,6 @@ module tb
       wqe_latency_max = 20;
       give_back_requests = 0;
       give_backs_taken = 0;
-      give_backs_declined = 0;
       reset_all();
       pick_qpns(4, qpns);
       qpn_a = qpns[0];
@@ -3944,7 +3915,6 @@ module tb
       retx_sched_flushed_valid <= 1'b0;
       csr_sched_event_ready <= 1'b1;
       qpc_sched_err_ready <= 1'b1;
-      retx_sched_slot <= '0;
     end else begin
       // Epoch updates first, so a descriptor of the new epoch counts
       if (sched_build_epoch_valid) begin
@@ -4016,44 +3986,6 @@ module tb
       if (sched_qpc_err_valid && qpc_sched_err_ready) begin
         err_events_seen++;
         err_reports.push_back(sched_qpc_err);
-      end
-
-      // Slot address table: an incomplete WQE's slot still holds it; data follows the slot by
-      // one cycle, so it is compared one sampling edge later
-      if (slot_check_valid) begin
-        slot_checks++;
-        if (sched_retx_slot_local_addr != addr_t'(slot_check_wqe.local_addr) ||
-            longint'(sched_retx_slot_length) != slot_check_wqe.length) begin
-          steps.fail($sformatf(
-                     "QP %0d WQE %0d slot address %0h/%0d, expected %0h/%0d",
-                     slot_check_qp,
-                     slot_check_idx,
-                     sched_retx_slot_local_addr,
-                     sched_retx_slot_length,
-                     slot_check_wqe.local_addr,
-                     slot_check_wqe.length
-                     ));
-        end
-      end
-      slot_check_valid = slot_drive_valid;
-      slot_check_qp = slot_drive_qp;
-      slot_check_idx = slot_drive_idx;
-      slot_check_wqe = slot_drive_wqe;
-      slot_drive_valid = 1'b0;
-      if (live_qpns.size() != 0) begin
-        int qpn;
-        qpn = live_qpns[$urandom_range(0, live_qpns.size()-1)];
-        if (!flushing[qpn] && !reopening[qpn] && ring[qpn].size() != 0) begin
-          int pos;
-          pos = $urandom_range(0, ring[qpn].size() - 1);
-          if (ring[qpn][pos].bound && ring[qpn][pos].idx >= oi_sent[qpn]) begin
-            slot_drive_valid = 1'b1;
-            slot_drive_qp = qpn;
-            slot_drive_idx = ring[qpn][pos].idx;
-            slot_drive_wqe = wqes[steps.key(qpn, ring[qpn][pos].idx)];
-            retx_sched_slot <= slot_t'(ring[qpn][pos].slot);
-          end
-        end
       end
 
       // Handshakes of the tracker outputs
@@ -4254,7 +4186,7 @@ module tb
     events_seen = 0;
     refused_strobes = 0;
     stale_strobes = 0;
-    slot_checks = 0;
+    address_checks = 0;
     measure_latency = 1'b0;
     measure_start_lag = 1'b0;
     for (int qpn = 0; qpn < NUM_QP; qpn++) qp_gen[qpn] = 0;

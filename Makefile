@@ -283,14 +283,7 @@ TOP_KNOWN_FAIL := \
   errq_drained_error_query.2 \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
-  unit/rresp_review_retire/default.3 \
-  give_back_read_return.1 \
-  give_back_read_return.2 \
-  give_back_mark_wrap.1 \
-  give_back_mark_wrap.2 \
-  unit/retx_give_back_read/default.1 \
-  unit/retx_give_back_read/default.2 \
-  unit/retx_give_back_read/default.3
+  unit/rresp_review_retire/default.3
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -1026,11 +1026,12 @@ that was fixed. Rows 5 to 7 are cases that hold.
      - high
      - No fault. The tracker acts on a response only while the QP's row is in RTS or SQD, and
        the change puts the row into ERR when the tracker takes it, whether the flush starts at
-       once or waits. X's responses get DISP_DROP and read no slot, and the Read completes with
-       WR_FLUSH_ERR in the flush. The architecture's "Flush" section now says so.
+       once or waits. X's responses get DISP_DROP, and the Read completes with WR_FLUSH_ERR in
+       the flush. The architecture's "Flush" section now says so. The tracker has since taken
+       its Read addresses from its own table and reads no slot at all.
      - dv/unit/retx scenario flush_wait_read (the four responses of a 4 KiB Read at PMTU 1,024
-       behind ACKs of eight QPs, the change taken alone so the flush waits, and the Read's slot
-       given another buffer; each response dropped and the Read flushed). Passes at every seed
+       behind ACKs of eight QPs, the change taken alone so the flush waits; each response
+       dropped and the Read flushed). Passes at every seed
        and parameter set, and fails with the tracker changed to handle responses while a flush
        waits
    * - 3
@@ -1790,16 +1791,14 @@ therefore stays at 54 cycles, and its worst measured round trip is still at the 
      - Fixed. A QP still parked at its limit, with no progress or rewind since, at a give-back
        4 ticks of 256 cycles or more after the first gives back every slot, started WQEs
        included. The tracker unbinds them first, on a give-back request from the scheduler,
-       and its release reaches the scheduler through the rewind queue. The Read's local
-       address stays in the slot, and a Read response that finds its Read given back starts
-       the re-send itself, as a rewind that counts no retry ("WQE pool" in the architecture
-       and the interface specification).
+       and its release reaches the scheduler through the rewind queue. A Read's responses
+       need no slot, because the tracker keeps the Read's local address in its Read address
+       table (row 1 of "Review of the give-back fixes and the reset marks of the responder and
+       rcz_rresp").
      - give_back_silent_fill, passes at seeds 1 and 2 and at every parameter end.
        give_back_read_return (15 QPs stopped at their Read limits, whose Reads complete once
-       their peers answer again), passed at seeds 1 and 2 and fails under the interim rule of
-       row 1 of "Review of the give-back fixes and the reset marks of the responder and
-       rcz_rresp". dv/unit/sq_give_back_all and the give_back scenarios of dv/unit/retx. All of
-       them failed on the design before the fix
+       their peers answer again), passes at seeds 1 and 2. dv/unit/sq_give_back_all and the
+       give_back scenarios of dv/unit/retx. All of them failed on the design before the fix
    * - 2
      - QP A, whose peer is silent and whose ACK timeout is off, fetches 240 of 250 Writes
        with no QP waiting and starts 16 of them. QP C posts 48 Writes and waits for slots, so
@@ -2294,9 +2293,7 @@ last column gives the runs before and after.
        another QP waited, so a head that was itself the only QP waiting for slots held up every
        QP behind it. It is now popped too, and only listed again.
      - give_back_mark_wrap, fails at seeds 1 and 2 on the design before the change, where C
-       completes none of its Writes, and passed after it. It fails again under the interim
-       rule of row 1 of "Review of the give-back fixes and the reset marks of the responder and
-       rcz_rresp", because its stopped QPs have Reads outstanding. With +stopped_qps=100 the pool is
+       completes none of its Writes, and passes after it. With +stopped_qps=100 the pool is
        not full and C completes in 160 cycles. dv/unit/sq_give_back_order (give_back_head),
        where a QP behind such a head kept 88 slots beyond its started WQEs and a batch before
        the fix of the head (seed 1)
@@ -2323,7 +2320,10 @@ last column gives the runs before and after.
        and declines a give-back request while it is set, with an answer that releases nothing.
        The scheduler then stamps the mark afresh, so the QP tries again 4 ticks later. The
        dropped rest of the first job keeps X from a second give-back, and a peer that dies
-       again lets the second try after its last response through.
+       again lets the second try after its last response through. The flag, the answer and the
+       response's rewind are gone since row 1 of "Review of the give-back fixes and the reset
+       marks of the responder and rcz_rresp": a given-back Read's responses now land, so no
+       round starts.
      - give_back_read_late_peer (a second round holds X2's Read Request on the link for 4,500
        cycles with timeout code 2), passes at seeds 1 and 2 on the design before the change,
        which gives no Read back and sends each Read Request once. On the design before the fix
@@ -2331,9 +2331,8 @@ last column gives the runs before and after.
        (seed 1). After it X sends 2 and X2 3, the third after X2's ACK timeout, and the test
        passes at seeds 1 and 2 with 600 Writes per busy QP in place of 400, because the re-sent
        Read lengthens each round.
-       dv/unit/retx (a response of the first copy makes the next request be declined), and
-       dv/unit/sq_give_back_all, in which the tracker model declines every other silent QP's
-       first request
+       dv/unit/retx_give_back_read (the late first copy's responses of a given-back Read land,
+       and a request between two of them is taken again), and dv/unit/sq_give_back_all
    * - 3
      - QPs Y and Z, each with 32,768 WQEs posted, move into ERR, so the flush unit hands
        65,536 WQEs to the tracker, whose flush CQEs take at least 65,536 cycles to write.
@@ -2381,9 +2380,9 @@ last column gives the runs before and after.
        it), after the Read was posted and after the response that caused the QP's latest rewind,
        and another QP of the engine had a posted WQE that was neither on the wire nor complete
        at the end of that stretch, and only at that exact PSN. Once the wire shows such a
-       rewind, the model counts the responses of that Read from its PSN on as dropped. It still
-       accepts such a rewind where the other QP's WQEs had only been fetched, or where the
-       tracker declined the give-back, because the ports show neither.
+       rewind, the model counts the responses of that Read from its PSN on as dropped. The
+       allowance is gone since row 1 of "Review of the give-back fixes and the reset marks of
+       the responder and rcz_rresp", because a given-back Read's response no longer rewinds.
      - give_back_stress, where the allowance matched 125 rewinds at seed 2 with 3 real before
        the change, and matches 1 after it, where the design gives back 2 Reads and one of them
        is answered. give_back_read_late_peer, whose timeout rewind after a given-back Read the
@@ -2783,23 +2782,18 @@ documents, and rows 3 to 7 are cases that hold.
        the ACK timeout on, the rewinds of a give-back count no retry, so the loop does not end
        either.
      - high
-     - Interim rule. No silence of 768 cycles tells a peer that answers more slowly than that
-       from a dead one, so the rule of the heard flag cannot mend it alone. The tracker now
-       declines a give-back request, with the answer that releases nothing, while the QP has a
-       Read outstanding, so the QP keeps its slots while its peer serves the Read ("WQE pool"
-       in the architecture and the interface specification). The cost is that QPs stopped
-       with a Read outstanding and a silent peer, with the ACK timeout off, can hold the whole
-       pool again: 8 of them at the default WQE_INFLIGHT of 16, 13 at 4 and 4 at 64. The sound
-       mend is left open. A Read's local address and length can move into the tracker's ring
-       entry, so that a give-back never unbinds a Read and a Read response needs no slot,
-       which is the first choice of row 2 of "Review of the give-back of started WQEs".
-     - top-level give_back_slow_peer, failed at seed 1 at the default rate and with
-       +read_rate=4 and passed with +read_rate=5 before the rule, and passes at seed 1 with it.
-       Seed 2 was not run. dv/unit/retx scenario give_back_read_kept, which fails on the
-       tracker before the rule. The rule's cost makes give_back_read_return and
-       give_back_mark_wrap fail at seeds 1 and 2, and the tracker's give_back scenario
-       (dv/unit/retx_give_back_read) at every seed, and they are known issues with their
-       checks unchanged
+     - Fixed. The WQE started event carries each WQE's local address, and the tracker keeps
+       every outstanding Read's address in its Read address table, so a Read's responses need
+       no pool slot. A give-back then takes every slot of a QP whatever its Reads, a response
+       that arrives after it lands at the tracker's copy with no drop and no rewind of its own,
+       and a slow peer's Read completes however many give-backs fall between its responses
+       ("WQE pool" and "Retransmission tracker" in the architecture). The heard flag, the
+       answer that releases nothing and the given-back Read's rewind are gone, and so is the
+       pool's slot address table.
+     - top-level give_back_slow_peer at seed 1, which failed before the heard flag and the
+       interim rule. give_back_read_return and give_back_mark_wrap at seeds 1 and 2, which
+       failed under the interim rule. dv/unit/retx_give_back_read and the dv/unit/retx
+       scenario give_back_read_taken, which fail on the tracker with the interim rule
    * - 2
      - "WQE pool" in the architecture said that the give-back list holds fewer than 4,096 QPs.
        A QP stays on the list when progress wakes it and can then wait on the slot-wait list
@@ -2827,6 +2821,7 @@ documents, and rows 3 to 7 are cases that hold.
        mark again, and the next try 769 to 1,024 cycles later finds the flag clear and is
        taken, which row 1 shows on the wire. An answer that comes after progress stamps a mark
        no older than that progress, so a second give-back still needs 769 cycles without it.
+       The flag and the answer are gone since the fix of row 1, so the case no longer arises.
      - none, shown by reading
    * - 5
      - Every QP of NUM_QP stopped at a limit at once, and pops held back by slot wakes for long

@@ -112,19 +112,6 @@ writes, the posted work and the frames each engine sends and receives.
 The model predicts outcomes, not cycle timing. Where the specification leaves an order free (for
 example between completions of different QPs), the model compares per QP.
 
-The wire does not show whether a stopped QP has given back its started WQEs ("WQE pool" in the
-interface specification), so the model allows a rewind to the PSN of a Read response when the
-ports show what a give-back needs. The response belongs to the oldest open Read and lies at or
-before its expected response PSN, it follows a stretch of at least 512 cycles in which the QP
-received no response, after the Read was posted and after the response that caused the QP's
-latest rewind, and at the end of that stretch another QP of the engine had a posted WQE that
-was neither on the wire nor complete. The stretch is 768 cycles
-less 256, because a response can wait that long in the receive unit before the tracker takes
-it. The rewind must land at exactly that PSN. Once the wire shows such a rewind, the model
-takes the Read's responses from that PSN on as dropped, and the rewind as a restart of the ACK
-timer. The model still accepts such a rewind where the other QP's WQEs had only been fetched,
-or where the tracker declined the give-back, because the ports show neither.
-
 The wire does not show why a frame was aborted, so the host memory model reports every read
 beat that returns an error to the model. The model takes an aborted Read response frame as cut
 by a read error when an error beat in the frame's data returned before the frame ended, from a
@@ -220,14 +207,14 @@ output.
        such a flush waits, a change from ERR to ERR during a long hand-over, changes into ERR
        and SQD taken within 100 cycles while that model holds completions and the outputs are
        full, a hand-over run once the tags have wrapped, completions held by that model while
-       65,534 frames pass one per cycle, give-back requests declined before and in the middle
-       of a Read and taken once only a Send is outstanding, the response of a Read stamped
-       before that release, random give-back requests beside traffic with and without loss
-       (two of the four lossless QPs post no Reads). With ``+scenario=give_back``
-       (dv/unit/retx_give_back_read) it runs only give-back requests of the current and an
-       older bind epoch and in RNR wait, taken while a Read is outstanding, Read responses for
-       given-back Reads with and without a rewind under way, and a request declined after a
-       dropped response of a Read's first copy, a known issue
+       65,534 frames pass one per cycle, give-back requests taken before and in the middle of
+       a Read, the responses of a Read stamped before such a release, random give-back requests
+       beside traffic with and without loss, responses of Reads with no slot bound after a
+       timeout, an RNR wait or a stale start or rebind, landing at the address of the start.
+       With ``+scenario=give_back`` (dv/unit/retx_give_back_read) it runs only give-back
+       requests of the current and an older bind epoch and in RNR wait, taken while a Read is
+       outstanding, Read responses for given-back Reads with and without a rewind under way,
+       and a request taken between two late responses of a Read's first copy
      - go-back-N model of the ring, window, counters and timers
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_sq_sched (dv/unit/sq_sched)
@@ -236,12 +223,11 @@ output.
        RTS after them, a doorbell in mid-visit, stale rewinds, starts and rebinds of an old bind
        epoch, a releasing rewind that progress overtook, also after a late ACK completed its
        WQE, a timeout rewind overtaken by an RNR entry, row reset, reset in mid-traffic, the lag
-       of a WQE started event behind the WQE's first packet, 60 QPs sending one packet per visit
+       of a WQE started event behind the WQE's first packet and the local address it carries, 60 QPs sending one packet per visit
        behind a full visit FIFO, read errors on WQEs read again after a timeout with SQD during
        that read, two QPs stopped for silent peers at the ring, window or Read limit beside a
-       QP that needs slots, enough such QPs to fill the pool beside as many QPs that need slots,
-       with every other first give-back request declined (+phase=give_back_all in
-       dv/unit/sq_give_back_all), a give-back list whose head is the only QP waiting for slots,
+       QP that needs slots, enough such QPs to fill the pool beside as many QPs that need slots
+       (+phase=give_back_all in dv/unit/sq_give_back_all), a give-back list whose head is the only QP waiting for slots,
        and a give-back request beside two hand-overs of 16,384 WQEs while its QP's timer
        releases (+phase=give_back_order in dv/unit/sq_give_back_order), new and re-sent
        descriptors held in
@@ -814,10 +800,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        two, which fills the pool. QP C, with timeout code 3, then posts 8 inline Writes, and
        they must complete within 5,000 cycles. The link then lets the Read requests through, and
        every Read succeeds with its data
-     - fails at seeds 1 and 2, known issue: the tracker declines every give-back request of a
-       QP with a Read outstanding, so the 15 QPs keep the pool and C's Writes complete only
-       after the Reads (row 1 of the design review's "Review of the give-back fixes and the
-       reset marks of the responder and rcz_rresp")
+     - passes at seeds 1 and 2, C's Writes in 160 cycles and the Reads 3,536 cycles after the
+       link lets them through (seed 1)
    * - give_back_stress
      - twelve QPs at PMTU 256, timeout code 2 and max_rd_atomic 2 send random Sends, Writes
        and Reads, 40 per QP in each of three rounds, with random host latency, a few dropped,
@@ -835,20 +819,19 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        and B serves the Read after QP Y's 1 MiB Read, about 20,000 cycles after X's request.
        In a second round the link holds QP X2's Read Request for 4,500 cycles, with timeout
        code 2. Every WQE completes with SUCCESS and its data
-     - passes at seeds 1 and 2, with two Read Requests of X and three of X2, the last after its
-       ACK timeout. Before the tracker declined a request while the peer answered, X sent 5
-       Read Requests and X2 9, and the model found 8 rewinds it could not predict (seed 1), as
-       row 2 of the design review's "Review of the give-back of started WQEs" says
+     - passes at seeds 1 and 2, with one Read Request each of X and X2, because the responses of
+       a given-back Read land from the tracker's Read address table. When a given-back Read's
+       first response rewound to it, X sent 5 Read Requests and X2 9, and the model found 8
+       rewinds it could not predict (seed 1), as row 2 of the design review's "Review of the
+       give-back of started WQEs" says
    * - give_back_mark_wrap
      - 136 QPs at PMTU 256, with their ACK timeouts off and their peers in ERR, each post a
        16 KiB Read and a Write behind it, so 128 of them stop at their windows with two slots
        each and fill the pool. QP C's 8 Writes must complete within 30,000 cycles.
        +stopped_qps=N sets the number of stopped QPs
-     - fails at seeds 1 and 2, known issue: the stopped QPs have Reads outstanding, whose
-       give-back requests the tracker declines, so C completes its Writes only after they are
-       moved to ERR (row 1 of the design review's "Review of the give-back fixes and the reset
-       marks of the responder and rcz_rresp"). It also failed before the mark was widened to 10
-       bits
+     - passes at seeds 1 and 2, C's Writes in 160 cycles (seed 1). It failed before the mark was
+       widened to 10 bits, and while the tracker declined give-back requests of QPs with a Read
+       outstanding
    * - reread_error_release
      - QP A at PMTU 256 with timeout code 1 sends Writes 0 to 3 of 1, 4, 2 and 1 packets, and
        the link drops the first copy of every request after WQE 0, so the ACK timeout rewinds
@@ -1079,9 +1062,9 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        every 1,000 cycles (+read_rate=N beats per 1,000 cycles), so B answers one response
        about every 5,000 cycles. X's Read and Write must complete with ``SUCCESS`` within three
        times the nominal time of one pass of the Read's responses
-     - passes at seed 1. It runs at seed 1 only, because one run takes about 15 minutes. Before
-       the tracker declined give-back requests of QPs with a Read outstanding, X sent 4 Read
-       Requests, received 161 responses in 808,000 cycles and completed nothing
+     - passes at seed 1, with one Read Request and 64 responses. It runs at seed 1 only, because
+       one run takes about 15 minutes. When a given-back Read's first response rewound to it, X
+       sent 4 Read Requests, received 161 responses in 808,000 cycles and completed nothing
    * - handover_list_reset
      - three QPs of A with 8,192 Writes each posted in SQD move into ERR and A's write responses
        are held. QPs V and W, each with 64 Writes posted in SQD, move into ERR by error events,

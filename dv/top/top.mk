@@ -144,7 +144,12 @@ TOP_TESTS := \
   rreset_cut_discard_generation \
   rreset_neighbour_resets \
   give_back_slow_peer \
-  handover_list_reset
+  handover_list_reset \
+  rthree_reread_two_errors \
+  rthree_read_limit_error \
+  rthree_read_limit_local \
+  rthree_job_modify_err \
+  rthree_queued_job_modify_err
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

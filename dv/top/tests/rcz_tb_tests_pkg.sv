@@ -31,6 +31,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_rev_reset_pkg::*;
   import rcz_tb_tests_probe1_pkg::*;
   import rcz_tb_tests_rev_late_pkg::*;
+  import rcz_tb_tests_rev_three_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -581,6 +582,26 @@ package rcz_tb_tests_pkg;
       end
       "handover_list_reset": begin
         test_handover_list_reset test = new();
+        return test;
+      end
+      "rthree_reread_two_errors": begin
+        test_rthree_reread_two_errors test = new();
+        return test;
+      end
+      "rthree_read_limit_error": begin
+        test_rthree_read_limit_error test = new();
+        return test;
+      end
+      "rthree_read_limit_local": begin
+        test_rthree_read_limit_local test = new();
+        return test;
+      end
+      "rthree_job_modify_err": begin
+        test_rthree_job_modify_err test = new();
+        return test;
+      end
+      "rthree_queued_job_modify_err": begin
+        test_rthree_queued_job_modify_err test = new();
         return test;
       end
       default: return null;

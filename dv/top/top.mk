@@ -148,6 +148,10 @@ TOP_TESTS := \
   rthree_reread_two_errors \
   rthree_read_limit_error \
   rthree_read_limit_local \
+  rthree_give_back_read_held \
+  rthree_give_back_read_timeout \
+  rthree_give_back_read_modify \
+  rthree_read_table_stress \
   rthree_job_modify_err \
   rthree_queued_job_modify_err
 TOP_PERF_TESTS := \
@@ -222,6 +226,9 @@ $(foreach test,$(TOP_PARAM_TESTS),$(foreach set,$(TOP_PARAM_ENDS),$(foreach seed
 # The give-back list test needs more rounds than the list has entries, so it runs where the
 # list is smallest
 $(foreach seed,$(TOP_SEEDS),$(eval $(call top_param_rule,give_back_reset_list,NUM_QP=64,$(seed))))
+
+# The Read address table stress runs where the ring holds more WQEs than Reads may be outstanding
+$(foreach seed,$(TOP_SEEDS),$(eval $(call top_param_rule,rthree_read_table_stress,WQE_INFLIGHT=64,$(seed))))
 
 # Every top-level run; make test depends on this list
 .PHONY: test-top

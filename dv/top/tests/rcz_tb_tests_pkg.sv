@@ -596,6 +596,22 @@ package rcz_tb_tests_pkg;
         test_rthree_read_limit_local test = new();
         return test;
       end
+      "rthree_give_back_read_held": begin
+        test_rthree_give_back_read_held test = new();
+        return test;
+      end
+      "rthree_give_back_read_timeout": begin
+        test_rthree_give_back_read_timeout test = new();
+        return test;
+      end
+      "rthree_give_back_read_modify": begin
+        test_rthree_give_back_read_modify test = new();
+        return test;
+      end
+      "rthree_read_table_stress": begin
+        test_rthree_read_table_stress test = new();
+        return test;
+      end
       "rthree_job_modify_err": begin
         test_rthree_job_modify_err test = new();
         return test;

@@ -12,6 +12,7 @@ package rcz_tb_tests_rev_three_pkg;
   import rcz_tb_test_pkg::*;
   import rcz_tb_tests_review_pkg::*;
   import rcz_tb_tests_rev_reset_pkg::*;
+  import rcz_tb_tests_rev_pool_pkg::*;
 
   /* verilator lint_off UNUSEDSIGNAL */
 
@@ -244,6 +245,236 @@ package rcz_tb_tests_rev_three_pkg;
       super.new("rthree_read_limit_local");
       local_error = 1'b1;
     endfunction
+  endclass
+
+  // QP X of A at PMTU 256, with max_rd_atomic 4, starts Reads R0 to R3 of 2 KiB each and
+  // stops at its Read limit with Read R4 fetched, while 24 busy QPs keep other QPs waiting for
+  // pool slots. The link holds every frame from B to X, so X hears nothing and gives back every
+  // slot it holds, its started Reads included ("WQE pool" in the interface specification), and
+  // the busy QPs fill those slots. The link then lets B's responses through, and every Read must
+  // complete with its data, written from the addresses the requester kept ("Acknowledgement and
+  // completion"). R4 is read again from the host SQ only if X gave its slots back.
+  class test_rthree_give_back_read_held extends rcz_tb_give_back_test;
+    localparam int unsigned BusyQps = 24;
+    localparam int unsigned BusyWrites = 200;
+    localparam int unsigned BusyLow = 100;
+    localparam int unsigned Reads = 4;
+    localparam int unsigned ReadBytes = 2048;
+    localparam int unsigned Poll = 1000;
+    localparam int unsigned CompleteLimit = 200000;
+    pair_t busy[$];
+    pair_t x;
+    int hold;
+    int unsigned hold_cycles = 8000;
+    bit [4:0] timeout_code = 5'd0;
+
+    function new(string test_name = "rthree_give_back_read_held");
+      super.new(test_name);
+    endfunction
+
+    // Keep every busy QP with Writes posted, so that QPs wait for slots
+    task top_up_busy();
+      foreach (busy[i])
+        if (qp_pending(0, busy[i].qpn[0]) < BusyLow) post_writes(busy[i], BusyWrites);
+    endtask
+
+    // Busy QPs, then X, with B's frames to X held on the link
+    task setup_busy_and_x();
+      qp_attr_t attr_busy;
+      qp_attr_t attr_x = attributes(3'd1, random_psn());
+      pair_t pair;
+      for (int side = 0; side < 2; side++) env.mem_fixed(side, 100, 20);
+      for (int unsigned i = 0; i < BusyQps; i++) begin
+        attr_busy = attributes(3'd1, random_psn());
+        attr_busy.timeout = 5'd3;
+        setup_pair(attr_busy, attributes(3'd1, random_psn()), 11, 5, pair);
+        busy.push_back(pair);
+      end
+      attr_x.timeout = timeout_code;
+      attr_x.max_rd_atomic = 5'(Reads);
+      setup_pair(attr_x, attributes(3'd1, random_psn()), 5, 5, x);
+      note_pair(x);
+      watch_sq(x, Reads + 1);
+      hold = env.link_hold_rule(1, -1, x.qpn[0], -1, 1, -1);
+    endtask
+
+    // X's Reads start while the busy QPs keep others waiting, and the hold lasts
+    task start_reads_held();
+      top_up_busy();
+      env.wait_cycles(1500);
+      for (int unsigned n = 0; n <= Reads; n++) post_op(0, x, WQE_OP_READ, ReadBytes);
+      ring(0, x);
+      tb_note($sformatf(
+              "%s: X posts %0d Reads of %0d bytes at cycle %0d, B's frames to X held for %0d cycles",
+              name,
+              Reads + 1,
+              ReadBytes,
+              env.cycle(),
+              hold_cycles
+              ));
+      for (int unsigned waited = 0; waited < hold_cycles; waited += Poll) begin
+        env.wait_cycles(Poll);
+        top_up_busy();
+      end
+      note_reads(x, "X", Reads + 1);
+    endtask
+
+    // Stop the busy QPs' refills, and wait for every WQE of A
+    task finish_all();
+      int unsigned start = env.cycle();
+      while (qp_pending(
+          0, x.qpn[0]
+      ) > 0 && env.cycle() - start < CompleteLimit) begin
+        env.wait_cycles(Poll);
+        top_up_busy();
+      end
+      wait_complete(name, CompleteLimit);
+      note_reads(x, "X", Reads + 1);
+    endtask
+
+    virtual task run();
+      setup_busy_and_x();
+      start_reads_held();
+      tb_check(reads_of(x, Reads) >= 1 && requests_sent(0, x) == Reads, $sformatf(
+               "%s: test setup: X sent %0d Read Requests, expected %0d with R4 fetched",
+               name,
+               requests_sent(
+                   0, x
+               ),
+               Reads
+               ));
+
+      // B's responses reach X
+      env.link_release(1, hold, 1'b0);
+      tb_note($sformatf("%s: B's frames to X let through at cycle %0d", name, env.cycle()));
+      finish_all();
+      expect_status(0, x, "X", 0, Reads + 1, WC_SUCCESS);
+      tb_check(reads_of(x, Reads) >= 2, $sformatf(
+               "%s: R4 was read %0d times from the host SQ, so X never gave back its slots",
+               name,
+               reads_of(
+                   x, Reads
+               )
+               ));
+    endtask
+  endclass
+
+  // As rthree_give_back_read_held, with X's ACK timeout on (code 3, about 13,000 cycles) and
+  // the hold past it, so the timeout rewinds into R0 after the give-back and X sends R0 to R3
+  // again, rebinding their entries, and then starts R4. B serves both copies of each Read once
+  // the link lets its frames through. The responses of the first copies complete the Reads,
+  // the second copies are duplicates, and R4's response must land in R4's buffer.
+  class test_rthree_give_back_read_timeout extends test_rthree_give_back_read_held;
+    function new();
+      super.new("rthree_give_back_read_timeout");
+      hold_cycles  = 20000;
+      timeout_code = 5'd3;
+    endfunction
+
+    virtual task run();
+      bit [31:0] timeouts;
+      setup_busy_and_x();
+      start_reads_held();
+      env.sw[0].read_counter(CNT_TIMEOUTS, timeouts);
+      tb_check(timeouts >= 1 && requests_sent(0, x) >= 2 * Reads, $sformatf(
+               "%s: test setup: TIMEOUTS %0d and %0d Read Requests of X before the release",
+               name,
+               timeouts,
+               requests_sent(
+                   0, x
+               )
+               ));
+      env.link_release(1, hold, 1'b0);
+      tb_note($sformatf("%s: B's frames to X let through at cycle %0d", name, env.cycle()));
+      finish_all();
+      expect_status(0, x, "X", 0, Reads + 1, WC_SUCCESS);
+    endtask
+  endclass
+
+  // As rthree_give_back_read_held, but software moves X into ERR after the give-back and before
+  // the link lets B's responses through. "Ordering" in the interface specification makes no
+  // payload write of the QP after its first flush CQE or after DONE, so the late responses are
+  // dropped and every WQE of X flushes. X is then reset, connected again with new PSNs, and
+  // five new Reads must complete with their own data, whatever the old Reads left behind.
+  class test_rthree_give_back_read_modify extends test_rthree_give_back_read_held;
+    localparam int unsigned LateWait = 3000;
+
+    function new();
+      super.new("rthree_give_back_read_modify");
+    endfunction
+
+    virtual task run();
+      qp_attr_t attr = default_attributes();
+      qp_attr_t attr_x = attributes(3'd1, random_psn());
+      qp_state_e state;
+      setup_busy_and_x();
+      start_reads_held();
+      env.sw[0].modify_ok(x.qpn[0], MASK_STATE, QPS_ERR, attr);
+      tb_note($sformatf("%s: X in ERR at cycle %0d, B's frames let through", name, env.cycle()));
+      env.link_release(1, hold, 1'b0);
+      env.wait_cycles(LateWait);
+      finish_all();
+      expect_status(0, x, "X", 0, Reads + 1, WC_WR_FLUSH_ERR);
+      tb_check(reads_of(x, Reads) >= 1, $sformatf("%s: R4 was never read", name));
+
+      // X again, with five new Reads
+      env.sw[0].modify_ok(x.qpn[0], MASK_STATE, QPS_RST, attr);
+      env.sw[1].modify_ok(x.qpn[1], MASK_STATE, QPS_RST, attr);
+      attr_x.max_rd_atomic = 5'(Reads);
+      connect_pair(env.sw[0], env.sw[1], x.qpn[0], x.qpn[1], attr_x, attributes(3'd1, random_psn()
+                   ));
+      for (int unsigned n = 0; n <= Reads; n++) post_op(0, x, WQE_OP_READ, ReadBytes);
+      ring(0, x);
+      finish_all();
+      note_outcomes(0, x, "X");
+      env.sw[0].query(x.qpn[0], state);
+      tb_check(state == QPS_RTS, $sformatf(
+               "%s: X is %s after its new Reads, expected RTS", name, state.name()));
+      expect_status(0, x, "X", 0, Reads + 1, WC_SUCCESS);
+    endtask
+  endclass
+
+  // Reads at the Read limit under faults. Four connections with max_rd_atomic 16 and timeout
+  // code 2 carry 200 random WQEs from A, seven in ten of them Reads of up to two packets, and 40
+  // from B, while the link drops, duplicates, delays and corrupts frames both ways. A's QPs
+  // stop at their Read limits with 16 Reads outstanding, rewind, time out and give back their
+  // slots to each other, and the reference model checks every completion and every byte of
+  // host memory. Run also at WQE_INFLIGHT 64, where the ring holds more WQEs than Reads may be
+  // outstanding.
+  class test_rthree_read_table_stress extends rcz_tb_test;
+    localparam int Connections = 4;
+    localparam int unsigned ReadsFromA = 200;
+    localparam int unsigned OpsFromB = 40;
+
+    function new();
+      super.new("rthree_read_table_stress");
+    endfunction
+
+    virtual task run();
+      pair_t pair;
+      qp_attr_t attr[2];
+      bit [2:0] code;
+      for (int side = 0; side < 2; side++) begin
+        env.mem_random(side, rng.below(100), rng.below(100), rng.range(2, 20), rng.range(40, 200));
+        env.link_faults(side, 10, 10, 20, 10);
+      end
+      for (int i = 0; i < Connections; i++) begin
+        code = random_pmtu();
+        for (int side = 0; side < 2; side++) begin
+          attr[side] = attributes(code, random_psn());
+          attr[side].timeout = 5'd2;
+          attr[side].max_rd_atomic = 5'd16;
+        end
+        setup_pair(attr[0], attr[1], 8, 6, pair);
+        note_pair(pair);
+      end
+      foreach (pairs[i]) begin
+        random_ops(0, pairs[i], ReadsFromA, 2 * pairs[i].pmtu, 10, 20);
+        random_ops(1, pairs[i], OpsFromB, 2 * pairs[i].pmtu);
+      end
+      wait_complete(name, 3000000);
+      for (int side = 0; side < 2; side++) env.link_faults(side, 0, 0, 0, 0);
+    endtask
   endclass
 
   // B's response data for A's 4 KiB Read on B's QP Z stops after 2 KiB, the rest is held in the

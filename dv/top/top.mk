@@ -149,6 +149,7 @@ TOP_TESTS := \
   rthree_read_limit_error \
   rthree_read_limit_local \
   rthree_give_back_read_held \
+  rthree_give_back_read_gap \
   rthree_give_back_read_timeout \
   rthree_give_back_read_modify \
   rthree_read_table_stress \

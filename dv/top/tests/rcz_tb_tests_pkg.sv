@@ -600,6 +600,10 @@ package rcz_tb_tests_pkg;
         test_rthree_give_back_read_held test = new();
         return test;
       end
+      "rthree_give_back_read_gap": begin
+        test_rthree_give_back_read_gap test = new();
+        return test;
+      end
       "rthree_give_back_read_timeout": begin
         test_rthree_give_back_read_timeout test = new();
         return test;

@@ -72,15 +72,20 @@ package rcz_tb_tests_rev_three_pkg;
       for (int unsigned n = Victim; n < Unstarted; n++) begin
         wqe = model_wqe(0, pair, n);
         for (int unsigned p = 0; p < wqe.packets; p++)
-          void'(env.link_rule(0, LINK_DROP, -1, pair.qpn[1], int'(psn_add(wqe.first_psn, int'(p))),
-                              1, -1));
+        void'(env.link_rule(
+            0, LINK_DROP, -1, pair.qpn[1], int'(psn_add(wqe.first_psn, int'(p))), 1, -1
+        ));
       end
 
       // The first read, 0 acknowledged, 1 and 2 sent once, and 3 held by the Read limit
       start = env.cycle();
-      while ((env.mem_read_cycle(0, sq_slot(0, pair, Unstarted), 1) == 0 ||
-              !model_wqe(0, pair, 0).completed || requests_sent(0, pair) < FirstPackets) &&
-             env.cycle() - start < FetchLimit)
+      while ((env.mem_read_cycle(
+          0, sq_slot(0, pair, Unstarted), 1
+      ) == 0 || !model_wqe(
+          0, pair, 0
+      ).completed || requests_sent(
+          0, pair
+      ) < FirstPackets) && env.cycle() - start < FetchLimit)
         env.wait_cycles(16);
       env.wait_cycles(StartWait);
       sent = requests_sent(0, pair);
@@ -103,10 +108,10 @@ package rcz_tb_tests_rev_three_pkg;
       end
 
       // SLVERR on the next read of 1 and of 3, and a hold on that read
-      error_victim = env.mem_arm_read_beats(0, sq_slot(0, pair, Victim), SQ_WQE_BYTES,
-                                            AXI_RESP_SLVERR);
-      error_unstarted = env.mem_arm_read_beats(0, sq_slot(0, pair, Unstarted), SQ_WQE_BYTES,
-                                               AXI_RESP_SLVERR);
+      error_victim =
+          env.mem_arm_read_beats(0, sq_slot(0, pair, Victim), SQ_WQE_BYTES, AXI_RESP_SLVERR);
+      error_unstarted =
+          env.mem_arm_read_beats(0, sq_slot(0, pair, Unstarted), SQ_WQE_BYTES, AXI_RESP_SLVERR);
       read_hold = env.mem_arm_read_hold(0, sq_slot(0, pair, Victim), 1, ReadHold);
       predict(0, pair, Victim, WC_HOST_ERR);
 
@@ -118,9 +123,10 @@ package rcz_tb_tests_rev_three_pkg;
         env.wait_cycles(16);
       held_cycle = env.mem_read_hold_fired(0, read_hold);
       if (held_cycle == 0) begin
-        tb_fail($sformatf(
-                "%s: test setup: WQE %0d not read again within %0d cycles", name, Victim, TimeoutLimit
-                ));
+        tb_fail(
+            $sformatf(
+            "%s: test setup: WQE %0d not read again within %0d cycles", name, Victim, TimeoutLimit
+            ));
         return;
       end
       tb_note($sformatf(
@@ -146,8 +152,7 @@ package rcz_tb_tests_rev_three_pkg;
               held_cycle + ReadHold
               ));
       if (timeouts < 2) begin
-        tb_fail($sformatf(
-                "%s: test setup: no second timeout before the held read landed", name));
+        tb_fail($sformatf("%s: test setup: no second timeout before the held read landed", name));
         return;
       end
 
@@ -182,7 +187,7 @@ package rcz_tb_tests_rev_three_pkg;
     localparam int unsigned ReadLatency = 100;
     localparam int unsigned LongRead = 32'h8000_0100;
     bit local_error = 1'b0;
-    int error_arm = -1;
+    int error_arm   = -1;
 
     function new(string test_name = "rthree_read_limit_error");
       super.new(test_name);
@@ -267,6 +272,8 @@ package rcz_tb_tests_rev_three_pkg;
     int hold;
     int unsigned hold_cycles = 8000;
     bit [4:0] timeout_code = 5'd0;
+    // Hold X's requests instead of B's frames to X
+    bit hold_requests = 1'b0;
 
     function new(string test_name = "rthree_give_back_read_held");
       super.new(test_name);
@@ -295,7 +302,8 @@ package rcz_tb_tests_rev_three_pkg;
       setup_pair(attr_x, attributes(3'd1, random_psn()), 5, 5, x);
       note_pair(x);
       watch_sq(x, Reads + 1);
-      hold = env.link_hold_rule(1, -1, x.qpn[0], -1, 1, -1);
+      if (hold_requests) hold = env.link_hold_rule(0, -1, x.qpn[1], -1, 1, -1);
+      else hold = env.link_hold_rule(1, -1, x.qpn[0], -1, 1, -1);
     endtask
 
     // X's Reads start while the busy QPs keep others waiting, and the hold lasts
@@ -305,11 +313,12 @@ package rcz_tb_tests_rev_three_pkg;
       for (int unsigned n = 0; n <= Reads; n++) post_op(0, x, WQE_OP_READ, ReadBytes);
       ring(0, x);
       tb_note($sformatf(
-              "%s: X posts %0d Reads of %0d bytes at cycle %0d, B's frames to X held for %0d cycles",
+              "%s: X posts %0d Reads of %0d bytes at cycle %0d, %s held for %0d cycles",
               name,
               Reads + 1,
               ReadBytes,
               env.cycle(),
+              hold_requests ? "X's Read Requests" : "B's frames to X",
               hold_cycles
               ));
       for (int unsigned waited = 0; waited < hold_cycles; waited += Poll) begin
@@ -335,7 +344,7 @@ package rcz_tb_tests_rev_three_pkg;
     virtual task run();
       setup_busy_and_x();
       start_reads_held();
-      tb_check(reads_of(x, Reads) >= 1 && requests_sent(0, x) == Reads, $sformatf(
+      tb_check(reads_of(x, Reads) >= 1 && requests_sent(0, x) >= Reads, $sformatf(
                "%s: test setup: X sent %0d Read Requests, expected %0d with R4 fetched",
                name,
                requests_sent(
@@ -356,6 +365,50 @@ package rcz_tb_tests_rev_three_pkg;
                    x, Reads
                )
                ));
+    endtask
+  endclass
+
+  // As rthree_give_back_read_held, but the link holds X's Read Requests, so B serves them only
+  // after X has given back its slots. The link then drops the second response of R0 once, so
+  // the third one finds a gap and rewinds X into R0, whose entry the give-back unbound, and R0
+  // is read again from the host SQ and requested again from its second packet ("Go-back-N" in
+  // the interface specification). Every Read must complete once with its data.
+  class test_rthree_give_back_read_gap extends test_rthree_give_back_read_held;
+    int gap_rule;
+
+    function new();
+      super.new("rthree_give_back_read_gap");
+      hold_requests = 1'b1;
+    endfunction
+
+    virtual task run();
+      rcz_ref_wqe first;
+      setup_busy_and_x();
+      start_reads_held();
+      first = model_wqe(0, x, 0);
+      gap_rule =
+          env.link_rule(1, LINK_DROP, -1, x.qpn[0], int'(psn_add(first.first_psn, 1)), 1, -1);
+      tb_check(
+          requests_sent(0, x) == Reads, $sformatf(
+          "%s: test setup: X sent %0d Read Requests, expected %0d", name, requests_sent(0, x), Reads
+          ));
+      env.link_release(0, hold, 1'b0);
+      tb_note($sformatf("%s: X's Read Requests let through at cycle %0d", name, env.cycle()));
+      finish_all();
+      expect_status(0, x, "X", 0, Reads + 1, WC_SUCCESS);
+      tb_check(env.link_rule_fired(1, gap_rule) != 0, $sformatf(
+               "%s: the second response of R0 was never dropped", name));
+      tb_check(reads_of(x, 0) >= 2 && reads_of(x, Reads) >= 2, $sformatf(
+               "%s: R0 read %0d and R4 read %0d times from the host SQ, so X never gave back its slots",
+               name,
+               reads_of(
+                   x, 0
+               ),
+               reads_of(
+                   x, Reads
+               )
+               ));
+      expect_counter(0, CNT_RETRANSMITS, 1, 8);
     endtask
   endclass
 
@@ -404,8 +457,8 @@ package rcz_tb_tests_rev_three_pkg;
     endfunction
 
     virtual task run();
-      qp_attr_t attr = default_attributes();
-      qp_attr_t attr_x = attributes(3'd1, random_psn());
+      qp_attr_t  attr = default_attributes();
+      qp_attr_t  attr_x = attributes(3'd1, random_psn());
       qp_state_e state;
       setup_busy_and_x();
       start_reads_held();

@@ -534,10 +534,11 @@ package rcz_tb_tests_rev_three_pkg;
   // host for 100,000 cycles, and Z's frame aborts while a Modify of Z into ERR waits. The discard
   // of Z's rest holds the retirement of rcz_rresp's jobs ("Transmit builder" in the
   // architecture). Zero-length Reads of A on B's QPs F and G then take every other job slot, and
-  // A's 64-byte Read J on B's QP Y waits for a slot. Software then moves Y into ERR with one Modify, which makes no row reset. "QP states"
-  // in the interface specification says that a Modify into ERR stops the QP's queued read jobs,
-  // which send nothing, and "Ordering" puts no frame of the QP on mac_tx after DONE, so B must
-  // send no Read response of Y once the hold ends.
+  // A's 64-byte Read J on B's QP Y waits for a slot. Software then moves Y into ERR with one
+  // Modify, which makes no row reset. "QP states" in the interface specification says that a
+  // Modify into ERR stops the QP's queued read jobs, which send nothing, and "Ordering" puts no
+  // frame of the QP on mac_tx after DONE, so B must send no Read response of Y once the hold
+  // ends.
   class test_rthree_job_modify_err extends rreset_test;
     localparam int unsigned Hold = 100000;
     localparam int unsigned MacHold = 400;

@@ -290,7 +290,13 @@ TOP_KNOWN_FAIL := \
   give_back_mark_wrap.2 \
   unit/retx_give_back_read/default.1 \
   unit/retx_give_back_read/default.2 \
-  unit/retx_give_back_read/default.3
+  unit/retx_give_back_read/default.3 \
+  rthree_reread_two_errors.1 \
+  rthree_reread_two_errors.2 \
+  rthree_read_limit_error.1 \
+  rthree_read_limit_error.2 \
+  rthree_read_limit_local.1 \
+  rthree_read_limit_local.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -2861,3 +2861,82 @@ documents, and rows 3 to 7 are cases that hold.
        a limit while another waits, so the figures do not change. The performance tests were
        not run again.
      - none, shown by reading
+
+Review of the re-read error, the responder's job mark and the tracker's Read addresses
+--------------------------------------------------------------------------------------
+
+This review covers three changes, with only the requirements and the plan: the fail event by
+which the tracker fails a started WQE whose read made to send it again failed, the reset mark of
+the responder's queue of new read jobs, and the table in which the tracker keeps the local
+address of each started Read, so that the second give-back takes every slot of a QP whatever its
+Reads. The cases were worked from the documents first and then run. Rows 1 and 2 are faults of
+the WQE read error rules, rows 3 and 4 are cases that hold, and rows 5 onward cover the Read
+address table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QP A at PMTU 256 with max_rd_atomic 1 posts Read 0 and Read 1 of 256 bytes, and the
+       first read of 1 returns SLVERR. Read 0 starts, and the Read limit keeps 1 from starting
+       until 0's response has arrived. The segmenter meets the read error of 1 as soon as it
+       reaches 1, ahead of the ring, LSN, Read and window limits, and ends the QP, so 0
+       completes with ``WR_FLUSH_ERR`` 180 cycles after the doorbell although B answers it
+       (seed 1). "Host errors" in the interface specification has the error take effect when 1
+       would start, which gives 0 ``SUCCESS`` and 1 ``HOST_ERR``. A Read 1 longer than
+       2\ :sup:`31` bytes does the same with ``LOC_LEN_ERR``, where "Send queue WQE" checks a
+       WQE when it starts. "WQE pool" in the architecture says that the segmenter ends the QP
+       when it reaches a marked slot, which is the design's rule and not the specification's.
+       The in-flight WQEs that flushed in row 4 of "Review of the WQE pool give-back" are the
+       same rule at the ring limit.
+     - medium
+     - Open. The segmenter should judge a new WQE's read error and local error only where it
+       would start it, after the ring, LSN, Read and window limits
+     - top-level rthree_read_limit_error and rthree_read_limit_local, fail at seeds 1 and 2,
+       known issues
+   * - 2
+     - QP A at PMTU 256 with timeout code 1 and max_rd_atomic 1 posts Write 0, Write 1 (4
+       packets) and Reads 2 and 3. The link drops the first copy of 1 and 2, so 3 waits fetched
+       behind the Read limit. The first timeout reads 1 to 3 again in one burst, which returns
+       SLVERR on 1 and on 3 and is held past the second timeout, which gives the slots back. The
+       record keeps only 3, the first unstarted WQE in error, so the clean read after it sends 1
+       again, and with row 1 the segmenter ends the QP at 3 at once. 1 and 2 complete with
+       ``WR_FLUSH_ERR`` and 3 with ``HOST_ERR``, where "Host errors" fails 1 with ``HOST_ERR``
+       and flushes 2 and 3. This is the known issue of one record per QP, which had no test.
+     - low
+     - Open, known issue
+     - top-level rthree_reread_two_errors, fails at seeds 1 and 2, known issue
+   * - 3
+     - The fail event of a started WQE meets a release of a newer bind epoch, the entry into RNR
+       wait, a change into ERR, or an ACK that completes the WQE, and a rewind aborts the visit
+       that sent it.
+     - none
+     - No fault, shown by reading. The tracker takes a fail event of any bind epoch and fails
+       the live ring entry of its WQE unless the QP has failed or left RTS and SQD. The
+       scheduler holds the QP by the error recorded at the write-back, which progress past the
+       WQE or the change into ERR ends. A fail sent by a visit that a rewind aborted records
+       nothing, so the re-send reaches the WQE again, and its second fail finds the QP failed.
+       No event of a row reset's generation matches the old record.
+     - reread_error_release, not run again, and none for the races
+   * - 4
+     - B's QP Y has A's 64-byte Read J waiting behind the held discard of another QP's cut Read
+       response frame, either for a job slot of rcz_rresp or, with rcz_rresp's job queue full,
+       in the responder's queue of new read jobs. Software moves Y into ERR with one Modify,
+       which makes no row reset, so neither reset mark is set, and J enters rcz_rresp about
+       100,000 cycles after ``DONE``.
+     - none
+     - No fault. rcz_rresp judges every job at its fence stage against its own view of the QP,
+       the generation and whether a command has stopped it, so J sends nothing, and no frame of
+       Y leaves after ``DONE``. The marks are needed only once the generation comes round. A
+       row reset is offered to every owner in one cycle and rcz_rresp takes it in that cycle,
+       so the responder's marks from the offer on leave no gap, also when the responder takes
+       the broadcast later.
+     - top-level rthree_job_modify_err and rthree_queued_job_modify_err, pass at seeds 1 and
+       2. With rcz_rresp's view left live in ERR, the reference model reports J's response
+       after ``DONE``

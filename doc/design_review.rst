@@ -2870,8 +2870,8 @@ which the tracker fails a started WQE whose read made to send it again failed, t
 the responder's queue of new read jobs, and the table in which the tracker keeps the local
 address of each started Read, so that the second give-back takes every slot of a QP whatever its
 Reads. The cases were worked from the documents first and then run. Rows 1 and 2 are faults of
-the WQE read error rules, rows 3 and 4 are cases that hold, and rows 5 onward cover the Read
-address table.
+the WQE read error rules, rows 3 and 4 are cases that hold, and rows 5 to 9 cover the Read
+address table, where no fault was found. The last rows were run on the design with the table.
 
 .. list-table::
    :header-rows: 1
@@ -2940,3 +2940,61 @@ address table.
      - top-level rthree_job_modify_err and rthree_queued_job_modify_err, pass at seeds 1 and
        2. With rcz_rresp's view left live in ERR, the reference model reports J's response
        after ``DONE``
+   * - 5
+     - QP X of A at PMTU 256 with max_rd_atomic 4 starts Reads R0 to R3 of 2 KiB and stops at its
+       Read limit with R4 fetched, while 24 busy QPs keep other QPs waiting for slots. The link
+       holds every frame from B to X for 8,000 cycles, so X gives back every slot, its started
+       Reads included, and the busy QPs fill those slots before B's responses arrive.
+     - none
+     - No fault. The responses are written from the tracker's table whether the entries are
+       bound or not, every Read completes with its data, and R4 is read again from the host SQ,
+       which shows the give-back. Before the table the tracker declined the request and R4 was
+       read once.
+     - top-level rthree_give_back_read_held, passes at seeds 1 and 2, and failed at its
+       give-back check on the design before the table
+   * - 6
+     - As in row 5, with X's Read Requests held instead, so B serves them after the give-back,
+       and the link drops R0's second response once. The third response finds the gap and
+       rewinds into R0, whose entry the give-back unbound.
+     - none
+     - No fault. The rewind releases and R0 is read again and requested again from its second
+       packet. One retry is counted and every Read completes once with its data.
+     - top-level rthree_give_back_read_gap, passes at seeds 1 and 2
+   * - 7
+     - As in row 5, with X's ACK timeout on (code 3) and the hold past it, so the timeout
+       rewinds into R0 after the give-back, X sends R0 to R3 again and rebinds them, and B serves
+       both copies of each Read. Also a Modify of X into ERR after the give-back, with B's
+       responses let through after ``DONE``, then X reset, connected again and given five new
+       Reads.
+     - none
+     - No fault. After the timeout the first copies complete the Reads, the second copies are
+       dropped as duplicates, and R4, appended after the rebinds, lands in its own buffer. After
+       the Modify the late responses are dropped and no byte of X's buffers is written after
+       its flush CQEs. The row reset restarts both Read ordinals, and the new Reads complete
+       with their data.
+     - top-level rthree_give_back_read_timeout and rthree_give_back_read_modify, pass at seeds
+       1 and 2
+   * - 8
+     - Read numbering and the table's depth. Rebind, fail, flush and give-back events carry WQE
+       entries of Reads, and the Read limit alone keeps a QP within the min(16, WQE_INFLIGHT)
+       entries. Four connections with max_rd_atomic 16 and timeout code 2 carry 200 random WQEs
+       from A, seven in ten of them Reads of up to two packets, under link drops, duplicates,
+       delays and corruption, at WQE_INFLIGHT 16 and 64.
+     - none
+     - No fault. Only a start event of new WQEs appends entries and numbers their Reads, and
+       the bound checker asserts that the table holds every outstanding Read. Every completion
+       and every byte of host memory match the reference model.
+     - top-level rthree_read_table_stress, passes at seeds 1 and 2 and at WQE_INFLIGHT 64
+   * - 9
+     - A give-back that meets a Read response of the same QP, a rewind decided just before a
+       give-back request is taken, and the 4-bit bind epoch with give-backs now taken while
+       a peer answers.
+     - none
+     - No fault, shown by reading. The release goes through the rewind queue behind the rewind,
+       and whichever of the release and the response's progress the scheduler takes first,
+       the QP either gives back and fetches again or keeps its slots with unbound entries,
+       and no response needs a slot. A give-back request still waits only behind the starts
+       in the flush unit's register and is sent only for a QP outside the segmenter, so no
+       release passes a waiting start. The response that used to start a rewind after a
+       give-back is gone, which removes a release rather than adding one.
+     - none, shown by reading

@@ -283,7 +283,13 @@ TOP_KNOWN_FAIL := \
   errq_drained_error_query.2 \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
-  unit/rresp_review_retire/default.3
+  unit/rresp_review_retire/default.3 \
+  rthree_reread_two_errors.1 \
+  rthree_reread_two_errors.2 \
+  rthree_read_limit_error.1 \
+  rthree_read_limit_error.2 \
+  rthree_read_limit_local.1 \
+  rthree_read_limit_local.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -2856,3 +2856,140 @@ documents, and rows 3 to 7 are cases that hold.
        a limit while another waits, so the figures do not change. The performance tests were
        not run again.
      - none, shown by reading
+
+Review of the re-read error, the responder's job mark and the tracker's Read addresses
+--------------------------------------------------------------------------------------
+
+This review covers three changes, with only the requirements and the plan: the fail event by
+which the tracker fails a started WQE whose read made to send it again failed, the reset mark of
+the responder's queue of new read jobs, and the table in which the tracker keeps the local
+address of each started Read, so that the second give-back takes every slot of a QP whatever its
+Reads. The cases were worked from the documents first and then run. Rows 1 and 2 are faults of
+the WQE read error rules, rows 3 and 4 are cases that hold, and rows 5 to 9 cover the Read
+address table, where no fault was found. The last rows were run on the design with the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - QP A at PMTU 256 with max_rd_atomic 1 posts Read 0 and Read 1 of 256 bytes, and the
+       first read of 1 returns SLVERR. Read 0 starts, and the Read limit keeps 1 from starting
+       until 0's response has arrived. The segmenter meets the read error of 1 as soon as it
+       reaches 1, ahead of the ring, LSN, Read and window limits, and ends the QP, so 0
+       completes with ``WR_FLUSH_ERR`` 180 cycles after the doorbell although B answers it
+       (seed 1). "Host errors" in the interface specification has the error take effect when 1
+       would start, which gives 0 ``SUCCESS`` and 1 ``HOST_ERR``. A Read 1 longer than
+       2\ :sup:`31` bytes does the same with ``LOC_LEN_ERR``, where "Send queue WQE" checks a
+       WQE when it starts. "WQE pool" in the architecture says that the segmenter ends the QP
+       when it reaches a marked slot, which is the design's rule and not the specification's.
+       The in-flight WQEs that flushed in row 4 of "Review of the WQE pool give-back" are the
+       same rule at the ring limit.
+     - medium
+     - Open. The segmenter should judge a new WQE's read error and local error only where it
+       would start it, after the ring, LSN, Read and window limits
+     - top-level rthree_read_limit_error and rthree_read_limit_local, fail at seeds 1 and 2,
+       known issues
+   * - 2
+     - QP A at PMTU 256 with timeout code 1 and max_rd_atomic 1 posts Write 0, Write 1 (4
+       packets) and Reads 2 and 3. The link drops the first copy of 1 and 2, so 3 waits fetched
+       behind the Read limit. The first timeout reads 1 to 3 again in one burst, which returns
+       SLVERR on 1 and on 3 and is held past the second timeout, which gives the slots back. The
+       record keeps only 3, the first unstarted WQE in error, so the clean read after it sends 1
+       again, and with row 1 the segmenter ends the QP at 3 at once. 1 and 2 complete with
+       ``WR_FLUSH_ERR`` and 3 with ``HOST_ERR``, where "Host errors" fails 1 with ``HOST_ERR``
+       and flushes 2 and 3. This is the known issue of one record per QP, which had no test.
+     - low
+     - Open, known issue
+     - top-level rthree_reread_two_errors, fails at seeds 1 and 2, known issue
+   * - 3
+     - The fail event of a started WQE meets a release of a newer bind epoch, the entry into RNR
+       wait, a change into ERR, or an ACK that completes the WQE, and a rewind aborts the visit
+       that sent it.
+     - none
+     - No fault, shown by reading. The tracker takes a fail event of any bind epoch and fails
+       the live ring entry of its WQE unless the QP has failed or left RTS and SQD. The
+       scheduler holds the QP by the error recorded at the write-back, which progress past the
+       WQE or the change into ERR ends. A fail sent by a visit that a rewind aborted records
+       nothing, so the re-send reaches the WQE again, and its second fail finds the QP failed.
+       No event of a row reset's generation matches the old record.
+     - reread_error_release, not run again, and none for the races
+   * - 4
+     - B's QP Y has A's 64-byte Read J waiting behind the held discard of another QP's cut Read
+       response frame, either for a job slot of rcz_rresp or, with rcz_rresp's job queue full,
+       in the responder's queue of new read jobs. Software moves Y into ERR with one Modify,
+       which makes no row reset, so neither reset mark is set, and J enters rcz_rresp about
+       100,000 cycles after ``DONE``.
+     - none
+     - No fault. rcz_rresp judges every job at its fence stage against its own view of the QP,
+       the generation and whether a command has stopped it, so J sends nothing, and no frame of
+       Y leaves after ``DONE``. The marks are needed only once the generation comes round. A
+       row reset is offered to every owner in one cycle and rcz_rresp takes it in that cycle,
+       so the responder's marks from the offer on leave no gap, also when the responder takes
+       the broadcast later.
+     - top-level rthree_job_modify_err and rthree_queued_job_modify_err, pass at seeds 1 and
+       2. With rcz_rresp's view left live in ERR, the reference model reports J's response
+       after ``DONE``
+   * - 5
+     - QP X of A at PMTU 256 with max_rd_atomic 4 starts Reads R0 to R3 of 2 KiB and stops at its
+       Read limit with R4 fetched, while 24 busy QPs keep other QPs waiting for slots. The link
+       holds every frame from B to X for 8,000 cycles, so X gives back every slot, its started
+       Reads included, and the busy QPs fill those slots before B's responses arrive.
+     - none
+     - No fault. The responses are written from the tracker's table whether the entries are
+       bound or not, every Read completes with its data, and R4 is read again from the host SQ,
+       which shows the give-back. Before the table the tracker declined the request and R4 was
+       read once.
+     - top-level rthree_give_back_read_held, passes at seeds 1 and 2, and failed at its
+       give-back check on the design before the table
+   * - 6
+     - As in row 5, with X's Read Requests held instead, so B serves them after the give-back,
+       and the link drops R0's second response once. The third response finds the gap and
+       rewinds into R0, whose entry the give-back unbound.
+     - none
+     - No fault. The rewind releases and R0 is read again and requested again from its second
+       packet. One retry is counted and every Read completes once with its data.
+     - top-level rthree_give_back_read_gap, passes at seeds 1 and 2
+   * - 7
+     - As in row 5, with X's ACK timeout on (code 3) and the hold past it, so the timeout
+       rewinds into R0 after the give-back, X sends R0 to R3 again and rebinds them, and B serves
+       both copies of each Read. Also a Modify of X into ERR after the give-back, with B's
+       responses let through after ``DONE``, then X reset, connected again and given five new
+       Reads.
+     - none
+     - No fault. After the timeout the first copies complete the Reads, the second copies are
+       dropped as duplicates, and R4, appended after the rebinds, lands in its own buffer. After
+       the Modify the late responses are dropped and no byte of X's buffers is written after
+       its flush CQEs. The row reset restarts both Read ordinals, and the new Reads complete
+       with their data.
+     - top-level rthree_give_back_read_timeout and rthree_give_back_read_modify, pass at seeds
+       1 and 2
+   * - 8
+     - Read numbering and the table's depth. Rebind, fail, flush and give-back events carry WQE
+       entries of Reads, and the Read limit alone keeps a QP within the min(16, WQE_INFLIGHT)
+       entries. Four connections with max_rd_atomic 16 and timeout code 2 carry 200 random WQEs
+       from A, seven in ten of them Reads of up to two packets, under link drops, duplicates,
+       delays and corruption, at WQE_INFLIGHT 16 and 64.
+     - none
+     - No fault. Only a start event of new WQEs appends entries and numbers their Reads, and
+       the bound checker asserts that the table holds every outstanding Read. Every completion
+       and every byte of host memory match the reference model.
+     - top-level rthree_read_table_stress, passes at seeds 1 and 2 and at WQE_INFLIGHT 64
+   * - 9
+     - A give-back that meets a Read response of the same QP, a rewind decided just before a
+       give-back request is taken, and the 4-bit bind epoch with give-backs now taken while
+       a peer answers.
+     - none
+     - No fault, shown by reading. The release goes through the rewind queue behind the rewind,
+       and whichever of the release and the response's progress the scheduler takes first,
+       the QP either gives back and fetches again or keeps its slots with unbound entries,
+       and no response needs a slot. A give-back request still waits only behind the starts
+       in the flush unit's register and is sent only for a QP outside the segmenter, so no
+       release passes a waiting start. The response that used to start a rewind after a
+       give-back is gone, which removes a release rather than adding one.
+     - none, shown by reading

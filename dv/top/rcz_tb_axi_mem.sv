@@ -101,6 +101,7 @@ module rcz_tb_axi_mem #(
   int unsigned max_reads_outstanding = 32;
   int unsigned max_writes_outstanding = 32;
   int unsigned read_rate_permille = 1000;
+  bit ar_hold;
   bit aw_hold;
   bit b_hold;
   bit verbose;
@@ -269,6 +270,11 @@ module rcz_tb_axi_mem #(
     read_rate_credit += read_rate_permille;
     if (read_rate_credit > 1000 + read_rate_permille) read_rate_credit = 1000 + read_rate_permille;
     return read_rate_credit >= 1000;
+  endfunction
+
+  // Hold ARREADY low in either mode until cleared
+  function automatic void set_ar_hold(bit enable);
+    ar_hold = enable;
   endfunction
 
   // Hold AWREADY low in either mode until cleared
@@ -875,13 +881,13 @@ module rcz_tb_axi_mem #(
 
       // Drive readies
       if (fixed_mode) begin
-        s_axi_arready <= 1'b1;
+        s_axi_arready <= !ar_hold;
         s_axi_awready <= !aw_hold;
         s_axi_wready  <= 1'b1;
       end else begin
         s_axi_arready <= reads_outstanding < max_reads_outstanding && !rng.permille(
             ar_ready_gap_permille
-        );
+        ) && !ar_hold;
         s_axi_awready <= write_address_queue.size() + write_response_queue.size() <
             max_writes_outstanding && !rng.permille(
             aw_ready_gap_permille

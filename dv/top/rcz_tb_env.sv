@@ -24,6 +24,17 @@ package rcz_tb_env_pkg;
     bit axi_wready;
   } first_cycle_t;
 
+  // What waits at a port: stall cycles so far on AR, AW, W and mac_tx, and the reads and write
+  // responses the host owes now
+  typedef enum int {
+    WAIT_AR,
+    WAIT_AW,
+    WAIT_W,
+    WAIT_R,
+    WAIT_B,
+    WAIT_TX
+  } port_wait_e;
+
   // What a test sees of the testbench; side 0 is engine A, side 1 engine B
   // Prototypes of pure virtual methods use no arguments
   /* verilator lint_off UNUSEDSIGNAL */
@@ -69,6 +80,8 @@ package rcz_tb_env_pkg;
     pure virtual function void mem_write_gap(int side, int unsigned permille);
     pure virtual function void mem_aw_hold(int side, bit enable);
     pure virtual function void mem_b_hold(int side, bit enable);
+    pure virtual function void mem_ar_hold(int side, bit enable);
+    pure virtual function int unsigned port_waits(int side, port_wait_e what);
     pure virtual function int mem_arm_error(int side, bit is_write, longint unsigned address,
                                             longint unsigned length, bit [1:0] resp);
     pure virtual function void mem_read_interleave(int side, bit enable);

@@ -663,6 +663,33 @@ module tb_top #(
       else g_side[1].u_mem.set_b_hold(enable);
     endfunction
 
+    // ARREADY low while enable is set, leaving every other knob as it is
+    virtual function void mem_ar_hold(int side, bit enable);
+      if (side == 0) g_side[0].u_mem.set_ar_hold(enable);
+      else g_side[1].u_mem.set_ar_hold(enable);
+    endfunction
+
+    virtual function int unsigned port_waits(int side, port_wait_e what);
+      if (what == WAIT_TX) return side == 0 ? u_link.a_to_b.tx_stall_cycles :
+          u_link.b_to_a.tx_stall_cycles;
+      if (side == 0) begin
+        case (what)
+          WAIT_AR: return g_side[0].u_mem.ar_stall_cycles;
+          WAIT_AW: return g_side[0].u_mem.aw_stall_cycles;
+          WAIT_W: return g_side[0].u_mem.w_stall_cycles;
+          WAIT_R: return g_side[0].u_mem.reads_outstanding;
+          default: return g_side[0].u_mem.write_response_queue.size();
+        endcase
+      end
+      case (what)
+        WAIT_AR: return g_side[1].u_mem.ar_stall_cycles;
+        WAIT_AW: return g_side[1].u_mem.aw_stall_cycles;
+        WAIT_W: return g_side[1].u_mem.w_stall_cycles;
+        WAIT_R: return g_side[1].u_mem.reads_outstanding;
+        default: return g_side[1].u_mem.write_response_queue.size();
+      endcase
+    endfunction
+
     virtual function int mem_arm_error(int side, bit is_write, longint unsigned address,
                                        longint unsigned length, bit [1:0] resp);
       if (side == 0) return g_side[0].u_mem.arm_error(is_write, address, length, resp);

@@ -1089,6 +1089,19 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        changes from ERR to ERR. Once the long hand-overs have run V returns to RTS. V's new
        Writes must succeed and W's complete once with ``WR_FLUSH_ERR``
      - passes at seeds 1 and 2
+   * - cmdhold_write, cmdhold_write_response, cmdhold_read_address, cmdhold_read_data,
+       cmdhold_mac_tx
+     - one channel of B and then of A (AWREADY and WREADY, BVALID, ARREADY, RVALID or
+       mac_tx_tready) is held for 24,000 cycles while Sends, Writes and Reads run both ways with
+       link faults, RNR NAKs, a payload read error, a payload write error and a bad rkey. NOP,
+       Query and Modifies into SQD and back to RTS, on busy and idle QPs, must each complete
+       within 5,000 cycles during the hold, and Modifies of an idle and a busy QP into ERR and
+       then RST within 30,000 cycles after it. The read channels are held once more while only A
+       sends requests, and then those Modifies into ERR and RST must also complete within 5,000
+       cycles during the hold. The model then checks every CQE, byte and frame
+     - cmdhold_write_response passes at seeds 1 and 2 and cmdhold_write at seed 2. The other
+       runs fail because a Modify of a busy QP into SQD or back to RTS waits for the held
+       channel (see "Known issues" in the README)
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

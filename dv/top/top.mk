@@ -144,7 +144,12 @@ TOP_TESTS := \
   rreset_cut_discard_generation \
   rreset_neighbour_resets \
   give_back_slow_peer \
-  handover_list_reset
+  handover_list_reset \
+  cmdhold_write \
+  cmdhold_write_response \
+  cmdhold_read_address \
+  cmdhold_read_data \
+  cmdhold_mac_tx
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

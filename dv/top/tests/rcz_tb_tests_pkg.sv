@@ -31,6 +31,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_rev_reset_pkg::*;
   import rcz_tb_tests_probe1_pkg::*;
   import rcz_tb_tests_rev_late_pkg::*;
+  import rcz_tb_tests_probe3_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -577,6 +578,26 @@ package rcz_tb_tests_pkg;
       end
       "give_back_slow_peer": begin
         test_give_back_slow_peer test = new();
+        return test;
+      end
+      "cmdhold_write": begin
+        test_cmdhold test = new("cmdhold_write", HOLD_WRITE);
+        return test;
+      end
+      "cmdhold_write_response": begin
+        test_cmdhold test = new("cmdhold_write_response", HOLD_RESPONSE);
+        return test;
+      end
+      "cmdhold_read_address": begin
+        test_cmdhold test = new("cmdhold_read_address", HOLD_READ_ADDRESS);
+        return test;
+      end
+      "cmdhold_read_data": begin
+        test_cmdhold test = new("cmdhold_read_data", HOLD_READ_DATA);
+        return test;
+      end
+      "cmdhold_mac_tx": begin
+        test_cmdhold test = new("cmdhold_mac_tx", HOLD_MAC_TX);
         return test;
       end
       "handover_list_reset": begin

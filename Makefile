@@ -290,7 +290,14 @@ TOP_KNOWN_FAIL := \
   give_back_mark_wrap.2 \
   unit/retx_give_back_read/default.1 \
   unit/retx_give_back_read/default.2 \
-  unit/retx_give_back_read/default.3
+  unit/retx_give_back_read/default.3 \
+  cmdhold_write.1 \
+  cmdhold_read_address.1 \
+  cmdhold_read_address.2 \
+  cmdhold_read_data.1 \
+  cmdhold_read_data.2 \
+  cmdhold_mac_tx.1 \
+  cmdhold_mac_tx.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

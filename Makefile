@@ -289,7 +289,14 @@ TOP_KNOWN_FAIL := \
   rthree_read_limit_error.1 \
   rthree_read_limit_error.2 \
   rthree_read_limit_local.1 \
-  rthree_read_limit_local.2
+  rthree_read_limit_local.2 \
+  cmdhold_write.1 \
+  cmdhold_read_address.1 \
+  cmdhold_read_address.2 \
+  cmdhold_read_data.1 \
+  cmdhold_read_data.2 \
+  cmdhold_mac_tx.1 \
+  cmdhold_mac_tx.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

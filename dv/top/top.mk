@@ -154,7 +154,12 @@ TOP_TESTS := \
   rthree_give_back_read_modify \
   rthree_read_table_stress \
   rthree_job_modify_err \
-  rthree_queued_job_modify_err
+  rthree_queued_job_modify_err \
+  cmdhold_write \
+  cmdhold_write_response \
+  cmdhold_read_address \
+  cmdhold_read_data \
+  cmdhold_mac_tx
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

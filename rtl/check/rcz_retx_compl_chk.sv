@@ -18,7 +18,7 @@ module rcz_retx_compl_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        start_valid,
     input logic        start_ready,
-    // The checker reads only the order, PSNs and flush flags of a start event
+    // The checker reads only the order, PSNs and flush, rebind and fail flags of a start event
     /* verilator lint_off UNUSEDSIGNAL */
     input wqe_start_t  start,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -84,7 +84,8 @@ module rcz_retx_compl_chk
 
   // Classify the accepted inputs
   assign cfg_fire = cfg_valid && cfg_ready;
-  assign start_append = start_valid && start_ready && !start.rebind &&
+  // A fail event names a WQE started before, so it appends nothing
+  assign start_append = start_valid && start_ready && !start.rebind && !start.fail &&
       start.gen == ref_gen[start_qp];
   assign hdr_current = hdr_valid && hdr_ready && hdr.gen == ref_gen[hdr_qp];
   assign cpl_current = cpl_valid && cpl_ready && cpl.gen == ref_gen[cpl_qp];

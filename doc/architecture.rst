@@ -181,7 +181,7 @@ attributes its owner needs. A datapath operation is then one row read and one ro
    * - SQ slice
      - rcz_sq_sched
      - 1 op per cycle in bursts, 0.5 sustained
-     - 350 bits
+     - 533 bits
    * - tracker PSN slice (first PSN of each ring entry)
      - rcz_retx
      - 1 op per cycle
@@ -740,21 +740,24 @@ starts.
 
 The mark alone would be lost when a release gives the slot back before the segmenter reaches
 the WQE, and a second read may succeed. The fetch issue therefore carries the end of the QP's
-started WQEs (started_end), and the fetch unit reports with the batch's wake the first WQE read
-in error among those not started at the issue or, if there is none, the first started one. The
-scheduler keeps that index (fetch_err_wqe) in the QP's row, stamped with the QP generation, and
-the segmenter treats the WQE at that index as read in error whenever it reaches it, new or sent
-again, whatever its slot holds. A release does not drop the record, so a failed read of a
-started WQE takes effect when the re-send reaches it, unless an ACK completes it first.
+started WQEs (started_end), and the fetch unit reports with the batch's wake two WQEs: the first
+read in error among those started at the issue, and the first read in error among the others.
+The scheduler keeps each in a record of its own in the QP's row (fetch_err_started_wqe and
+fetch_err_wqe, each with a valid bit), and a wake of an older QP generation records nothing.
+The segmenter treats the WQE of either record as read in error whenever it reaches it, new or
+sent again, whatever its slot holds. A release drops neither record, so a failed read of a
+started WQE takes effect when the re-send reaches it, unless an ACK completes it first, and an
+unstarted WQE read in error in the same fetch still fails the QP when it would start.
 
-One record per QP is kept. An unstarted WQE read in error ends the QP when it would start, and
-nothing can complete it before, so a record of one gives way only to an earlier unstarted WQE. A
-record of a started WQE, which an ACK can still complete, gives way to any unstarted WQE and to an
-earlier started one. Progress past the WQE drops the record, and no record is made for a WQE
-that progress has completed, so it can never match the same index after a wrap. One record
-cannot hold both errors of a read that fails on a started WQE and on a later unstarted one: if a
-release then gives back the started WQE's slot before the re-send reaches it, that WQE is sent
-again from a clean read and the unstarted one fails the QP.
+An unstarted WQE read in error ends the QP when it would start, and nothing can complete it
+before, so its record gives way only to an earlier unstarted WQE. The record of a started WQE
+gives way only to an earlier started one, which the re-send reaches first. Progress past the WQE
+of a record drops that record, and no record is made for a WQE that progress has completed, so
+a record can never match the same index after a wrap. Each fetch entry keeps the two WQEs as
+offsets in its batch, and its wake carries them with the batch's first WQE. A later started WQE
+read in error in the same fetch keeps only its slot mark. If a release gives that slot back and
+an ACK then completes the first started WQE before the re-send reaches it, the later one is sent
+again from a clean read.
 
 The record only helps if it reaches the row before a second read of the WQE can be sent. Each
 release therefore marks the QP's fetches still in flight as given back, and a fetch entry whose

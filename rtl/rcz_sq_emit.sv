@@ -250,7 +250,8 @@ module rcz_sq_emit
   assign oldest_first_psn = psn_t'(ctx_q.una - ctx_q.una_offset);
   assign skip_whole = overtaken || (gap >= remaining);
   assign fetch_error = pool_emit_error ||
-      (ctx_q.fetch_err_valid && ctx_q.send_wqe == ctx_q.fetch_err_wqe);
+      (ctx_q.fetch_err_valid && ctx_q.send_wqe == ctx_q.fetch_err_wqe) ||
+      (ctx_q.fetch_err_started_valid && ctx_q.send_wqe == ctx_q.fetch_err_started_wqe);
   assign bad = fetch_error ||
       (new_start && (summary.status != WC_SUCCESS || (is_read && ctx_q.max_rd_atomic == '0)));
   assign bad_status = fetch_error ? WC_HOST_ERR :

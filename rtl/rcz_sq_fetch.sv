@@ -43,7 +43,18 @@ module rcz_sq_fetch
   localparam int RequestDepth = 4;
   localparam int WakeDepth = 2 * FETCH_ENTRIES;
   localparam int BeatIndexWidth = $clog2(FETCH_BATCH * WQE_BEATS);
-  localparam int WakeWidth = QPN_W + FETCH_TAG_W + $bits(fetch_error_t);
+
+  // A landed batch's read errors, counted from its first WQE
+  typedef struct packed {
+    qpn_t qpn;
+    fetch_tag_t tag;
+    gen_t gen;
+    wqe_idx_t first;
+    logic started;
+    batch_count_t started_index;
+    logic unstarted;
+    batch_count_t unstarted_index;
+  } wake_t;
 
   // Fetch table
   logic [FETCH_ENTRIES-1:0] entry_valid_q;
@@ -55,8 +66,10 @@ module rcz_sq_fetch
   gen_t entry_gen_q[FETCH_ENTRIES];
   wqe_idx_t entry_first_q[FETCH_ENTRIES];
   batch_count_t entry_unstarted_q[FETCH_ENTRIES];
-  logic [FETCH_ENTRIES-1:0] entry_error_q;
-  batch_count_t entry_error_index_q[FETCH_ENTRIES];
+  logic [FETCH_ENTRIES-1:0] entry_started_error_q;
+  batch_count_t entry_started_index_q[FETCH_ENTRIES];
+  logic [FETCH_ENTRIES-1:0] entry_unstarted_error_q;
+  batch_count_t entry_unstarted_index_q[FETCH_ENTRIES];
   logic [FETCH_ENTRIES-1:0] entry_stale_q;
   logic [FETCH_ENTRIES-1:0] entry_reset_q;
   logic [FETCH_ENTRIES-1:0] entry_qpn_match;
@@ -82,26 +95,25 @@ module rcz_sq_fetch
   logic beat_fire;
   logic beat_last;
   batch_count_t beat_wqe;
-  logic beat_error_first;
-  logic beat_error_started;
-  batch_count_t beat_rank;
-  batch_count_t kept_rank;
-  batch_count_t beat_error_index;
-  fetch_error_t beat_wake_error;
+  logic beat_started;
+  logic beat_started_first;
+  logic beat_unstarted_first;
+  logic beat_entry_error;
+  logic beat_started_error;
+  logic beat_unstarted_error;
+  wake_t beat_wake;
   logic stage_valid_q;
   logic stage_last_q;
-  qpn_t stage_qpn_q;
   slot_t stage_slot_q;
   logic stage_second_q;
   data_t stage_data_q;
   logic stage_error_q;
-  fetch_tag_t stage_tag_q;
-  fetch_error_t stage_wake_error_q;
+  wake_t stage_wake_q;
   pmtu_e stage_pmtu_q;
 
   // Wakes
   logic [$clog2(WakeDepth+1)-1:0] wake_count;
-  logic [WakeWidth-1:0] wake_pop_data;
+  wake_t wake_pop;
 
   // Pick the lowest free entry
   always_comb begin
@@ -124,8 +136,8 @@ module rcz_sq_fetch
     end
   end
 
-  assign fetch_modify_held =
-      (entry_valid_q & (entry_stale_q | entry_error_q) & entry_qpn_match) != '0;
+  assign fetch_modify_held = (entry_valid_q &
+      (entry_stale_q | entry_started_error_q | entry_unstarted_error_q) & entry_qpn_match) != '0;
   assign fetch_sched_idle = !(|entry_valid_q) && !stage_valid_q;
 
   // Accept beats into the stage; the wake queue always has room for them
@@ -135,24 +147,30 @@ module rcz_sq_fetch
   assign beat_fire = dma_sched_wqe_beat_valid && sched_dma_wqe_beat_ready;
   assign beat_received = entry_received_q[beat_tag] + 1'b1;
   assign beat_last = beat_received == {entry_count_q[beat_tag], 1'b0};
-  assign beat_hold = (entry_error_q[beat_tag] || dma_sched_wqe_beat.error) &&
-      !entry_reset_q[beat_tag];
+  assign beat_entry_error = entry_started_error_q[beat_tag] || entry_unstarted_error_q[beat_tag];
+  assign beat_hold = (beat_entry_error || dma_sched_wqe_beat.error) && !entry_reset_q[beat_tag];
 
-  // Keep the first WQE read in error among those not started at the issue, else the first
-  // started one, as beats may land out of order. Counting from the first unstarted WQE, modulo
-  // twice the batch, ranks the unstarted WQEs ahead of the started ones in SQ order.
+  // Keep the first WQE read in error among those started at the issue and the first among the
+  // others, as beats may land out of order
   assign beat_wqe = batch_count_t'(beat_index[BeatIndexWidth-1:1]);
-  assign beat_rank = batch_count_t'(beat_wqe - entry_unstarted_q[beat_tag]);
-  assign kept_rank = batch_count_t'(entry_error_index_q[beat_tag] - entry_unstarted_q[beat_tag]);
-  assign beat_error_first = dma_sched_wqe_beat.error &&
-      (!entry_error_q[beat_tag] || beat_rank < kept_rank);
-  assign beat_error_index = beat_error_first ? beat_wqe : entry_error_index_q[beat_tag];
-  assign beat_error_started = beat_error_index < entry_unstarted_q[beat_tag];
-  assign beat_wake_error = '{
-          valid: (entry_error_q[beat_tag] || dma_sched_wqe_beat.error) && !entry_reset_q[beat_tag],
+  assign beat_started = beat_wqe < entry_unstarted_q[beat_tag];
+  assign beat_started_first = dma_sched_wqe_beat.error && beat_started &&
+      (!entry_started_error_q[beat_tag] || beat_wqe < entry_started_index_q[beat_tag]);
+  assign beat_unstarted_first = dma_sched_wqe_beat.error && !beat_started &&
+      (!entry_unstarted_error_q[beat_tag] || beat_wqe < entry_unstarted_index_q[beat_tag]);
+  assign beat_started_error = (entry_started_error_q[beat_tag] || beat_started_first) &&
+      !entry_reset_q[beat_tag];
+  assign beat_unstarted_error = (entry_unstarted_error_q[beat_tag] || beat_unstarted_first) &&
+      !entry_reset_q[beat_tag];
+  assign beat_wake = '{
+          qpn: entry_qpn_q[beat_tag],
+          tag: beat_tag,
           gen: entry_gen_q[beat_tag],
-          wqe: entry_first_q[beat_tag] + wqe_idx_t'(beat_error_index),
-          started: beat_error_started
+          first: entry_first_q[beat_tag],
+          started: beat_started_error,
+          started_index: beat_started_first ? beat_wqe : entry_started_index_q[beat_tag],
+          unstarted: beat_unstarted_error,
+          unstarted_index: beat_unstarted_first ? beat_wqe : entry_unstarted_index_q[beat_tag]
       };
 
   // Track entries
@@ -197,8 +215,11 @@ module rcz_sq_fetch
       end else if (beat_fire && beat_tag == fetch_tag_t'(index)) begin
         entry_received_q[index] <= beat_received;
       end
-      if (beat_fire && beat_error_first && beat_tag == fetch_tag_t'(index)) begin
-        entry_error_index_q[index] <= beat_wqe;
+      if (beat_fire && beat_started_first && beat_tag == fetch_tag_t'(index)) begin
+        entry_started_index_q[index] <= beat_wqe;
+      end
+      if (beat_fire && beat_unstarted_first && beat_tag == fetch_tag_t'(index)) begin
+        entry_unstarted_index_q[index] <= beat_wqe;
       end
     end
   end
@@ -208,7 +229,8 @@ module rcz_sq_fetch
   // the time it lands.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_error_q <= '0;
+      entry_started_error_q <= '0;
+      entry_unstarted_error_q <= '0;
       entry_stale_q <= '0;
       entry_reset_q <= '0;
     end else begin
@@ -222,9 +244,11 @@ module rcz_sq_fetch
           entry_reset_q[index] <= entry_reset_q[index] || modify_fetch_row_reset;
         end
         if (modify_fetch_issue_valid && free_tag == fetch_tag_t'(index)) begin
-          entry_error_q[index] <= 1'b0;
-        end else if (beat_fire && dma_sched_wqe_beat.error && beat_tag == fetch_tag_t'(index)) begin
-          entry_error_q[index] <= 1'b1;
+          entry_started_error_q[index]   <= 1'b0;
+          entry_unstarted_error_q[index] <= 1'b0;
+        end else if (beat_fire && beat_tag == fetch_tag_t'(index)) begin
+          entry_started_error_q[index]   <= entry_started_error_q[index] || beat_started_first;
+          entry_unstarted_error_q[index] <= entry_unstarted_error_q[index] || beat_unstarted_first;
         end
       end
     end
@@ -265,15 +289,13 @@ module rcz_sq_fetch
 
   always_ff @(posedge clk) begin
     if (beat_fire) begin
-      stage_last_q <= beat_last;
-      stage_qpn_q <= entry_qpn_q[beat_tag];
-      stage_slot_q <= entry_slots_q[beat_tag][beat_index[BeatIndexWidth-1:1]];
+      stage_last_q   <= beat_last;
+      stage_slot_q   <= entry_slots_q[beat_tag][beat_index[BeatIndexWidth-1:1]];
       stage_second_q <= beat_index[0];
-      stage_data_q <= dma_sched_wqe_beat.data;
-      stage_error_q <= dma_sched_wqe_beat.error;
-      stage_tag_q <= beat_tag;
-      stage_pmtu_q <= entry_pmtu_q[beat_tag];
-      stage_wake_error_q <= beat_wake_error;
+      stage_data_q   <= dma_sched_wqe_beat.data;
+      stage_error_q  <= dma_sched_wqe_beat.error;
+      stage_pmtu_q   <= entry_pmtu_q[beat_tag];
+      stage_wake_q   <= beat_wake;
     end
   end
 
@@ -284,22 +306,31 @@ module rcz_sq_fetch
   assign fetch_pool_beat_error  = stage_error_q;
   assign fetch_pool_beat_pmtu   = stage_pmtu_q;
 
-  // Wake the QP once its whole batch has landed, with its first WQE read in error
+  // Wake the QP once its whole batch has landed, with its first WQEs read in error
   rcz_fifo #(
-      .WIDTH(WakeWidth),
+      .WIDTH($bits(wake_t)),
       .DEPTH(WakeDepth)
   ) u_wake (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(stage_valid_q && stage_last_q),
       .push_ready(wake_push_ready),
-      .push_data ({stage_qpn_q, stage_tag_q, stage_wake_error_q}),
+      .push_data (stage_wake_q),
       .pop_valid (fetch_sched_wake_valid),
       .pop_ready (sched_fetch_wake_ready),
-      .pop_data  (wake_pop_data),
+      .pop_data  (wake_pop),
       .count     (wake_count)
   );
 
-  assign {fetch_sched_wake_qpn, fetch_sched_wake_tag, fetch_sched_wake_error} = wake_pop_data;
+  assign fetch_sched_wake_qpn = wake_pop.qpn;
+  assign fetch_sched_wake_tag = wake_pop.tag;
+  assign fetch_sched_wake_error = '{
+          valid: wake_pop.started || wake_pop.unstarted,
+          gen: wake_pop.gen,
+          started: wake_pop.started,
+          started_wqe: wake_pop.first + wqe_idx_t'(wake_pop.started_index),
+          unstarted: wake_pop.unstarted,
+          unstarted_wqe: wake_pop.first + wqe_idx_t'(wake_pop.unstarted_index)
+      };
 
 endmodule

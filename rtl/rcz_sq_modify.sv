@@ -267,6 +267,7 @@ module rcz_sq_modify
               row.err_valid = 1'b0;
               row.err_reported = 1'b0;
               row.fetch_err_valid = 1'b0;
+              row.fetch_err_started_valid = 1'b0;
               row.flush_done = 1'b0;
               row.handover_due = 1'b0;
               row.epoch = row.epoch + 1'b1;
@@ -342,6 +343,11 @@ module rcz_sq_modify
                     mod_row.fetch_err_wqe, progress.oldest_incomplete
                 )) begin
               row.fetch_err_valid = 1'b0;
+            end
+            if (mod_row.fetch_err_started_valid && idx_before(
+                    mod_row.fetch_err_started_wqe, progress.oldest_incomplete
+                )) begin
+              row.fetch_err_started_valid = 1'b0;
             end
             // Go on past a started WQE read in error that an ACK completed before the tracker
             // took its failure
@@ -495,21 +501,26 @@ module rcz_sq_modify
           mod_write = 1'b1;
           // The fetch entry of a batch read in error is held until its error is in the row
           modify_fetch_free_valid = wake_reason == WAKE_FETCH && wake_op.error.valid;
-          // Remember a WQE read in error, as its slot may be given back and fetched again. An
-          // unstarted WQE displaces a started one, which an ACK can still complete, and never
-          // gives way to one.
-          if (wake_reason == WAKE_FETCH && wake_op.error.valid && wake_op.error.gen == row.gen &&
-              !idx_before(
-                  wake_op.error.wqe, row.oldest_incomplete
-              ) && (!row.fetch_err_valid || (idx_before(
-                  row.fetch_err_wqe, row.started_end
-              ) && (!wake_op.error.started || idx_before(
-                  wake_op.error.wqe, row.fetch_err_wqe
-              ))) || (!wake_op.error.started && idx_before(
-                  wake_op.error.wqe, row.fetch_err_wqe
-              )))) begin
+          // Remember the first WQE read in error, as its slot may be given back and fetched
+          // again. A started WQE, which an ACK can still complete, has a record of its own, so
+          // an unstarted one behind it is not lost.
+          if (wake_reason == WAKE_FETCH && wake_op.error.started &&
+              wake_op.error.gen == row.gen && !idx_before(
+                  wake_op.error.started_wqe, row.oldest_incomplete
+              ) && (!row.fetch_err_started_valid || idx_before(
+                  wake_op.error.started_wqe, row.fetch_err_started_wqe
+              ))) begin
+            row.fetch_err_started_valid = 1'b1;
+            row.fetch_err_started_wqe   = wake_op.error.started_wqe;
+          end
+          if (wake_reason == WAKE_FETCH && wake_op.error.unstarted &&
+              wake_op.error.gen == row.gen && !idx_before(
+                  wake_op.error.unstarted_wqe, row.oldest_incomplete
+              ) && (!row.fetch_err_valid || idx_before(
+                  wake_op.error.unstarted_wqe, row.fetch_err_wqe
+              ))) begin
             row.fetch_err_valid = 1'b1;
-            row.fetch_err_wqe   = wake_op.error.wqe;
+            row.fetch_err_wqe   = wake_op.error.unstarted_wqe;
           end
           // A slot wake fetches for the QP, also while the segmenter sends from it, and keeps
           // its place on the slot-wait list while more can be fetched. A QP that gave back all
@@ -865,7 +876,7 @@ module rcz_sq_modify
         modify_pool_link_slot  = mod_row.tail_slot;
         modify_pool_link_next  = pool_modify_ring_slots[0];
       end
-      // Rank the read errors of WQEs not started yet first
+      // Split the read errors of the batch at the WQEs started before the issue
       modify_fetch_issue.started_end = mod_row.started_end;
     end
 

@@ -123,6 +123,8 @@ package rcz_sq_pkg;
     logic handover_wait;
     logic fetch_err_valid;
     wqe_idx_t fetch_err_wqe;
+    logic fetch_err_started_valid;
+    wqe_idx_t fetch_err_started_wqe;
   } sq_row_t;
 
   // WQE fields kept per pool slot, decoded when the control beat lands
@@ -193,13 +195,15 @@ package rcz_sq_pkg;
     WAKE_SLOT  = 1'b1
   } wake_e;
 
-  // WQE of a landed batch whose read had an error: the first of those not started at the
-  // issue, else the first started one
+  // WQEs of a landed batch whose read had an error: the first of those started before the
+  // issue, and the first of the others
   typedef struct packed {
     logic valid;
     gen_t gen;
-    wqe_idx_t wqe;
     logic started;
+    wqe_idx_t started_wqe;
+    logic unstarted;
+    wqe_idx_t unstarted_wqe;
   } fetch_error_t;
 
   // Wake payload, the reason in the lowest bit. A fetch wake with an error names the fetch

@@ -277,6 +277,8 @@ include dv/gate/gate.mk
 TOP_KNOWN_FAIL := \
   review_two_read_errors.1 \
   review_two_read_errors.2 \
+  reread_error_two_started.1 \
+  reread_error_two_started.2 \
   errq_generation_wrap.1 \
   errq_generation_wrap.2 \
   errq_drained_error_query.1 \

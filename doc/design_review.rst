@@ -836,6 +836,24 @@ reviews above, and are kept here with the unit case that now covers each one.
        requests" in the architecture state the rules
      - top-level reread_error_release, passes at seeds 1 and 2 and failed at both before the
        fix. No unit case covers it yet
+   * - 12
+     - As row 11, with Writes 0 to 4 of 1, 4, 2, 58 and 1 packets, so that 1 to 3 fill the
+       window and 4 is fetched but not started. The read of 1 to 4 made after the first timeout
+       returns SLVERR on WQEs 1 and 4 and is held past the second timeout. The one record kept
+       4, the unstarted WQE, so 1 was sent again from a clean read, 1 and 2 completed with
+       ``SUCCESS`` and 4 failed the QP with ``HOST_ERR`` when it started, where "Host errors" in
+       the interface specification fails 1 and flushes the rest.
+     - medium
+     - Fixed. The scheduler keeps two records per QP, the first started WQE read in error and
+       the first unstarted one, and the segmenter acts on either. The fetch unit keeps both as
+       batch offsets per fetch entry. "WQE pool" in the architecture states the rules. The
+       tracker's completion checker took the fail event of a started WQE as a new start, which
+       only this case showed, and now skips it as the tracker's ring does. A second started WQE
+       read in error in the same fetch still keeps only its slot mark, as the README's known
+       issues say
+     - top-level reread_error_two_wqes, passes at seeds 1 and 2 and failed at both before the
+       fix. reread_error_two_started, which shows the second started WQE's loss, fails at seeds
+       1 and 2. No unit case covers either yet
 
 Review of the read jobs kept in ERR and the visit list place taken at pop
 -------------------------------------------------------------------------

@@ -1089,6 +1089,25 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        changes from ERR to ERR. Once the long hand-overs have run V returns to RTS. V's new
        Writes must succeed and W's complete once with ``WR_FLUSH_ERR``
      - passes at seeds 1 and 2
+   * - reread_error_two_wqes
+     - as reread_error_release, with Writes 0 to 4 of 1, 4, 2, 58 and 1 packets, so that 1 to 3
+       fill the 64-PSN window and 4 is fetched but not started. The read of 1 to 4 made after
+       the first timeout returns SLVERR on WQE 1, started, and on WQE 4, not started, and the
+       second timeout gives the slots back while it is in flight. No ACK covers WQE 1, so 0
+       completes with ``SUCCESS``, 1 with ``HOST_ERR`` and 2 to 4 with ``WR_FLUSH_ERR``, and
+       the QP ends in ERR
+     - passes at seeds 1 and 2. With one fetch error record per QP, 1 to 3 were sent again,
+       1 and 2 completed with ``SUCCESS``, 4 failed the QP with ``HOST_ERR`` when it started,
+       and 3 completed with ``WR_FLUSH_ERR``
+   * - reread_error_two_started
+     - QP A at PMTU 256 with timeout code 1 sends one-packet Writes 0 to 2. The link holds B's
+       ACK of 1 and drops the first copy of 2, so the ACK timeout rewinds into WQE 1. The read
+       of 1 and 2 made to send them again returns SLVERR on both and is held past the second
+       timeout, and the held ACK is then let through and completes 1 before that read lands.
+       No ACK covers WQE 2, so 0 and 1 complete with ``SUCCESS`` and 2 with ``HOST_ERR``, and
+       the QP ends in ERR
+     - fails at seeds 1 and 2, known issue: the row records only the first started WQE read in
+       error, so 2 is sent again from the clean read and completes with ``SUCCESS``
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

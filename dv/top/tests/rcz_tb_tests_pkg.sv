@@ -31,6 +31,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_rev_reset_pkg::*;
   import rcz_tb_tests_probe1_pkg::*;
   import rcz_tb_tests_rev_late_pkg::*;
+  import rcz_tb_tests_fetcherr_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -525,6 +526,14 @@ package rcz_tb_tests_pkg;
       end
       "reread_error_release": begin
         test_reread_error_release test = new();
+        return test;
+      end
+      "reread_error_two_wqes": begin
+        test_reread_error_two_wqes test = new();
+        return test;
+      end
+      "reread_error_two_started": begin
+        test_reread_error_two_started test = new();
         return test;
       end
       "resp_ack_owed_modify": begin

@@ -159,7 +159,9 @@ TOP_TESTS := \
   cmdhold_write_response \
   cmdhold_read_address \
   cmdhold_read_data \
-  cmdhold_mac_tx
+  cmdhold_mac_tx \
+  reread_error_two_wqes \
+  reread_error_two_started
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

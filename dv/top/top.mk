@@ -144,7 +144,12 @@ TOP_TESTS := \
   rreset_cut_discard_generation \
   rreset_neighbour_resets \
   give_back_slow_peer \
-  handover_list_reset
+  handover_list_reset \
+  readpool_stopped_reads \
+  readpool_idle_reads \
+  readpool_slot_reuse \
+  readpool_modify_late \
+  readpool_slow_read
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \
@@ -217,6 +222,11 @@ $(foreach test,$(TOP_PARAM_TESTS),$(foreach set,$(TOP_PARAM_ENDS),$(foreach seed
 # The give-back list test needs more rounds than the list has entries, so it runs where the
 # list is smallest
 $(foreach seed,$(TOP_SEEDS),$(eval $(call top_param_rule,give_back_reset_list,NUM_QP=64,$(seed))))
+
+# The Read pool tests fill the pool with a count of QPs that depends on WQE_INFLIGHT, so they
+# run at both of its ends as well
+$(foreach test,readpool_stopped_reads readpool_idle_reads,$(foreach set,WQE_INFLIGHT=4 WQE_INFLIGHT=64,\
+  $(foreach seed,$(TOP_SEEDS),$(eval $(call top_param_rule,$(test),$(set),$(seed))))))
 
 # Every top-level run; make test depends on this list
 .PHONY: test-top

@@ -31,6 +31,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_rev_reset_pkg::*;
   import rcz_tb_tests_probe1_pkg::*;
   import rcz_tb_tests_rev_late_pkg::*;
+  import rcz_tb_tests_readpool_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -581,6 +582,26 @@ package rcz_tb_tests_pkg;
       end
       "handover_list_reset": begin
         test_handover_list_reset test = new();
+        return test;
+      end
+      "readpool_stopped_reads": begin
+        test_readpool_stopped_reads test = new();
+        return test;
+      end
+      "readpool_idle_reads": begin
+        test_readpool_idle_reads test = new();
+        return test;
+      end
+      "readpool_slot_reuse": begin
+        test_readpool_slot_reuse test = new();
+        return test;
+      end
+      "readpool_modify_late": begin
+        test_readpool_modify_late test = new();
+        return test;
+      end
+      "readpool_slow_read": begin
+        test_readpool_slow_read test = new();
         return test;
       end
       default: return null;

@@ -112,18 +112,9 @@ writes, the posted work and the frames each engine sends and receives.
 The model predicts outcomes, not cycle timing. Where the specification leaves an order free (for
 example between completions of different QPs), the model compares per QP.
 
-The wire does not show whether a stopped QP has given back its started WQEs ("WQE pool" in the
-interface specification), so the model allows a rewind to the PSN of a Read response when the
-ports show what a give-back needs. The response belongs to the oldest open Read and lies at or
-before its expected response PSN, it follows a stretch of at least 512 cycles in which the QP
-received no response, after the Read was posted and after the response that caused the QP's
-latest rewind, and at the end of that stretch another QP of the engine had a posted WQE that
-was neither on the wire nor complete. The stretch is 768 cycles
-less 256, because a response can wait that long in the receive unit before the tracker takes
-it. The rewind must land at exactly that PSN. Once the wire shows such a rewind, the model
-takes the Read's responses from that PSN on as dropped, and the rewind as a restart of the ACK
-timer. The model still accepts such a rewind where the other QP's WQEs had only been fetched,
-or where the tracker declined the give-back, because the ports show neither.
+A QP that gives back its slots keeps its outstanding Reads, and their responses are written to
+the host as usual ("WQE pool" in the interface specification), so the model allows no rewind
+for a give-back.
 
 The wire does not show why a frame was aborted, so the host memory model reports every read
 beat that returns an error to the model. The model takes an aborted Read response frame as cut
@@ -1094,8 +1085,8 @@ Every top-level test also checks the request PSNs on the wire. A QP's PSN may mo
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected
 response PSN, an ACK past an incomplete Read, or an ACK timeout after at least T - 1 ticks
 without progress. A Read Request sent again at offset o makes the model expect that Read's
-responses from o again, because the earlier ones may have been dropped while its WQE was read
-again. The ACK timeout test also measures the expiry in scan ticks against T to
+responses from o again, because the engine may have taken the earlier ones after it built the
+request. The ACK timeout test also measures the expiry in scan ticks against T to
 T + 2.
 
 The test names of the design review and of the corner cases below are accepted as aliases

@@ -180,11 +180,6 @@ package rcz_tb_ref_pkg;
     int unsigned wire_read_responses;
     bit error_nak_sent;
     bit [23:0] error_nak_psn;
-    bit response_seen;
-    int unsigned response_cycle;
-    // The latest stretches with no response long enough for a second give-back
-    int unsigned quiet_from[$];
-    int unsigned quiet_to[$];
 
     // Rewinds the model predicts: each cause allows one return to a PSN from lo to hi
     bit [23:0] rewind_lo[$];
@@ -192,10 +187,6 @@ package rcz_tb_ref_pkg;
     string rewind_cause[$];
     // The cause came while hi was unacknowledged, so later progress may move the landing point
     bit rewind_open[$];
-    // The cycle of the response that allowed the rewind, and the latest such cycle of a rewind
-    // seen on the wire
-    int unsigned rewind_since[$];
-    int unsigned rewound_since;
     rcz_ref_wqe open_reads[$];
     bit rewound_valid;
     bit [23:0] rewound_psn;
@@ -1628,9 +1619,9 @@ package rcz_tb_ref_pkg;
     endfunction
 
     // A Read Request at offset o brings the Read's responses again from o (interface,
-    // "Go-back-N"), so they predict rewinds again. Responses counted past o were dropped if its
-    // WQE was being read again, or were taken before the request was built, so a reopened Read
-    // holds back no acknowledgement.
+    // "Go-back-N"), so they predict rewinds again. Responses counted past o arrived before the
+    // request left and may have been taken after it was built, so a reopened Read holds back no
+    // acknowledgement.
     function void reopen_read(rcz_ref_qp entry, rcz_ref_wqe read, int unsigned offset);
       int position = entry.open_reads.size();
       if (read.completed || offset >= read.rx_response_next) return;
@@ -1651,7 +1642,7 @@ package rcz_tb_ref_pkg;
     endfunction
 
     function void allow_rewind(rcz_ref_qp entry, bit [23:0] lo, bit [23:0] hi, string cause,
-                               bit once = 1'b1, int unsigned since = 0, bit exact = 1'b0);
+                               bit once = 1'b1);
       // A sequence error for the PSN of the last rewind is ignored until u moves past it
       if (entry.rewound_valid && acknowledged(entry, entry.rewound_psn)) entry.rewound_valid = 1'b0;
       if (once && entry.rewound_valid &&
@@ -1664,114 +1655,15 @@ package rcz_tb_ref_pkg;
         void'(entry.rewind_hi.pop_front());
         void'(entry.rewind_cause.pop_front());
         void'(entry.rewind_open.pop_front());
-        void'(entry.rewind_since.pop_front());
       end
       entry.rewind_lo.push_back(lo);
       entry.rewind_hi.push_back(hi);
       entry.rewind_cause.push_back(cause);
-      entry.rewind_open.push_back(!exact && !acknowledged(entry, hi));
-      entry.rewind_since.push_back(since);
-    endfunction
-
-    // Cycles a QP must hear nothing before the second give-back, and the most by which the
-    // ports may misjudge it, because a response can wait that long before the tracker takes it
-    localparam int unsigned GiveBackQuiet = 768;
-    localparam int unsigned GiveBackSlack = 256;
-
-    // Another QP of the engine had a posted WQE that was neither on the wire nor complete at
-    // some cycle from from to to, as a QP waiting for pool slots has
-    function bit slot_waiter(rcz_ref_qp entry, int unsigned from, int unsigned to);
-      rcz_ref_qp others[$];
-      rcz_ref_wqe wqe;
-      int unsigned wait_end;
-      foreach (entry.engine.qps[q]) others.push_back(entry.engine.qps[q]);
-      foreach (entry.engine.retired[q]) others.push_back(entry.engine.retired[q]);
-      foreach (others[q]) begin
-        if (others[q] == entry) continue;
-        for (int i = others[q].wqes.size() - 1; i >= 0; i--) begin
-          wqe = others[q].wqes[i];
-          if (wqe.posted_cycle > to) continue;
-          wait_end = '1;
-          if (wqe.requests_seen > 0) wait_end = wqe.first_request_cycle;
-          if (wqe.completed && wqe.cqe_cycle < wait_end) wait_end = wqe.cqe_cycle;
-          if (wait_end > from) return 1'b1;
-        end
-      end
-      return 1'b0;
-    endfunction
-
-    // The second give-back may have taken a Read: its response at the expected response PSN,
-    // or before it after an earlier give-back, arrived after a stretch of 768 cycles in which
-    // the QP heard nothing, and another QP waited for slots at its end. The stretch comes after
-    // the Read was posted and after the response that caused the QP's latest rewind, because a
-    // rewind clears the give-back's mark.
-    function bit read_given_back(rcz_ref_qp entry, rcz_ref_wqe read, bit [23:0] psn,
-                                 int unsigned cycle);
-      int unsigned from[$];
-      int unsigned to[$];
-      int unsigned start;
-      if (psn_distance(read.first_psn, psn) > read.rx_response_next) return 1'b0;
-      from = entry.quiet_from;
-      to = entry.quiet_to;
-      from.push_back(entry.response_seen ? entry.response_cycle : 0);
-      to.push_back(cycle);
-      foreach (from[i]) begin
-        start = from[i] > read.posted_cycle ? from[i] : read.posted_cycle;
-        if (entry.rewound_since > start) start = entry.rewound_since;
-        if (to[i] < start + GiveBackQuiet - GiveBackSlack) continue;
-        if (slot_waiter(entry, start + GiveBackQuiet - GiveBackSlack, to[i] + GiveBackSlack))
-          return 1'b1;
-      end
-      return 1'b0;
-    endfunction
-
-    // A response ends a stretch in which the QP heard nothing
-    function void note_response(rcz_ref_qp entry, int unsigned cycle);
-      int unsigned from = entry.response_seen ? entry.response_cycle : 0;
-      if (cycle >= from + GiveBackQuiet - GiveBackSlack) begin
-        if (entry.quiet_from.size() >= 8) begin
-          void'(entry.quiet_from.pop_front());
-          void'(entry.quiet_to.pop_front());
-        end
-        entry.quiet_from.push_back(from);
-        entry.quiet_to.push_back(cycle);
-      end
-      entry.response_seen  = 1'b1;
-      entry.response_cycle = cycle;
-    endfunction
-
-    // The Read is requested again from PSN p, as after a give-back, so the tracker dropped the
-    // responses from p on that the model took as in order. From the response that allowed the
-    // rewind, at cycle since, no response made progress, and the rewind restarted the ACK timer.
-    function void read_given_back_seen(rcz_ref_qp entry, bit [23:0] psn, int unsigned since);
-      rcz_ref_wqe wqe = entry.wqe_of_psn(psn);
-      int unsigned offset;
-      int unsigned kept[$];
-      bit [23:0] kept_psn[$];
-      if (wqe == null || wqe.opcode != WQE_OP_READ || wqe.completed) return;
-      offset = psn_distance(wqe.first_psn, psn);
-      if (wqe.rx_response_next > offset) begin
-        wqe.rx_response_next = offset;
-        if (entry.open_reads.size() == 0 || entry.open_reads[0] != wqe) begin
-          foreach (entry.open_reads[i]) if (entry.open_reads[i] == wqe) entry.open_reads.delete(i);
-          entry.open_reads.push_front(wqe);
-        end
-      end
-      if (entry.acked_valid && !psn_before(entry.acked_psn, psn))
-        entry.acked_psn = psn_add(psn, -1);
-      foreach (entry.progress_cycle[i]) begin
-        if (entry.progress_cycle[i] >= since) continue;
-        kept.push_back(entry.progress_cycle[i]);
-        kept_psn.push_back(entry.progress_psn[i]);
-      end
-      entry.progress_cycle = kept;
-      entry.progress_psn = kept_psn;
-      add_progress(entry, since, psn);
-      entry.timer_idle = 1'b0;
+      entry.rewind_open.push_back(!acknowledged(entry, hi));
     endfunction
 
     // Responses reaching a requester that make it rewind (interface, "Acknowledgement and completion")
-    function void note_rewind_causes(rcz_ref_qp entry, frame_info_t info, int unsigned cycle);
+    function void note_rewind_causes(rcz_ref_qp entry, frame_info_t info);
       rcz_ref_wqe wqe;
       rcz_ref_wqe read;
       bit reopened;
@@ -1787,18 +1679,17 @@ package rcz_tb_ref_pkg;
             for (int pass = 0; pass < 2 && read != null; pass++) begin
               last_read_psn = psn_add(read.first_psn, int'(read.packets) - 1);
               if (!psn_before(info.psn, last_read_psn))
-                allow_rewind(entry, read.first_psn, last_read_psn, "ACK past a Read", 1'b1, cycle);
+                allow_rewind(entry, read.first_psn, last_read_psn, "ACK past a Read");
               read = read.reopened ? held_read(entry) : null;
             end
           end
           AETH_TYPE_RNR:
           allow_rewind(entry, rewind_floor(entry, info.psn), psn_before(
                        info.psn, entry.wire_next) ? psn_add(entry.wire_next, -1) : info.psn,
-                       "RNR NAK", 1'b0, cycle);
+                       "RNR NAK", 1'b0);
           AETH_TYPE_NAK:
           if (info.aeth_syndrome[4:0] == NAK_PSN_SEQUENCE)
-            allow_rewind(entry, rewind_floor(entry, info.psn), info.psn, "sequence NAK", 1'b1,
-                         cycle);
+            allow_rewind(entry, rewind_floor(entry, info.psn), info.psn, "sequence NAK");
           default: ;
         endcase
         return;
@@ -1811,10 +1702,6 @@ package rcz_tb_ref_pkg;
       if (wqe == null || wqe.opcode != WQE_OP_READ) return;
       read = open_read(entry);
       if (read == null) return;
-      // A given-back Read drops the response and is requested again from its PSN (interface,
-      // "WQE pool" and "Acknowledgement and completion")
-      if (read == wqe && read_given_back(entry, read, info.psn, cycle))
-        allow_rewind(entry, info.psn, info.psn, "Read given back", 1'b0, cycle, 1'b1);
       for (int pass = 0; pass < 2 && read != null; pass++) begin
         reopened = read.reopened;
         offset = psn_distance(read.first_psn, info.psn);
@@ -1822,8 +1709,7 @@ package rcz_tb_ref_pkg;
           read.rx_response_next++;
           if (read.rx_response_next >= read.packets) read.reopened = 1'b0;
         end else if (!psn_before(info.psn, psn_add(read.first_psn, int'(read.rx_response_next))))
-          allow_rewind(entry, read.first_psn, psn_add(info.psn, -1), "Read response gap", 1'b1,
-                       cycle);
+          allow_rewind(entry, read.first_psn, psn_add(info.psn, -1), "Read response gap");
         read = reopened ? held_read(entry) : null;
       end
     endfunction
@@ -1882,15 +1768,10 @@ package rcz_tb_ref_pkg;
           if (!entry.rewinds_by_cause.exists(entry.rewind_cause[i]))
             entry.rewinds_by_cause[entry.rewind_cause[i]] = 0;
           entry.rewinds_by_cause[entry.rewind_cause[i]]++;
-          if (entry.rewind_cause[i] == "Read given back")
-            read_given_back_seen(entry, psn, entry.rewind_since[i]);
-          if (entry.rewind_since[i] > entry.rewound_since)
-            entry.rewound_since = entry.rewind_since[i];
           entry.rewind_lo.delete(i);
           entry.rewind_hi.delete(i);
           entry.rewind_cause.delete(i);
           entry.rewind_open.delete(i);
-          entry.rewind_since.delete(i);
           return;
         end
       end
@@ -2101,11 +1982,10 @@ package rcz_tb_ref_pkg;
       engine.rx_outcomes[outcome]++;
       if (outcome == RX_TO_QP && frame.info.opcode >= OPC_READ_RESPONSE_FIRST &&
           frame.info.opcode <= OPC_ACKNOWLEDGE) begin
-        note_rewind_causes(engine.qps[int'(frame.info.dqpn)], frame.info, frame.last_cycle);
+        note_rewind_causes(engine.qps[int'(frame.info.dqpn)], frame.info);
         note_error_nak(engine.qps[int'(frame.info.dqpn)], frame.info);
         note_acknowledge(engine.qps[int'(frame.info.dqpn)], frame.info);
         note_progress(engine.qps[int'(frame.info.dqpn)], frame.last_cycle);
-        note_response(engine.qps[int'(frame.info.dqpn)], frame.last_cycle);
       end
       if (outcome == RX_EXCEPTION) begin
         engine.exc_expected.push_back(frame);

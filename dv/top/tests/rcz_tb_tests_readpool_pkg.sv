@@ -215,6 +215,7 @@ package rcz_tb_tests_readpool_pkg;
     task expect_stopped_success();
       int unsigned took;
       wait_pairs({name, " stopped QPs"}, 0, stopped_indices, ReturnLimit, took);
+      wait_complete(name, ReturnLimit);
       foreach (stopped[i])
         expect_status(0, stopped[i], $sformatf("S%0d", i), 0, posted[i], WC_SUCCESS);
     endtask
@@ -432,7 +433,8 @@ package rcz_tb_tests_readpool_pkg;
   // 1,000 cycles (+read_rate=N), so each of the 16 responses takes about 2,700 cycles, longer
   // than the 768 quiet cycles after which X may give its slots back, while busy QPs keep other
   // QPs waiting for slots. B's TX_START is 127, so that no response frame starts before its
-  // payload is whole and none is cut. "WQE pool" and "Acknowledgement and completion" in the interface
+  // payload is whole and none is cut. X's second Read must be read again from its SQ, which
+  // shows that X gave its slots back while its first Read was outstanding. "WQE pool" and "Acknowledgement and completion" in the interface
   // specification have every response at the expected PSN written to the host whether or not
   // X gave its slots back, and nothing on the clean link causes a rewind, so X sends exactly
   // two Read Requests, receives 17 responses, and its WQEs complete with SUCCESS within one
@@ -491,6 +493,7 @@ package rcz_tb_tests_readpool_pkg;
       attr_x.max_rd_atomic = 5'd1;
       setup_pair(attr_x, attributes(3'd3, random_psn()), 4, 4, x);
       note_pair(x);
+      watch_sq(x, 3);
 
       // B's host slows down, which only B's Read responses need
       env.sw[1].write(REG_TX_START, 32'd127);
@@ -549,6 +552,10 @@ package rcz_tb_tests_readpool_pkg;
               ));
       tb_check(qp_pending(0, x.qpn[0]) == 0, $sformatf(
                "%s: X's WQEs not complete %0d cycles after they were posted", name, limit));
+      note_second_reads(x, 3);
+      tb_check(reads_of(x, 1) > 1, $sformatf(
+               "%s: test setup: X's second Read was read once, so X never gave its slots back", name
+               ));
       tb_check(busy_least > PoolSlots, $sformatf(
                "%s: test setup: only %0d busy Writes were pending, so QPs may not have waited for slots",
                name,

@@ -290,7 +290,13 @@ TOP_KNOWN_FAIL := \
   give_back_mark_wrap.2 \
   unit/retx_give_back_read/default.1 \
   unit/retx_give_back_read/default.2 \
-  unit/retx_give_back_read/default.3
+  unit/retx_give_back_read/default.3 \
+  readpool_idle_reads.1 \
+  readpool_idle_reads.2 \
+  readpool_idle_reads.WQE_INFLIGHT-4.1 \
+  readpool_idle_reads.WQE_INFLIGHT-4.2 \
+  readpool_idle_reads.WQE_INFLIGHT-64.1 \
+  readpool_idle_reads.WQE_INFLIGHT-64.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

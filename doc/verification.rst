@@ -1080,6 +1080,44 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
        changes from ERR to ERR. Once the long hand-overs have run V returns to RTS. V's new
        Writes must succeed and W's complete once with ``WR_FLUSH_ERR``
      - passes at seeds 1 and 2
+   * - readpool_stopped_reads
+     - QPs at PMTU 256, with their ACK timeouts off and their requests held on the link, each
+       start a Read and stop, so that together they hold the whole pool: two at the ring with
+       ``WQE_INFLIGHT`` started and 16 read ahead (one at ``WQE_INFLIGHT`` 64) and the rest with
+       16 WQEs each at the Reads limit or the window, 14 QPs at the default. QP C's 8 inline
+       Writes must complete within 5,000 cycles. The link then lets the requests through, and
+       every WQE succeeds with its data
+     - passes at seeds 1 and 2 and at both ``WQE_INFLIGHT`` ends, with C done in 1,088 to 1,264
+       cycles. It failed before the tracker kept the local address of each Read
+   * - readpool_idle_reads
+     - as readpool_stopped_reads, with QPs that have started every WQE they posted, a Read and
+       fewer than ``WQE_INFLIGHT`` Writes (at most 14), so that no limit stops them, 18 QPs at
+       the default and 86 at ``WQE_INFLIGHT`` 4
+     - fails at seeds 1 and 2 and at both ``WQE_INFLIGHT`` ends, known issue: a QP that no
+       limit stops keeps the slots of its started WQEs, so C gets no slot
+   * - readpool_slot_reuse
+     - the pool full as in readpool_stopped_reads, QP D, with its requests held as well, posts
+       240 one-packet Reads of 64 bytes and must read all 240 WQEs within 10,000 cycles, which
+       it can only with the slots that the stopped QPs give back. The link then lets every
+       request through, so the stopped QPs' Read responses arrive while D's WQEs sit in their
+       old slots. Every WQE succeeds and every Read lands at its own local address
+     - passes at seeds 1 and 2, with D's WQEs read in 1,536 to 1,600 cycles. It failed before
+       the tracker kept the local address of each Read
+   * - readpool_modify_late
+     - as readpool_slot_reuse, and once D holds the slots, the two QPs stopped at the ring go
+       into ERR and RST with their given-back four-packet Reads outstanding, before the link
+       lets the requests through. Their Read responses arrive after the Modifies and must write
+       nothing. The QP in ERR flushes, and every other WQE succeeds
+     - passes at seeds 1 and 2, with four responses reaching each of the two QPs after its
+       Modify
+   * - readpool_slow_read
+     - QP X at PMTU 1,024, with its ACK timeout off and max_rd_atomic 1, posts a 16 KiB Read, a
+       one-packet Read and a Write, while six busy QPs keep other QPs waiting for slots and B's
+       host returns 6 read beats per 1,000 cycles with ``TX_START`` 127, a response about every
+       2,700 cycles. X's second Read must be read again from its SQ, which shows a give-back,
+       X must send exactly two Read Requests and receive 17 responses, and its WQEs must
+       succeed within 17 response times and 20,000 cycles
+     - passes at seeds 1 and 2, done in about 49,400 cycles
 
 Every top-level test also checks the request PSNs on the wire. A QP's PSN may move back only to
 a PSN that a rewind cause allows: a sequence NAK, an RNR NAK, a Read response past the expected

@@ -46,7 +46,7 @@ package rcz_tb_tests_readpool_pkg;
     endfunction
 
     // Fast hosts, and room on the link for every held request
-    function void quiet_hosts();
+    function void fast_hosts();
       for (int side = 0; side < 2; side++) begin
         env.mem_fixed(side, ReadLatency, 20);
         env.link_queue_limit(side, 1024);
@@ -237,7 +237,7 @@ package rcz_tb_tests_readpool_pkg;
       stop_kind_e plan_kinds[$];
       int unsigned plan_slots[$];
       pair_t healthy;
-      quiet_hosts();
+      fast_hosts();
       plan_fill(plan_kinds, plan_slots);
       fill(plan_kinds, plan_slots);
       healthy_writes(healthy);
@@ -263,7 +263,7 @@ package rcz_tb_tests_readpool_pkg;
       int unsigned plan_slots[$];
       pair_t healthy;
       int unsigned sent = 0;
-      quiet_hosts();
+      fast_hosts();
       plan_idle(plan_kinds, plan_slots);
       fill(plan_kinds, plan_slots);
       foreach (stopped[i]) if (requests_sent(0, stopped[i]) == posted[i]) sent++;
@@ -342,7 +342,7 @@ package rcz_tb_tests_readpool_pkg;
       int unsigned plan_slots[$];
       int indices[$];
       int unsigned took;
-      quiet_hosts();
+      fast_hosts();
       plan_fill(plan_kinds, plan_slots);
       fill(plan_kinds, plan_slots);
       reuse_slots();
@@ -376,7 +376,7 @@ package rcz_tb_tests_readpool_pkg;
       int unsigned reset_done;
       pair_t error_pair;
       pair_t reset_pair;
-      quiet_hosts();
+      fast_hosts();
       plan_fill(plan_kinds, plan_slots);
       fill(plan_kinds, plan_slots);
       reuse_slots();

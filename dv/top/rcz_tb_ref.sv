@@ -1619,8 +1619,9 @@ package rcz_tb_ref_pkg;
     endfunction
 
     // A Read Request at offset o brings the Read's responses again from o (interface,
-    // "Go-back-N"), so they predict rewinds again. Responses counted past o were taken before the
-    // request was built, so a reopened Read holds back no acknowledgement.
+    // "Go-back-N"), so they predict rewinds again. Responses counted past o arrived before the
+    // request left and may have been taken after it was built, so a reopened Read holds back no
+    // acknowledgement.
     function void reopen_read(rcz_ref_qp entry, rcz_ref_wqe read, int unsigned offset);
       int position = entry.open_reads.size();
       if (read.completed || offset >= read.rx_response_next) return;

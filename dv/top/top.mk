@@ -161,7 +161,12 @@ TOP_TESTS := \
   cmdhold_read_data \
   cmdhold_mac_tx \
   reread_error_two_wqes \
-  reread_error_two_started
+  reread_error_two_started \
+  readpool_stopped_reads \
+  readpool_idle_reads \
+  readpool_slot_reuse \
+  readpool_modify_late \
+  readpool_slow_read
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \
@@ -237,6 +242,11 @@ $(foreach seed,$(TOP_SEEDS),$(eval $(call top_param_rule,give_back_reset_list,NU
 
 # The Read address table stress runs where the ring holds more WQEs than Reads may be outstanding
 $(foreach seed,$(TOP_SEEDS),$(eval $(call top_param_rule,rthree_read_table_stress,WQE_INFLIGHT=64,$(seed))))
+
+# The Read pool tests fill the pool with a count of QPs that depends on WQE_INFLIGHT, so they
+# run at both of its ends as well
+$(foreach test,readpool_stopped_reads readpool_idle_reads,$(foreach set,WQE_INFLIGHT=4 WQE_INFLIGHT=64,\
+  $(foreach seed,$(TOP_SEEDS),$(eval $(call top_param_rule,$(test),$(set),$(seed))))))
 
 # Every top-level run; make test depends on this list
 .PHONY: test-top

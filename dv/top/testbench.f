@@ -32,6 +32,7 @@ tests/rcz_tb_tests_rev_hold_pkg.sv
 tests/rcz_tb_tests_rev_reset_pkg.sv
 tests/rcz_tb_tests_probe1_pkg.sv
 tests/rcz_tb_tests_rev_late_pkg.sv
+tests/rcz_tb_tests_bcast_pkg.sv
 tests/rcz_tb_tests_pkg.sv
 rcz_tb_frame_monitor.sv
 rcz_tb_rx_mux.sv

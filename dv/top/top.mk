@@ -144,7 +144,9 @@ TOP_TESTS := \
   rreset_cut_discard_generation \
   rreset_neighbour_resets \
   give_back_slow_peer \
-  handover_list_reset
+  handover_list_reset \
+  bcast_start_modify_err \
+  bcast_start_error_query
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

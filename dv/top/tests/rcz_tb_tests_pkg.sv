@@ -31,6 +31,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_rev_reset_pkg::*;
   import rcz_tb_tests_probe1_pkg::*;
   import rcz_tb_tests_rev_late_pkg::*;
+  import rcz_tb_tests_bcast_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -581,6 +582,14 @@ package rcz_tb_tests_pkg;
       end
       "handover_list_reset": begin
         test_handover_list_reset test = new();
+        return test;
+      end
+      "bcast_start_modify_err": begin
+        test_bcast_start_modify_err test = new();
+        return test;
+      end
+      "bcast_start_error_query": begin
+        test_bcast_start_error_query test = new();
         return test;
       end
       default: return null;

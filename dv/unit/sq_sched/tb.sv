@@ -220,6 +220,11 @@ module tb
   int sink_pace_cycles;
   int pay_ready_percent;
   int start_ready_percent;
+  logic start_ready_draw;
+  bit start_hold_on;
+  int start_hold_qpn;
+  bit start_hold_give_back;
+  logic start_hold_match;
   int wqe_req_ready_percent;
   int wqe_beat_gap_percent;
   int wqe_latency_min;
@@ -289,6 +294,7 @@ module tb
   bit reopening[NUM_QP];
   bit flushed_sent[NUM_QP];
   int flush_next[NUM_QP];
+  int late_flush_starts;
   int comp_status[longint];
   bit progress_pending[NUM_QP];
   int progress_reads[NUM_QP];
@@ -397,6 +403,13 @@ module tb
   longint first_packet_cycle[longint];
   longint start_lag_max;
   longint start_lag_count;
+
+  // The tracker's start port, held while the chosen event waits at its head, as the tracker
+  // holds it while its outputs are full
+  assign start_hold_match = start_hold_on && sched_retx_start_valid &&
+      int'(sched_retx_start.qpn) == start_hold_qpn &&
+      sched_retx_start.give_back == start_hold_give_back;
+  assign retx_sched_start_ready = start_ready_draw && !start_hold_match;
 
   // Test steps
   //
@@ -946,6 +959,18 @@ module tb
           reads_started[qpn]++;
           reads_out[qpn]++;
         end
+        // A start that waited at the port past the ring's flush flushes at once, ahead of the
+        // hand-over
+        if (flushing[qpn] && flushed_sent[qpn]) begin
+          if (comp_status.exists(key(qpn, next_start[qpn]))) begin
+            fail($sformatf("QP %0d WQE %0d started after completing", qpn, next_start[qpn]));
+          end
+          comp_status[key(qpn, next_start[qpn])] = int'(WC_WR_FLUSH_ERR);
+          late_flush_starts++;
+          next_start[qpn]++;
+          flush_next[qpn] = next_start[qpn];
+          continue;
+        end
         // A start that crossed a releasing rewind carries a slot given back since
         ring[qpn].push_back('{idx: next_start[qpn], first_psn: w.first_psn, packets: w.packets,
                             opcode: w.opcode, slot: int'(e.slot),
@@ -1368,6 +1393,7 @@ module tb
       sink_pace_cycles = 4;
       pay_ready_percent = 80;
       start_ready_percent = 80;
+      start_hold_on = 1'b0;
       wqe_req_ready_percent = 80;
       wqe_beat_gap_percent = 20;
       wqe_latency_min = 5;
@@ -3726,6 +3752,107 @@ module tb
       finish_phase(name);
     endtask
 
+    // Hold the tracker's start port once a start or give-back request of a QP is at its head
+    task automatic hold_start(input int qpn, input bit give_back, input string what);
+      longint start;
+      // Change the port's hold away from the sampling edge
+      @(negedge clk);
+      start_hold_qpn = qpn;
+      start_hold_give_back = give_back;
+      start_hold_on = 1'b1;
+      start = cycle;
+      while (!start_hold_match && cycle - start < 30000) @(posedge clk);
+      if (!start_hold_match) begin
+        fail($sformatf("test setup: no %s of QP %0d reached the tracker's start port", what, qpn));
+      end else begin
+        $display("[%0d] %s: %s of QP %0d held at the tracker's start port", cycle, phase_name,
+                 what, qpn);
+      end
+      repeat (200) @(posedge clk);
+    endtask
+
+    // A change into ERR must be taken within a bound while the start port stays held
+    task automatic bounded_err(input int qpn, input int limit);
+      bit taken;
+      longint start;
+      taken = 1'b0;
+      start = cycle;
+      fork
+        begin
+          send_cfg(qpn, CFG_STATE, QPS_ERR);
+          taken = 1'b1;
+        end
+      join_none
+      while (!taken && cycle - start < limit) @(posedge clk);
+      if (taken) begin
+        $display("[%0d] %s: change of QP %0d into ERR taken in %0d cycles, start port held", cycle,
+                 phase_name, qpn, cycle - start);
+      end else begin
+        fail($sformatf("change of QP %0d into ERR not taken in %0d cycles while the start port is held",
+                       qpn, limit));
+      end
+      @(negedge clk);
+      start_hold_on = 1'b0;
+      wait (taken);
+    endtask
+
+    // The tracker holds its start port while a start of QP A, and in a second round a give-back
+    // request of silent QP B, waits at its head, as it does while its outputs are full. "Command
+    // engine" in the architecture lets no owner hold a change into ERR for room at its outputs,
+    // so each change into ERR must be taken within 64 cycles while the port is held. Every WQE of
+    // both QPs must then complete or flush once, in order.
+    task automatic phase_bcast_hold(input string name);
+      localparam int SenderWqes = 200;
+      localparam int StuckWqes = 300;
+      localparam int WaiterWqes = 2000;
+      localparam int TakeLimit = 64;
+      int qpns[$];
+      int qpn_a;
+      int qpn_b;
+      int qpn_w;
+      longint start;
+      phase_name = name;
+      default_knobs();
+      wqe_latency_max = 20;
+      late_flush_starts = 0;
+      reset_all();
+      pick_qpns(3, qpns);
+      qpn_a = qpns[0];
+      qpn_b = qpns[1];
+      qpn_w = qpns[2];
+
+      // A's start waits at the port
+      open_qp(qpn_a, 3, 4, 9);
+      for (int k = 0; k < SenderWqes; k++) post_wqe(qpn_a, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      ring_doorbell(qpn_a, posted[qpn_a]);
+      hold_start(qpn_a, 1'b0, "start");
+      bounded_err(qpn_a, TakeLimit);
+      drain(400000);
+
+      // Silent B fills the pool while no QP waits, then W waits for slots
+      open_qp(qpn_b, 1, 2, 9);
+      open_qp(qpn_w, 3, 4, 12);
+      ack_stop_any = 1'b1;
+      ack_stop[qpn_b] = 1'b1;
+      for (int k = 0; k < StuckWqes; k++) post_stuck(qpn_b, "ring", 1'b0);
+      ring_doorbell(qpn_b, posted[qpn_b]);
+      start = cycle;
+      while (pool_free() > 16 && cycle - start < 10000) @(posedge clk);
+      repeat (1000) @(posedge clk);
+      $display("[%0d] %s: QP %0d started %0d WQEs and holds %0d slots", cycle, name, qpn_b,
+               next_start[qpn_b], held_by(qpn_b));
+      for (int k = 0; k < WaiterWqes; k++) post_wqe(qpn_w, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      ring_doorbell(qpn_w, posted[qpn_w]);
+
+      // B's give-back request waits at the port
+      hold_start(qpn_b, 1'b1, "give-back request");
+      bounded_err(qpn_b, TakeLimit);
+      ack_stop[qpn_b] = 1'b0;
+      drain(400000);
+      $display("[%0d] %s: %0d starts flushed after the ring", cycle, name, late_flush_starts);
+      finish_phase(name);
+    endtask
+
     // A give-back request must reach the tracker within a few releases of its QP, whatever the
     // flush hand-overs ahead of it. QPs Y and Z, each with 16,384 WQEs posted in SQD, move to
     // ERR, and their hand-overs then hold the tracker's start port for thousands of cycles. Silent
@@ -3936,7 +4063,7 @@ module tb
       build_sched_retx_ready <= 1'b0;
       dma_sched_pay_req_ready <= 1'b0;
       dma_sched_retx_pay_req_ready <= 1'b0;
-      retx_sched_start_ready <= 1'b0;
+      start_ready_draw <= 1'b0;
       dma_sched_wqe_req_ready <= 1'b0;
       dma_sched_wqe_beat_valid <= 1'b0;
       retx_sched_progress_valid <= 1'b0;
@@ -4153,7 +4280,7 @@ module tb
       end
       dma_sched_pay_req_ready <= $urandom_range(0, 99) < pay_ready_percent;
       dma_sched_retx_pay_req_ready <= $urandom_range(0, 99) < pay_ready_percent;
-      retx_sched_start_ready <= $urandom_range(0, 99) < start_ready_percent;
+      start_ready_draw <= $urandom_range(0, 99) < start_ready_percent;
       csr_sched_event_ready <= $urandom_range(0, 3) != 0;
       qpc_sched_err_ready <= $urandom_range(0, 3) != 0;
 
@@ -4326,6 +4453,7 @@ module tb
       steps.phase_give_back_lag("give_back_lag");
     end
     if (only == "hold_abort") steps.phase_hold_abort("hold_abort");
+    if (only == "bcast_hold") steps.phase_bcast_hold("bcast_hold");
     if (only == "late_ack_read_error") steps.phase_late_ack_read_error("late_ack_read_error");
     if (only == "hold_credits") steps.phase_hold_credits("hold_credits");
     if (only == "reread_errors") begin

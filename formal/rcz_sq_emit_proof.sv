@@ -70,8 +70,6 @@ module rcz_sq_emit_proof
   dma_rd_req_t  retx_pay_req;
   logic         start_valid;
   wqe_start_t   start;
-  logic         acc_valid;
-  qpn_t         acc_qpn;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Harness state starts known; the design gets a reset in the first cycle
@@ -170,8 +168,6 @@ module rcz_sq_emit_proof
       .emit_flush_start_valid      (start_valid),
       .flush_emit_start_ready      (start_ready),
       .emit_flush_start            (start),
-      .emit_sched_acc_valid        (acc_valid),
-      .emit_sched_acc_qpn          (acc_qpn),
       .emit_sched_emit_fire        (emit_fire)
   );
 

@@ -66,8 +66,6 @@ module rcz_sq_emit
     output logic                emit_flush_start_valid,
     input  logic                flush_emit_start_ready,
     output wqe_start_t          emit_flush_start,
-    output logic                emit_sched_acc_valid,
-    output qpn_t                emit_sched_acc_qpn,
     output logic                emit_sched_emit_fire
 );
 
@@ -174,11 +172,14 @@ module rcz_sq_emit
   logic acc_rebind_q;
   logic acc_switch_q;
   logic acc_added_q;
+  logic acc_own_q;
+  logic [3:0] acc_wait_q;
   logic [START_W-1:0] acc_count_q;
   wqe_start_t acc_q;
   logic acc_send;
   logic acc_accepted;
   logic acc_room;
+  logic acc_reset;
   logic add_entry;
   logic add_fail;
   logic finish;
@@ -297,9 +298,10 @@ module rcz_sq_emit
   );
   assign has_entry = new_start || rebind_entry;
 
-  // Room in the accumulator: empty, leaving now, or same kind with space
+  // Room in the accumulator: empty, leaving now, or this visit's group of the same kind with
+  // space. A finished visit's group can still wait there for the tracker.
   assign acc_room = !acc_valid_q || acc_accepted ||
-      (acc_rebind_q == rebind_entry && acc_count_q != START_W'(WQE_PER_START));
+      (acc_own_q && acc_rebind_q == rebind_entry && acc_count_q != START_W'(WQE_PER_START));
   assign outputs_ready = (route_retx ? retx_push_ready : new_push_ready) &&
       (!needs_payload || (route_retx ? retx_pay_push_ready : new_pay_push_ready)) &&
       (!has_entry || acc_room);
@@ -361,6 +363,14 @@ module rcz_sq_emit
         action = ACT_WAIT;
       end else begin
         action = ACT_EMIT;
+      end
+
+      // End a wait behind a group that has not left for 15 cycles once a broadcast waits for the
+      // visit loaded behind, because the tracker's start port can stay held as long as the host
+      // holds its writes
+      if (action == ACT_WAIT && acc_wait_q == '1 && ld_valid_q && ld_q.halt) begin
+        action = ACT_END;
+        end_reason = END_BUDGET;
       end
     end
   end
@@ -545,21 +555,35 @@ module rcz_sq_emit
   assign add_fail = (action == ACT_END) && (end_reason == END_ERROR) && !new_start;
   assign emit_flush_start_valid = acc_send;
   assign emit_flush_start = acc_q;
-  assign emit_sched_acc_valid = acc_valid_q;
-  assign emit_sched_acc_qpn = acc_q.qpn;
+
+  // Drop a group whose QP's row is reset, as it can wait longer than the generation lasts
+  assign acc_reset = sched_emit_epoch_valid && sched_emit_epoch_reset &&
+      sched_emit_epoch_qpn == acc_q.qpn;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_valid_q  <= 1'b0;
       acc_switch_q <= 1'b0;
       acc_added_q  <= 1'b0;
+      acc_own_q    <= 1'b0;
+      acc_wait_q   <= '0;
       ring_wait_q  <= 1'b0;
     end else begin
       acc_added_q <= add_entry;
       if (add_entry || add_fail) begin
         acc_valid_q <= 1'b1;
-      end else if (acc_accepted) begin
+      end else if (acc_accepted || acc_reset) begin
         acc_valid_q <= 1'b0;
+      end
+      if (add_entry || add_fail) begin
+        acc_own_q <= 1'b1;
+      end else if (take) begin
+        acc_own_q <= 1'b0;
+      end
+      if (!acc_valid_q || acc_accepted) begin
+        acc_wait_q <= '0;
+      end else if (acc_wait_q != '1) begin
+        acc_wait_q <= acc_wait_q + 1'b1;
       end
       ring_wait_q <= ring_wait;
       if (acc_accepted) begin
@@ -601,10 +625,11 @@ module rcz_sq_emit
     end
   end
 
-  // Hand the visit back once its write-back issued and its WQE events left
+  // Hand the visit back once its write-back issued. Its last group may still wait for the
+  // tracker, and the next visit adds to a group of its own only.
   assign emit_sched_wb_valid = ending_q && !wb_done_q;
   assign emit_sched_wb_qpn = qpn_q;
-  assign finish = ending_q && (wb_done_q || sched_emit_wb_ready) && (!acc_valid_q || acc_accepted);
+  assign finish = ending_q && (wb_done_q || sched_emit_wb_ready);
 
   always_comb begin
     emit_sched_wb = '0;

@@ -18,6 +18,8 @@ module rcz_sq_flush
     output logic               sched_retx_start_valid,
     input  logic               retx_sched_start_ready,
     output wqe_start_t         sched_retx_start,
+    input  logic               sched_flush_reset_valid,
+    input  qpn_t               sched_flush_reset_qpn,
     output logic               flush_sched_idle
 );
 
@@ -44,11 +46,13 @@ module rcz_sq_flush
   logic at_error;
   logic [START_W-1:0] group;
   wqe_start_t flush_event;
+  logic job_reset;
 
   // Give-back request waiting for the output register
   logic request_valid_q;
   give_back_request_t request_q;
   wqe_start_t request_event;
+  logic request_reset;
 
   // Output register
   logic out_valid_q;
@@ -130,6 +134,11 @@ module rcz_sq_flush
   assign job_pop_ready = !active_q;
   assign flush_modify_request_free = !request_valid_q;
 
+  // Drop the request and end the hand-over of a QP whose row is reset, because either can wait
+  // here for the tracker longer than the generation lasts
+  assign request_reset = sched_flush_reset_valid && sched_flush_reset_qpn == request_q.qpn;
+  assign job_reset = sched_flush_reset_valid && sched_flush_reset_qpn == job_q.qpn && active_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
@@ -148,7 +157,7 @@ module rcz_sq_flush
       end
       if (modify_flush_request_valid) begin
         request_valid_q <= 1'b1;
-      end else if (take_request) begin
+      end else if (take_request || request_reset) begin
         request_valid_q <= 1'b0;
       end
     end
@@ -164,6 +173,8 @@ module rcz_sq_flush
   always_ff @(posedge clk) begin
     if (!active_q && job_pop_valid) begin
       job_q <= job_pop;
+    end else if (job_reset) begin
+      job_q.from <= job_q.to;
     end else if (take_flush) begin
       job_q.from <= job_q.from + wqe_idx_t'(group);
     end

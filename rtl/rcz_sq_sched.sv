@@ -262,8 +262,6 @@ module rcz_sq_sched
   logic emit_start_valid;
   logic emit_start_ready;
   wqe_start_t emit_start;
-  logic acc_valid;
-  qpn_t acc_qpn;
   logic epoch_valid;
   epoch_t epoch;
   logic row_reset;
@@ -289,12 +287,11 @@ module rcz_sq_sched
   assign visit_flight = 2'(stage_s1_q.valid && stage_s1_q.op.kind == OPK_VISIT) +
       2'(stage_s2_q.valid && stage_s2_q.op.kind == OPK_VISIT);
 
-  // A command waits until no visit of its QP is queued for or inside the segmenter
+  // A command waits until no visit of its QP is queued for or inside the segmenter. It passes the
+  // QP's events that wait for the tracker's start port, whose room can depend on the host.
   always_comb begin
     cfg_busy = (loader_valid && loader_qpn == qpc_sched_cfg.qpn) ||
-        (emit_active && emit_qpn == qpc_sched_cfg.qpn) ||
-        (acc_valid && acc_qpn == qpc_sched_cfg.qpn) ||
-        (sched_retx_start_valid && sched_retx_start.qpn == qpc_sched_cfg.qpn);
+        (emit_active && emit_qpn == qpc_sched_cfg.qpn);
     if (stage_s1_q.valid && stage_s1_q.op.qpn == qpc_sched_cfg.qpn &&
         (stage_s1_q.op.kind == OPK_LOAD || stage_s1_q.op.kind == OPK_VISIT)) begin
       cfg_busy = 1'b1;
@@ -844,8 +841,6 @@ module rcz_sq_sched
       .emit_flush_start_valid      (emit_start_valid),
       .flush_emit_start_ready      (emit_start_ready),
       .emit_flush_start            (emit_start),
-      .emit_sched_acc_valid        (acc_valid),
-      .emit_sched_acc_qpn          (acc_qpn),
       .emit_sched_emit_fire        (emit_fire)
   );
 
@@ -864,6 +859,8 @@ module rcz_sq_sched
       .sched_retx_start_valid    (sched_retx_start_valid),
       .retx_sched_start_ready    (retx_sched_start_ready),
       .sched_retx_start          (sched_retx_start),
+      .sched_flush_reset_valid   (sched_build_epoch_valid && sched_build_epoch.row_reset),
+      .sched_flush_reset_qpn     (sched_build_epoch.qpn),
       .flush_sched_idle          (flush_idle)
   );
 

@@ -359,6 +359,16 @@ the responder's flops are set on the next edge. The mark ends once the op has pa
 stage, because every op ahead of the reset's op has pushed its job by then, and an op behind it
 finds the QP in RST and makes no job.
 
+The tracker's start port can stay held for as long as the tracker's outputs lack room, and no
+command waits for it (see `WQE pool`_), so a started event, give-back request or hand-over group
+could wait for it while its QP is reset 256 times. The scheduler's row reset therefore drops the
+QP's event from the segmenter's group register and the QP's request from the flush unit's request
+register, and ends the QP's hand-over under way. The event in the output register cannot be
+withdrawn, so the tracker marks it when it takes a row reset of its QP to another generation and
+issues a marked event as stale. An event passes at most one row reset unmarked, on its way from
+the group register to the output register, because the command engine starts a broadcast only
+once every owner has taken the one before.
+
 The responder's other queues need no mark, because 256 row resets cannot pass what they hold, or
 what they hold does not act on the new QP.
 
@@ -491,8 +501,9 @@ thus takes a row reset while the CQEs ahead of it wait for the host, and reports
 `Completions`_). Each owner takes the change at once and does the work that needs room later, in
 ops of its own. The builder and rcz_rresp report their frames, the responder leaves its waiting
 ACKs and NAKs to the builder's report, the tracker and the responder start the QP's flush when
-their outputs have room, and the scheduler lists the QP's hand-over until its job queue has room
-(see `Flush`_).
+their outputs have room, the scheduler lists the QP's hand-over until its job queue has room
+(see `Flush`_), and it takes the change while events of the QP still wait for the tracker's start
+port (see `WQE pool`_).
 
 The owners of the flush completions (rcz_retx and rcz_resp) start a QP's flush only once they
 have taken every frame of their own up to the broadcast's tag. Each flush completion carries a
@@ -804,12 +815,12 @@ a waiting start, and only commands, drains, host errors and timer events go ahea
 release after the first needs a new NAK, a timer expiry or a give-back request of the QP, and a
 NAK at a new PSN needs re-sent packets that the scheduler sends only after it took the previous
 release. A give-back request of the current bind epoch can only be sent after the scheduler took
-every earlier release. It is sent only for a QP outside the segmenter, which has no start in the
-group register, and it leaves through the flush unit's output register behind any start there,
-so no give-back release passes a waiting start. The request register goes to the output register
-ahead of the groups of a flush hand-over, so a request waits only for the tracker's start port,
-which takes a start at least every few ops while it issues any, and the tracker makes no release
-while it issues none. The rewind that a Read response starts after a give-back needs that
+every earlier release. It is sent only for a QP outside the segmenter, and it leaves through the
+flush unit's output register behind any start of the QP in the group register or the output
+register, so no give-back release passes a waiting start. The request register goes to the
+output register ahead of the groups of a flush hand-over, so a request waits only for the
+tracker's start port, which takes a start at least every few ops while it issues any, and the
+tracker makes no release while it issues none. The rewind that a Read response starts after a give-back needs that
 response, and at most one response passes a waiting start. A flush hand-over or give-back
 request carries the bind epoch of the QP's row when the scheduler queues it. The tracker does
 not match a flush hand-over, no release follows the change into ERR, and a request of an older
@@ -817,6 +828,17 @@ epoch is declined, so both trail by no more than the releases still on their way
 scheduler and the few that a request's wait for the start port allows. The tracker's bound
 checker asserts that every event at the tracker's port, flush hand-overs and give-back requests
 included, trails its QP's bind epoch by fewer than 8 releases.
+
+The tracker takes no start while its outputs lack room, and that room can depend on host writes
+held for as long as the host likes. The scheduler therefore takes a context broadcast of a QP
+while a started event, give-back request or hand-over group of the QP waits in the group register,
+the request register, the job queue or the output register, and waits only until no visit of the
+QP is loaded or in the segmenter. Such an event reaches the tracker after the change. A start that
+finds the QP in ERR is appended to the ring and flushed with it, at once if the ring has already
+been reported flushed, so its WQEs complete after the ring's and before the hand-over's, which
+follows it through the output register. A give-back request that finds the QP in ERR or RST is
+declined without an answer. An event that a row reset of its QP has passed is stale (see
+`Generations and stale events`_).
 
 Segmenter
 ~~~~~~~~~
@@ -844,7 +866,10 @@ progress. The segmenter sends only from a FILLED slot. For each packet it assign
 updates the SQ slice, sends a descriptor to the builder and, for a payload that is not inline,
 issues a payload read. A Read WQE consumes as
 many PSNs as it has response packets. A visit ends when its quantum is spent or a limit blocks
-the QP.
+the QP. Its last WQE started event can still wait in the group register after its write-back, and
+the next visit starts a group of its own only once that event has left. A visit that has waited
+15 cycles behind such an event ends, as if its quantum were spent, when a broadcast waits for the
+visit loaded behind it (see `WQE pool`_).
 
 The SQ slice keeps the index of the newest WQE ever started. Only a WQE past that index gets a
 new SSN and goes to the tracker in a WQE started event, which carries up to four WQEs of one QP.

@@ -836,6 +836,24 @@ reviews above, and are kept here with the unit case that now covers each one.
        requests" in the architecture state the rules
      - top-level reread_error_release, passes at seeds 1 and 2 and failed at both before the
        fix. No unit case covers it yet
+   * - 12
+     - A's write responses are held while QP X sends 256 inline Writes, until their CQEs fill
+       the tracker's outputs and X's newest starts wait in the segmenter's group register and
+       the flush unit's output register. The scheduler took a broadcast of a QP only once none
+       of its events waited there, and the tracker takes no start without room, so X's change
+       into ERR, by a Modify or by X's own responder error, held the command engine until the
+       release. E's ``QP_ACCESS_ERR`` during X's Modify came 41 cycles after the release, and a
+       Query of Y after X's error 5,040 cycles after its ``CMD_CTRL`` write (seed 1).
+     - medium
+     - Fixed. The scheduler waits only for a visit of the QP, and a visit ends without waiting
+       for its last event to leave. The scheduler's row reset drops its QP's waiting event and
+       request and ends its hand-over, and the tracker issues an event at its start port that a
+       row reset passed as stale ("WQE pool", "Segmenter" and "Generations and stale events" in
+       the architecture)
+     - top-level bcast_start_modify_err and bcast_start_error_query, fail at seeds 1 and 2
+       before the fix and pass after it. dv/unit/sq_review_bcast (+phase=bcast_hold) holds the
+       tracker's start port under a start and under a give-back request and fails before the
+       fix
 
 Review of the read jobs kept in ERR and the visit list place taken at pop
 -------------------------------------------------------------------------

@@ -243,7 +243,9 @@ output.
        with every other first give-back request declined (+phase=give_back_all in
        dv/unit/sq_give_back_all), a give-back list whose head is the only QP waiting for slots,
        and a give-back request beside two hand-overs of 16,384 WQEs while its QP's timer
-       releases (+phase=give_back_order in dv/unit/sq_give_back_order), new and re-sent
+       releases (+phase=give_back_order in dv/unit/sq_give_back_order), a change into ERR
+       while a start or a give-back request waits at a held start port
+       (+phase=bcast_hold in dv/unit/sq_review_bcast), new and re-sent
        descriptors held in
        the segmenter's queues while 16 Creates bring their QPs' send epochs round, latency and
        rate phases
@@ -894,6 +896,19 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - passes at seeds 1 and 2, each Query within 30 cycles. It failed before the scheduler took
        a change into ERR without room in its hand-over queue: the Query after the error took
        12,832 cycles, 7,768 after the release
+   * - bcast_start_modify_err
+     - A's write responses are held while QP X sends 256 inline Writes, until their CQEs fill the
+       tracker's outputs and X's newest starts wait for the tracker's start port. Software moves
+       X into ERR, and a Write with a bad rkey from B then finds a responder error on A's QP E,
+       whose ``QP_ACCESS_ERR`` must be in the event FIFO within 5,000 cycles while the hold lasts
+     - passes at seeds 1 and 2, the event 52 cycles after E's Write arrived (seed 1). It failed
+       at both seeds before the scheduler took a broadcast while the QP's starts waited, with
+       the event 41 cycles after the release
+   * - bcast_start_error_query
+     - as bcast_start_modify_err, but X moves into ERR by its own responder error, and Queries
+       of Y and of X must complete within 5,000 cycles while the hold lasts
+     - passes at seeds 1 and 2, each Query within 36 cycles (seed 1). It failed at both seeds
+       before the same fix, with the Query of Y done 5,040 cycles after its ``CMD_CTRL`` write
    * - resp_ack_hold_command
      - as errq_command_tx_hold, with inline Writes from A to eight more QPs of B under the hold,
        whose ACKs wait in B's responder. A Write with a bad rkey then finds a responder error on

@@ -3752,7 +3752,9 @@ module tb
       finish_phase(name);
     endtask
 
-    // Hold the tracker's start port once a start or give-back request of a QP is at its head
+    // Hold the tracker's start port once a start or give-back request of a QP is at its head.
+    // A tracker with full outputs takes no response either, so the ACKs wait too, or the tracker
+    // model would drop the ACKs of WQEs whose starts it has not seen.
     task automatic hold_start(input int qpn, input bit give_back, input string what);
       longint start;
       // Change the port's hold away from the sampling edge
@@ -3760,6 +3762,8 @@ module tb
       start_hold_qpn = qpn;
       start_hold_give_back = give_back;
       start_hold_on = 1'b1;
+      ack_hold = 1'b1;
+      acks_allowed = 0;
       start = cycle;
       while (!start_hold_match && cycle - start < 30000) @(posedge clk);
       if (!start_hold_match) begin
@@ -3793,6 +3797,7 @@ module tb
       end
       @(negedge clk);
       start_hold_on = 1'b0;
+      ack_hold = 1'b0;
       wait (taken);
     endtask
 
@@ -4198,6 +4203,8 @@ module tb
           ack_t ack;
           ack = ack_queue[index];
           if (ack.due > cycle) break;
+          // A hold of every QP's acknowledgements
+          if (ack_hold && ack_hold_qpn < 0) break;
           if (ack_stop[ack.qpn]) continue;
           if (ack.qpn == ack_hold_qpn) begin
             if (acks_allowed == 0) continue;

@@ -83,9 +83,13 @@ module rcz_retx_front
   logic cfg_tag_passed_q;
   logic cfg_tag_passed;
 
-  // Start at the port that a row reset of its QP passed, and the newest generation it passed
+  // Start at the port that a row reset of its QP passed: its QPN and generation, and the newest
+  // generation it passed
   logic start_reset_q;
+  qpn_t start_reset_qpn_q;
+  gen_t start_reset_old_q;
   gen_t start_reset_gen_q;
+  logic start_reset_hit;
 
   // Choose a source: commands first, then drains, flush starts, host errors and timers,
   // responses and starts in turn. Only a drain may issue while the drain queue is full, so
@@ -168,18 +172,28 @@ module rcz_retx_front
 
   // Mark the start at the port when a row reset of its QP to another generation is taken. A
   // command needs no room for a start, so the start can wait there while its QP is reset any
-  // number of times.
+  // number of times. The mark names the start by QPN and generation.
+  assign start_reset_hit = start_reset_q && sched_retx_start.qpn == start_reset_qpn_q &&
+      sched_retx_start.gen == start_reset_old_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_reset_q <= 1'b0;
+      start_reset_qpn_q <= '0;
+      start_reset_old_q <= '0;
       start_reset_gen_q <= '0;
     end else if (retx_sched_start_ready) begin
       start_reset_q <= 1'b0;
-    end else if (retx_qpc_cfg_ready && qpc_retx_cfg.kind == CFG_ROW_RESET &&
-                 sched_retx_start_valid && sched_retx_start.qpn == qpc_retx_cfg.qpn &&
-                 (start_reset_q || sched_retx_start.gen != qpc_retx_cfg.gen)) begin
-      start_reset_q <= 1'b1;
-      start_reset_gen_q <= qpc_retx_cfg.gen;
+    end else if (retx_qpc_cfg_ready && qpc_retx_cfg.kind == CFG_ROW_RESET) begin
+      if (start_reset_q && qpc_retx_cfg.qpn == start_reset_qpn_q) begin
+        start_reset_gen_q <= qpc_retx_cfg.gen;
+      end else if (sched_retx_start_valid && sched_retx_start.qpn == qpc_retx_cfg.qpn &&
+                   sched_retx_start.gen != qpc_retx_cfg.gen) begin
+        start_reset_q <= 1'b1;
+        start_reset_qpn_q <= sched_retx_start.qpn;
+        start_reset_old_q <= sched_retx_start.gen;
+        start_reset_gen_q <= qpc_retx_cfg.gen;
+      end
     end
   end
 
@@ -243,7 +257,7 @@ module rcz_retx_front
       pick_op.qpn = sched_retx_start.qpn;
       // A marked start takes a generation other than its QP's newest, so it issues as stale
       // even after the 8-bit generation has come round
-      pick_op.gen = start_reset_q ? start_reset_gen_q + 1'b1 : sched_retx_start.gen;
+      pick_op.gen = start_reset_hit ? start_reset_gen_q + 1'b1 : sched_retx_start.gen;
       pick_op.start_flush = sched_retx_start.flush;
       pick_op.start_rebind = sched_retx_start.rebind;
       pick_op.start_give_back = sched_retx_start.give_back;

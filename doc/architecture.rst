@@ -721,14 +721,10 @@ keep the 240 slots that the one-QP figure needs. The segmenter's hold of a full 
 the same reason (see `Segmenter`_).
 
 A host read error on a WQE fetch marks the slot of that WQE alone, because the read DMA hands
-each WQE beat its own response. The segmenter ends the QP with HOST_ERR when it reaches a marked
-slot with the WQE still incomplete. A started WQE fails in the tracker's ring (see `Host read
-errors of requests`_). A WQE that progress has completed is skipped before its mark
-is looked at, because nothing is sent from it. In SQD the segmenter neither starts nor fails a
-new WQE, whatever its slot holds, because the error of a new WQE takes effect only when it
-starts.
+each WQE beat its own response. The segmenter fails a marked WQE with HOST_ERR where it judges
+the WQE's errors (see `Segmenter`_).
 
-The mark alone would be lost when a release gives the slot back before the segmenter reaches
+The mark alone would be lost when a release gives the slot back before the segmenter judges
 the WQE, and a second read may succeed. The fetch issue therefore carries the end of the QP's
 started WQEs (started_end), and the fetch unit reports with the batch's wake two WQEs: the first
 read in error among those started at the issue, and the first read in error among the others.
@@ -884,6 +880,18 @@ Only Sends consume receive WQEs, so only Sends are gated at LSN, as the end-to-e
 part of "RDMA Service Types: Reliable and Unreliable" describes. LSN is MSN plus the decoded AETH
 credit count. The credit probe keeps a QP that learned of zero credits from waiting forever once
 the peer posts receives.
+
+The segmenter judges a new WQE's errors only where it would start the WQE, after the SQD, ring,
+LSN, Read and window checks of the table above. A WQE that one of them holds ends the visit at
+that limit, as a good WQE does, so the WQEs ahead of it can still complete. Only then does a
+read error (the slot's mark or one of the row's fetch error records, see `WQE pool`_), an
+unknown opcode, a Read on a QP whose max_rd_atomic is 0 or a length error end the QP with the
+WQE's status. The limits read the WQE's fields as they landed, also after a read error. The
+Read limit is not applied while max_rd_atomic is 0, because it would hold such a Read forever.
+A started WQE read in error fails as soon as the re-send reaches it, ahead of the limits,
+because the tracker fails it in its own ring (see `Host read errors of requests`_). A WQE that
+progress has completed is skipped before any error is looked at, because nothing is sent from
+it.
 
 Rewinds and the send epoch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

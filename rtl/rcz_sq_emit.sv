@@ -132,7 +132,7 @@ module rcz_sq_emit
   logic ring_release_q;
   logic ring_wait;
   logic window_full;
-  logic reads_full;
+  logic read_limit;
   logic lsn_block;
   logic first;
   logic last;
@@ -275,8 +275,7 @@ module rcz_sq_emit
     end
   end
   assign window_full = window_used(ctx_q.next_psn, ctx_q.una) >= psn_t'(WINDOW_PKTS);
-  assign reads_full = reads_t'(ctx_q.reads_started - ctx_q.reads_completed) >=
-      reads_t'(ctx_q.max_rd_atomic);
+  assign read_limit = reads_full(ctx_q.reads_started, ctx_q.reads_completed, ctx_q.max_rd_atomic);
   assign lsn_block = is_send && !lsn_allows(
       ctx_q.ssn, ctx_q.lsn, ctx_q.started_end, ctx_q.oldest_incomplete
   );
@@ -330,8 +329,7 @@ module rcz_sq_emit
       end else if (bad && !new_start && acc_valid_q && !acc_accepted) begin
         // Send the collected WQEs ahead of the fail event of a started WQE
         action = ACT_WAIT;
-      end else if (bad && !(new_start && ctx_q.state != QPS_RTS)) begin
-        // A new WQE in SQD neither starts nor fails, because its error takes effect at its start
+      end else if (bad && !new_start) begin
         action = ACT_END;
         end_reason = END_ERROR;
         end_status = bad_status;
@@ -349,12 +347,17 @@ module rcz_sq_emit
       end else if (new_start && lsn_block) begin
         action = ACT_END;
         end_reason = END_LSN;
-      end else if (new_start && is_read && reads_full) begin
+      end else if (new_start && is_read && read_limit) begin
         action = ACT_END;
         end_reason = END_READ;
       end else if (window_full) begin
         action = ACT_END;
         end_reason = END_WINDOW;
+      end else if (bad) begin
+        // A new WQE's error takes effect only where the WQE would start, behind every limit
+        action = ACT_END;
+        end_reason = END_ERROR;
+        end_status = bad_status;
       end else if (budget_over) begin
         action = ACT_END;
         end_reason = END_BUDGET;

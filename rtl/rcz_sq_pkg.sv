@@ -330,6 +330,13 @@ package rcz_sq_pkg;
     return (distance == '0) || distance[MSN_W-1] || (started_end == oldest_incomplete);
   endfunction
 
+  // No new Read may start. Never at max_rd_atomic 0, where the segmenter fails the Read
+  // instead, because the limit would hold it forever.
+  function automatic logic reads_full(input reads_t started, input reads_t completed,
+                                      input logic [4:0] max_rd_atomic);
+    return (max_rd_atomic != '0) && (reads_t'(started - completed) >= reads_t'(max_rd_atomic));
+  endfunction
+
   function automatic logic [3:0] pmtu_shift(input pmtu_e pmtu);
     return 4'(pmtu) + 4'd7;
   endfunction
@@ -433,7 +440,7 @@ package rcz_sq_pkg;
       PARK_RING: return wqe_idx_t'(r.started_end - r.oldest_incomplete) >= wqe_idx_t'(inflight);
       PARK_WINDOW: return window_used(r.next_psn, r.una) >= psn_t'(WINDOW_PKTS);
       PARK_LSN: return !lsn_allows(r.ssn, r.lsn, r.started_end, r.oldest_incomplete);
-      PARK_READ: return reads_t'(r.reads_started - r.reads_completed) >= reads_t'(r.max_rd_atomic);
+      PARK_READ: return reads_full(r.reads_started, r.reads_completed, r.max_rd_atomic);
       PARK_FETCH: return r.send_slot_valid && send_before_fetch && (send_state != SLOT_FILLED);
       // A QP waiting to fetch ahead also goes on once its next WQE has landed
       PARK_SLOT: return !(r.send_slot_valid && send_before_fetch && (send_state == SLOT_FILLED));

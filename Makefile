@@ -286,12 +286,6 @@ TOP_KNOWN_FAIL := \
   unit/rresp_review_retire/default.1 \
   unit/rresp_review_retire/default.2 \
   unit/rresp_review_retire/default.3 \
-  rthree_reread_two_errors.1 \
-  rthree_reread_two_errors.2 \
-  rthree_read_limit_error.1 \
-  rthree_read_limit_error.2 \
-  rthree_read_limit_local.1 \
-  rthree_read_limit_local.2 \
   cmdhold_write.1 \
   cmdhold_read_address.1 \
   cmdhold_read_address.2 \

@@ -2909,10 +2909,11 @@ address table, where no fault was found. The last rows were run on the design wi
        The in-flight WQEs that flushed in row 4 of "Review of the WQE pool give-back" are the
        same rule at the ring limit.
      - medium
-     - Open. The segmenter should judge a new WQE's read error and local error only where it
-       would start it, after the ring, LSN, Read and window limits
-     - top-level rthree_read_limit_error and rthree_read_limit_local, fail at seeds 1 and 2,
-       known issues
+     - Fixed. The segmenter judges a new WQE's read error and local error only where it would
+       start the WQE, after the SQD, ring, LSN, Read and window checks, as "Segmenter" in the
+       architecture now states. The Read limit is not applied at max_rd_atomic 0, so a Read on
+       such a QP still fails with ``LOC_QP_OP_ERR`` instead of waiting at the limit.
+     - top-level rthree_read_limit_error and rthree_read_limit_local, pass at seeds 1 and 2
    * - 2
      - QP A at PMTU 256 with timeout code 1 and max_rd_atomic 1 posts Write 0, Write 1 (4
        packets) and Reads 2 and 3. The link drops the first copy of 1 and 2, so 3 waits fetched
@@ -2923,8 +2924,10 @@ address table, where no fault was found. The last rows were run on the design wi
        ``WR_FLUSH_ERR`` and 3 with ``HOST_ERR``, where "Host errors" fails 1 with ``HOST_ERR``
        and flushes 2 and 3. This is the known issue of one record per QP, which had no test.
      - low
-     - Open, known issue
-     - top-level rthree_reread_two_errors, fails at seeds 1 and 2, known issue
+     - Fixed by the two fetch error records of each QP ("WQE pool" in the architecture). 1 is
+       kept in the record of started WQEs and 3 in the other, so the re-send fails 1 with
+       ``HOST_ERR`` and 2 and 3 flush.
+     - top-level rthree_reread_two_errors, passes at seeds 1 and 2
    * - 3
      - The fail event of a started WQE meets a release of a newer bind epoch, the entry into RNR
        wait, a change into ERR, or an ACK that completes the WQE, and a rewind aborts the visit

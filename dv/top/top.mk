@@ -166,7 +166,9 @@ TOP_TESTS := \
   readpool_idle_reads \
   readpool_slot_reuse \
   readpool_modify_late \
-  readpool_slow_read
+  readpool_slow_read \
+  bcast_start_modify_err \
+  bcast_start_error_query
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

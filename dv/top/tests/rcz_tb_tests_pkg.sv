@@ -35,6 +35,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_probe3_pkg::*;
   import rcz_tb_tests_fetcherr_pkg::*;
   import rcz_tb_tests_readpool_pkg::*;
+  import rcz_tb_tests_bcast_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -653,6 +654,8 @@ package rcz_tb_tests_pkg;
       end
       "rthree_queued_job_modify_err": begin
         test_rthree_queued_job_modify_err test = new();
+        return test;
+      end
       "readpool_stopped_reads": begin
         test_readpool_stopped_reads test = new();
         return test;
@@ -671,6 +674,14 @@ package rcz_tb_tests_pkg;
       end
       "readpool_slow_read": begin
         test_readpool_slow_read test = new();
+        return test;
+      end
+      "bcast_start_modify_err": begin
+        test_bcast_start_modify_err test = new();
+        return test;
+      end
+      "bcast_start_error_query": begin
+        test_bcast_start_error_query test = new();
         return test;
       end
       default: return null;

@@ -37,6 +37,7 @@ tests/rcz_tb_tests_probe3_pkg.sv
 tests/rcz_tb_tests_fetcherr_pkg.sv
 tests/rcz_tb_tests_readpool_pkg.sv
 tests/rcz_tb_tests_bcast_pkg.sv
+tests/rcz_tb_tests_rev_four_pkg.sv
 tests/rcz_tb_tests_pkg.sv
 rcz_tb_frame_monitor.sv
 rcz_tb_rx_mux.sv

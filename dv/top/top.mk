@@ -168,7 +168,11 @@ TOP_TESTS := \
   readpool_modify_late \
   readpool_slow_read \
   bcast_start_modify_err \
-  bcast_start_error_query
+  bcast_start_error_query \
+  rfour_sqd_start_drained \
+  rfour_err_start_ring \
+  rfour_rst_start_rts \
+  rfour_sqd_give_back_rts
 TOP_PERF_TESTS := \
   perf_4k_64qp \
   perf_64b_256qp \

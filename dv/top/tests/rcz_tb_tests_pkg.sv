@@ -36,6 +36,7 @@ package rcz_tb_tests_pkg;
   import rcz_tb_tests_fetcherr_pkg::*;
   import rcz_tb_tests_readpool_pkg::*;
   import rcz_tb_tests_bcast_pkg::*;
+  import rcz_tb_tests_rev_four_pkg::*;
 
   // The test of a name; the verification plan's names are accepted too
   function automatic rcz_tb_test create_test(string name);
@@ -682,6 +683,22 @@ package rcz_tb_tests_pkg;
       end
       "bcast_start_error_query": begin
         test_bcast_start_error_query test = new();
+        return test;
+      end
+      "rfour_sqd_start_drained": begin
+        test_rfour_sqd_start_drained test = new();
+        return test;
+      end
+      "rfour_err_start_ring": begin
+        test_rfour_err_start_ring test = new();
+        return test;
+      end
+      "rfour_rst_start_rts": begin
+        test_rfour_rst_start_rts test = new();
+        return test;
+      end
+      "rfour_sqd_give_back_rts": begin
+        test_rfour_sqd_give_back_rts test = new();
         return test;
       end
       default: return null;

@@ -3029,3 +3029,123 @@ address table, where no fault was found. The last rows were run on the design wi
        release passes a waiting start. The response that used to start a rewind after a
        give-back is gone, which removes a release rather than adding one.
      - none, shown by reading
+
+Review of the idle give-back and of broadcasts that pass waiting starts
+-----------------------------------------------------------------------
+
+This review covers two changes, with only the requirements and the plan. The first widens the
+give-back list to QPs that are idle with started WQEs outstanding and to QPs at their LSN limit,
+and lets wakes clear the given-back flag. Its RTL was not written yet, so its rows were worked
+through the text and its test was run on the design before the change, where such a QP is never
+given back. The second lets the scheduler take a context broadcast while a started event,
+give-back request or hand-over group of the QP waits for the tracker's start port. Its rows were
+run on the design with the change. Row 1 is a fault of the design, rows 2 and 3 are faults of
+the text, and rows 4 to 9 are cases that hold. Every test below holds A's write responses until
+the CQEs of six filler QPs fill the tracker's outputs, after every filler start has reached
+the tracker, so that only the starts of QP X wait at the port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - X, with no WQE in the tracker's ring, starts two Writes once the tracker has stalled.
+       Their requests leave and the link holds the ACKs, while their started event waits for
+       the start port. Software moves X into SQD. The scheduler takes the broadcast at once, and
+       the tracker takes it ahead of every op, finds X's ring empty and reports X drained, so
+       ``SQ_DRAINED`` of X is read 42 cycles after the Modify (seeds 1 and 2), while both Writes
+       are incomplete. "QP states" in the interface specification raises it only once no
+       started WQE is incomplete. Software that then changes the QP's path or timeout with SQD
+       to SQD, which ``SQ_DRAINED`` allows, does so under WQEs in flight. On the design before
+       the change the Modify into SQD itself waited for the write responses.
+     - medium
+     - Open. The tracker decides the drained report from its ring alone, and an SQD broadcast no
+       longer waits for the QP's starts. The report should wait until every start that the
+       scheduler made before it took the change has reached the tracker, for example by a
+       marker that the scheduler sends through the start port behind them
+     - top-level rfour_sqd_start_drained, fails at seeds 1 and 2, known issue
+   * - 2
+     - The idle give-back sets the given-back flag, with which slot wakes fetch nothing, and
+       "WQE pool" in the architecture now lets wakes and rewinds clear it. A slot wake is a
+       wake, so the first slot wake after the second give-back clears the flag and the next
+       one reads a batch for a QP that still waits for its peer, as in row 4 of "Review of the
+       give-back of started WQEs". Each QP then holds a batch again after every give-back, and
+       16 such QPs fill the pool.
+     - low
+     - Open. The text should name the wakes that clear the flag (a doorbell, progress that
+       lifts a limit, a return to RTS) and exclude slot wakes
+     - document
+   * - 3
+     - X stops at its ring with 8 WQEs not started, its peer silent and its ACK timeout off,
+       and software moves it into SQD while busy QPs keep others waiting for slots. In SQD with
+       no packet left X waits for its peer, so both give-backs take its slots and set its flag.
+       The peer then answers. Progress in SQD lifts no limit and wakes nothing, and progress
+       no longer clears the flag. Software moves X back to RTS after ``SQ_DRAINED``, which the
+       text does not count as a wake, and the interface specification lets only a response, a
+       rewind or a doorbell end the wait, so X reads none of the 8 WQEs and they never
+       complete. "QP states" has them wait only for the return to RTS.
+     - medium
+     - Open. The return to RTS must clear the given-back flag and the mark, and "WQE pool" in
+       the interface specification should say so
+     - top-level rfour_sqd_give_back_rts, passes at seeds 1 and 2 on the design before the
+       change, where X in SQD is not given back and its 8 WQEs are read again after the return
+       to RTS. It must keep passing once the change is built
+   * - 4
+     - X has four Writes in the tracker's ring, its peer in ERR, and eight more started while
+       their events wait for the start port, with 16 posted behind them. Software moves X into
+       ERR, and the write responses are released 1,000 cycles later, so the tracker's flush,
+       the waiting starts and the hand-over meet.
+     - none
+     - No fault. All 28 complete once with ``WR_FLUSH_ERR`` in SSN order, the waiting starts
+       after the ring and before the hand-over
+     - top-level rfour_err_start_ring, passes at seeds 1 and 2
+   * - 5
+     - As row 4, with a Modify of X into RST, then X and its peer connected again and given 8
+       new Writes. A start that moves from the group register to the output register between
+       the scheduler's and the tracker's take of the row reset is neither dropped nor marked.
+     - none
+     - No fault. The waiting events are stale, and the 8 Writes complete within 256 cycles. An
+       unmarked start carries the old generation, which the tracker compares for every start,
+       and the next row reset finds it at the port and marks it, so the 8-bit generation cannot
+       come round under it. The row reset restarts the bind epoch, and a stale start binds
+       nothing
+     - top-level rfour_rst_start_rts, passes at seeds 1 and 2. The transit case is shown by
+       reading
+   * - 6
+     - An idle QP's give-back request meets a doorbell that gives it new WQEs, its ACK timeout,
+       a sequence NAK, or a Modify into SQD, ERR or RST.
+     - none
+     - No fault. The doorbell's WQEs start behind the request's register only if the visit ends
+       first, and their start leaves ahead of the request, so a taken request unbinds them and
+       a release that finds the QP woken only moves the bind epoch. A release that finds it idle
+       again takes its new WQEs' slots, which costs a read again only on a rewind. A timeout or
+       NAK release moves the bind epoch, so the request is declined, and the rewind clears the
+       flag. ERR and RST release every slot, and the row reset clears the flag and the mark
+     - none, shown by reading
+   * - 7
+     - A QP at its LSN limit is given back, and credits arrive after the request, in an ACK
+       that completes WQEs or in a ghost ACK.
+     - none
+     - No fault. Progress with a new LSN lifts the limit and wakes the QP, which clears the flag,
+       and a later release finds it woken or takes its slots while its entries stay unbound
+     - none, shown by reading
+   * - 8
+     - The one-QP figure, and the bound of the list now that a QP is listed at nearly every
+       visit that leaves it idle.
+     - none
+     - No fault. Only another QP's wait for slots makes a pop give back, so a QP alone keeps
+       its 240 slots. The list still holds each QP once, and pops still take at most one SQ
+       slice op in 16 cycles
+     - none, shown by reading
+   * - 9
+     - "WQE pool" in the architecture defines an idle QP that waits for its peer without
+       requiring an incomplete started WQE, where the interface specification requires one.
+     - low
+     - Open. Harmless, because the pop finds no chain before the started end to give back, but
+       the two texts should agree
+     - document

@@ -653,6 +653,8 @@ package rcz_tb_tests_pkg;
       end
       "rthree_queued_job_modify_err": begin
         test_rthree_queued_job_modify_err test = new();
+        return test;
+      end
       "readpool_stopped_reads": begin
         test_readpool_stopped_reads test = new();
         return test;

@@ -578,8 +578,8 @@ fetches only WQEs it could start under its current limits, and its chain of slot
 WQEs not freed yet, started and unstarted WQEs) never grows past POOL_SLOTS less one batch (240
 slots). One QP thus never takes the last batch of the pool, even while the segmenter holds it at
 a full ring and its peer has stopped answering. While any QP waits on the slot-wait list, every
-QP fetches at most one batch ahead of its started WQEs, and a QP parked for its peer gives back
-what it holds (see `WQE pool`_). The visit enters the visit FIFO only if the QP's next WQE is in
+QP fetches at most one batch ahead of its started WQEs, and a QP that waits for its peer gives
+back what it holds (see `WQE pool`_). The visit enters the visit FIFO only if the QP's next WQE is in
 the pool or on its way. Otherwise the QP leaves the list and waits for a free slot. A QP whose
 next WQE is still being fetched when the segmenter reaches it parks, and the landing of the
 fetch batch wakes it.
@@ -625,11 +625,11 @@ These cases release slots as well:
      - Slots released
    * - blocking on LSN or SQD
      - the fetched but unstarted WQEs, and the fetch index rolls back
-   * - parked at the ring, window or Read limit with more than one batch of fetched WQEs not
+   * - waiting for its peer (see below) with more than one batch of fetched WQEs not
        started, while another QP waits on the slot-wait list (first give-back)
      - the fetched but unstarted WQEs, and the fetch index rolls back (see below)
-   * - still parked there at a give-back 4 ticks or more after the first, with no progress
-       or rewind since, while another QP waits (second give-back)
+   * - still waiting for its peer at a give-back 4 ticks or more after the first, with no
+       progress, wake or rewind since, while another QP waits (second give-back)
      - the whole chain, started or not, once the tracker has released it. The fetch index
        rolls back to the send WQE, and nothing is sent again (see below)
    * - RNR wait, or a rewind after an ACK timeout
@@ -649,33 +649,38 @@ opcode, and a Read's responses are written to the host whether or not its entry 
 slots once its ACK timer has expired, and software must leave a posted WQE unchanged until its
 CQE arrives.
 
-A QP parked at its ring, window or Read limit waits for tracker progress, which never comes
-while its peer has stopped answering and its ACK timeout is off. Such a QP may hold up to 240
-slots, fetched while no other QP waited. It therefore goes on the give-back list, a FIFO in RAM
-that holds each QP at most once, whenever it parks at one of these limits and whenever a slot
-wake fetches for it while it is parked there. While any QP waits on the slot-wait list, the
-scheduler pops the head with a priority just below slot wakes, at most once every 16 cycles. A
-pop that other ops have held back for 16 more cycles goes ahead of every op, so the list turns
-at least once every 32 cycles times its length. A pop does nothing unless the QP is still
-parked at one of the limits, outside the segmenter. When the head is the only QP that waits on
+A QP in RTS or SQD, not in RNR wait or failed, waits for its peer when it is parked at its ring,
+window, Read or LSN limit, or when it is out of the round with nothing to send (every posted WQE
+started, or in SQD no packet of a started WQE left) and no rewind queued. Only tracker progress
+lifts these limits and completes the started WQEs of an idle QP, and it never comes while the
+peer has stopped answering and the ACK timeout is off. Such a QP may hold up to 240 slots,
+fetched while no other QP waited, or the slots of every WQE it has started. It therefore goes on
+the give-back list, a FIFO in RAM that holds each QP at most once, whenever it parks at one of
+these limits, whenever a visit or write-back leaves it idle with a started WQE in its chain, and
+whenever a slot wake fetches for it while it is parked at a limit. While any QP waits on the
+slot-wait list, the scheduler pops the head with a priority just below slot wakes, at most once
+every 16 cycles. A pop that other ops have held back for 16 more cycles goes ahead of every op,
+so the list turns at least once every 32 cycles times its length. A pop does nothing unless the
+QP still waits for its peer, outside the segmenter. When the head is the only QP that waits on
 the slot-wait list, its pop gives nothing back and only lists it again, so that the head cannot
 hold up the QPs behind it.
 
-The first pop of a parked QP is the first give-back. If the QP has more than one batch of WQEs
-fetched and not started, it gives all of them back. The walk starts at the send slot when the QP
-stopped at a new WQE, and at the send slot's link when the window stopped it inside its newest
-started WQE. A QP stopped elsewhere, in a re-send after a rewind, keeps them. The fetch index
-rolls back to the first WQE given back, the QP's fetches in flight are marked as given back as
-for every release, and the WQEs are fetched again once progress lifts the limit and wakes the
-QP. A slot wake can fetch the first batch of them again at once, while the QP is still parked,
-because every QP may keep one batch fetched ahead. The pop then marks the QP with the
-scheduler's 10-bit tick count (a tick is 256 cycles) and lists it again. Progress and rewinds of
-the QP clear the mark. The list holds at most NUM_QP QPs (4,096 at the largest size), because
-a QP stays listed when progress wakes it and can then wait for slots itself. Two pops of one QP
-thus come at most 131,072 cycles (512 ticks) apart while a QP waits for slots and the walk unit has room, and the
-mark never wraps between them. A longer pause of the pops, while no QP waits or the walk unit
-has no room, can make one mark read young once, which only delays the second give-back by up to
-4 ticks.
+The first pop of a QP that waits for its peer is the first give-back. If the QP has more than
+one batch of WQEs fetched and not started, it gives all of them back. The walk starts at the
+send slot when the QP stopped at a new WQE, and at the send slot's link when the window stopped
+it inside its newest started WQE. A QP stopped elsewhere, in a re-send after a rewind, keeps
+them. The fetch index rolls back to the first WQE given back, the QP's fetches in flight are
+marked as given back as for every release, and the WQEs are fetched again once progress lifts
+the limit and wakes the QP. A slot wake can fetch the first batch of them again at once, while
+the QP is still parked, because every QP may keep one batch fetched ahead. The pop then marks
+the QP with the scheduler's 10-bit tick count (a tick is 256 cycles) and lists it again.
+Progress, wakes and rewinds of the QP clear the mark, so the mark of an idle QP that a doorbell
+sets going is not carried into its next wait. The list holds at most NUM_QP QPs (4,096 at the
+largest size), because a QP stays listed when progress wakes it and can then wait for slots
+itself. Two pops of one QP thus come at most 131,072 cycles (512 ticks) apart while a QP waits
+for slots and the walk unit has room, and the mark never wraps between them. A longer pause of
+the pops, while no QP waits or the walk unit has no room, can make one mark read young once,
+which only delays the second give-back by up to 4 ticks.
 
 A pop that finds the mark 4 ticks old or more is the second give-back, which takes every slot of
 the QP, started WQEs included. A younger mark lists the QP again, which the spacing of pops
@@ -687,8 +692,8 @@ holds a WQE before the started end, the pop puts a give-back request for the tra
 register (a WQE started event with the give-back flag, no WQEs and the row's bind epoch). The
 register holds one request, and a pop that finds it taken lists the QP again. Otherwise the pop
 releases the chain at once. Either way it sets the QP's given-back flag, with which slot wakes
-fetch nothing for the QP and no further request is made. Progress and rewinds of the QP clear
-the flag, as they clear the mark.
+fetch nothing for the QP and no further request is made. Wakes and rewinds of the QP clear the
+flag, so a doorbell that gives an idle QP new WQEs lets it fetch and send them at once.
 
 The tracker takes a give-back request of the current bind epoch for a QP in RTS or SQD that has
 not failed and is not in RNR wait. It then unbinds every live entry, moves the bind epoch on and
@@ -700,8 +705,8 @@ entry into RNR wait. Outstanding Reads do not hold a QP's slots, because their r
 only the tracker's entries and its Read address table. A peer that answers after the give-back,
 however late, completes the Reads from there.
 
-The scheduler applies a give-back release of its newest bind epoch to a QP that is still parked
-at one of the limits outside the segmenter. It releases the whole chain, and the fetch index and
+The scheduler applies a give-back release of its newest bind epoch to a QP that still waits
+for its peer, outside the segmenter. It releases the whole chain, and the fetch index and
 the chain's head roll back to the send WQE. The send position and the send epoch stay as they
 are, because nothing is sent again. Started WQEs before the send WQE keep no slot. They
 complete from the tracker's own entries, and a later rewind into one of them finds its entry

@@ -2619,20 +2619,23 @@ The requester reads WQEs from the host SQ ahead of their start into a pool of 25
 all QPs share, and one QP holds at most 240 of them. While no other QP waits for a pool slot, a
 QP may keep up to 240, which the one-QP figure of "Performance" needs.
 
-While another QP waits for a pool slot, a QP that the ring, window or Reads limit stops gives
-its slots back in two steps. In the first, a QP that holds more than 16 WQEs read and not
-started gives all of those back, unless it stopped while sending a WQE again after a rewind. Up
-to 16 of them can be read again from the host SQ at once, while the limit still stops the QP,
-and the rest are read again once the limit lifts. In the second, a QP that is still stopped at
-such a limit 768 cycles or more after the first step, with no response since that acknowledged a
-new PSN or moved the LSN and no rewind, gives back every slot it holds, started WQEs included,
-if another QP still waits. A QP that gave back its slots reads nothing from its SQ until a
-response or a rewind lets it go on. A WQE inside which the window stopped it is read again
-before its next packet is sent, and the other started WQEs are read again only if a rewind
-re-enters them. Outstanding Reads keep no slot, because the requester keeps their local
-addresses, and their responses are written to host memory as usual when they arrive. A QP whose
-peer no longer answers, with its ACK timeout off, thus ends up holding no pool slot while
-another QP waits, whatever WQEs it has started.
+A QP waits for its peer alone when the ring, window, Reads or LSN limit stops it, or when some
+of its started WQEs are incomplete and it has nothing left to send (every posted WQE has
+started, or it is in SQD with no packet of a started WQE left). While another QP waits for a
+pool slot, such a QP gives its slots back in two steps. In the first, a QP that holds more than
+16 WQEs read and not started gives all of those back, unless it stopped while sending a WQE
+again after a rewind. Up to 16 of them can be read again from the host SQ at once, while the
+limit still stops the QP, and the rest are read again once the limit lifts. In the second, a QP
+that has waited for its peer without a break since the first step, for 768 cycles or more, with
+no response since that acknowledged a new PSN or moved the LSN and no rewind, gives back every
+slot it holds, started WQEs included, if another QP still waits. A QP that gave back its slots
+reads nothing from its SQ until a response, a rewind or, for a QP that had nothing left to send,
+a doorbell lets it go on. A WQE inside which the window stopped it is read again before its next
+packet is sent, and the other started WQEs are read again only if a rewind re-enters them.
+Outstanding Reads keep no slot, because the requester keeps their local addresses, and their
+responses are written to host memory as usual when they arrive. A QP whose peer no longer
+answers, with its ACK timeout off, thus ends up holding no pool slot while another QP waits,
+whatever WQEs it has started.
 
 Acknowledgement and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -402,7 +402,7 @@ module rcz_sq_modify
           // its peer, and leave one that went on with its slots
           give_back_applies = rewind.gen == row.gen && rewind.give_back && rewind.release_slots &&
               (row.state == QPS_RTS || row.state == QPS_SQD) && !row.rnr_wait &&
-              !row.err_valid && !row.sched && peer_park(row.park) && !sched_modify_in_emitter &&
+              !row.err_valid && peer_wait(row) && !sched_modify_in_emitter &&
               epoch_current(rewind.bind_epoch, mod_row.bind_epoch);
           if (give_back_applies) begin
             modify_fetch_release_valid = 1'b1;
@@ -591,6 +591,11 @@ module rcz_sq_modify
           if (!may_send(row) || !has_work(row)) begin
             row.sched = 1'b0;
             row.park  = PARK_NONE;
+            // List an idle QP that holds started WQEs
+            if (idle_holds(row) && !row.give_back_wait) begin
+              row.give_back_wait = 1'b1;
+              give_back_push = 1'b1;
+            end
           end else if (sched_modify_cfg_waiting ||
                        (sched_modify_in_emitter && !row.send_slot_valid)) begin
             modify_active_push = 1'b1;
@@ -670,11 +675,7 @@ module rcz_sq_modify
         OPK_GIVE_BACK: begin
           mod_write = 1'b1;
           row.give_back_wait = 1'b0;
-          if (!row.sched && peer_park(
-                  row.park
-              ) && may_send(
-                  row
-              ) && !sched_modify_in_emitter && !row.given_back) begin
+          if (peer_wait(row) && !sched_modify_in_emitter && !row.given_back) begin
             if (!give_back_others) begin
               row.give_back_wait = 1'b1;
               give_back_push = 1'b1;
@@ -816,9 +817,9 @@ module rcz_sq_modify
             row.sched = 1'b0;
             row.park = (wb.gen == row.gen && wb.epoch == row.epoch) ? park_of(wb.reason) :
                 PARK_NONE;
-            // List a QP parked for its peer, which gives back its unstarted WQEs once another QP
-            // waits for slots
-            if (peer_park(row.park) && !row.give_back_wait) begin
+            // List a QP parked for its peer or idle with started WQEs, which gives back once
+            // another QP waits for slots
+            if ((peer_park(row.park) || idle_holds(row)) && !row.give_back_wait) begin
               row.give_back_wait = 1'b1;
               give_back_push = 1'b1;
             end
@@ -864,9 +865,10 @@ module rcz_sq_modify
       modify_fetch_issue.started_end = mod_row.started_end;
     end
 
-    // A wake lets a QP that gave back its slots fetch again
+    // A wake lets a QP that gave back its slots fetch again, and starts its next wait afresh
     if (wake_push) begin
       row.given_back = 1'b0;
+      row.give_back_marked = 1'b0;
     end
 
     modify_active_push = modify_active_push || wake_push;

@@ -490,7 +490,8 @@ package rcz_sq_pkg;
 
   // A park that only tracker progress lifts, so a silent peer can make it last forever
   function automatic logic peer_park(input park_e park);
-    return (park == PARK_RING) || (park == PARK_WINDOW) || (park == PARK_READ);
+    return (park == PARK_RING) || (park == PARK_WINDOW) || (park == PARK_READ) ||
+        (park == PARK_LSN);
   endfunction
 
   // Give back the fetched WQEs that have not started, if they are more than one batch, from
@@ -543,6 +544,16 @@ package rcz_sq_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic chain_started(input sq_row_t r);
     return (r.head_wqe != r.fetch_idx) && idx_before(r.head_wqe, r.started_end);
+  endfunction
+
+  // Out of the round with nothing to send, so only progress frees its started WQEs
+  function automatic logic idle_holds(input sq_row_t r);
+    return !r.sched && !r.rewind_queued && may_send(r) && !has_work(r) && chain_started(r);
+  endfunction
+
+  // Parked for its peer or idle, and so due to give back while others wait
+  function automatic logic peer_wait(input sq_row_t r);
+    return !r.sched && !r.rewind_queued && may_send(r) && (peer_park(r.park) || !has_work(r));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

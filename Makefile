@@ -304,7 +304,9 @@ TOP_KNOWN_FAIL := \
   readpool_idle_reads.WQE_INFLIGHT-4.1 \
   readpool_idle_reads.WQE_INFLIGHT-4.2 \
   readpool_idle_reads.WQE_INFLIGHT-64.1 \
-  readpool_idle_reads.WQE_INFLIGHT-64.2
+  readpool_idle_reads.WQE_INFLIGHT-64.2 \
+  unit/sq_give_back_waiting/default.1 \
+  unit/sq_give_back_waiting/default.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

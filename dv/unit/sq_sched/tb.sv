@@ -3405,11 +3405,12 @@ module tb
     endfunction
 
     // Post one WQE of a stuck QP's kind: a 64-byte inline Write, a Write that stops the window
-    // inside its fifth packet, or a Read
+    // inside its fifth packet, a Read, or a 64-byte inline Send
     task automatic post_stuck(input int qpn, input string kind, input bit host_error);
       if (kind == "window")
         post_wqe(qpn, int'(WQE_OP_WRITE), 5 * pmtu_bytes(qpn), 1'b0, host_error);
       else if (kind == "reads") post_wqe(qpn, int'(WQE_OP_READ), 64, 1'b0, host_error);
+      else if (kind == "send") post_wqe(qpn, int'(WQE_OP_SEND), 64, 1'b1, host_error);
       else post_wqe(qpn, int'(WQE_OP_WRITE), 64, 1'b1, host_error);
     endtask
 
@@ -3535,7 +3536,10 @@ module tb
 
     // Silent QPs, whose ACK timeouts are off, stop at a limit of one kind (the full ring, the
     // full window inside a WQE, or the Read limit) with their started WQEs and one batch each,
-    // and together fill the pool. As many QPs whose peers answer then post Writes in rounds,
+    // and together fill the pool. In the idle kind they start every WQE they post, fewer than
+    // WQE_INFLIGHT, and stop at no limit, and in the LSN kind a Send behind those Writes waits
+    // for the LSN, which the silent peer never moves. The waiting kind fills the pool exactly
+    // with idle QPs, each of which then posts one more Write and waits for a slot. As many QPs whose peers answer then post Writes in rounds,
     // more than the pool holds, so some of them wait for slots throughout, and each round must
     // complete. While they wait, every silent QP must end up holding no slot at all ("WQE pool"
     // in the interface specification). The silent peers then answer again and every WQE must
@@ -3550,6 +3554,7 @@ module tb
       int healthy[$];
       int started;
       int per_qp;
+      int fill;
       int count;
       int holding;
       int round;
@@ -3564,9 +3569,12 @@ module tb
       reset_all();
       if (kind == "window") started = (WQE_INFLIGHT < 13) ? WQE_INFLIGHT : 13;
       else if (kind == "reads") started = 2;
+      else if (kind == "idle" || kind == "lsn" || kind == "waiting")
+        started = (WQE_INFLIGHT < 16) ? WQE_INFLIGHT - 1 : 15;
       else started = WQE_INFLIGHT;
       per_qp = started + rcz_sq_pkg::FETCH_BATCH;
-      count  = (PoolSlots + per_qp - 1) / per_qp;
+      if (kind == "idle" || kind == "lsn" || kind == "waiting") per_qp = started;
+      count = (PoolSlots + per_qp - 1) / per_qp;
       pick_qpns(2 * count, qpns);
       ack_stop_any = 1'b1;
 
@@ -3577,13 +3585,24 @@ module tb
         open_qp(silent[i], 1, 2, 7);
         open_qp(healthy[i], 3, 4, 8);
         ack_stop[silent[i]] = 1'b1;
-        for (int k = 0; k < per_qp; k++) post_stuck(silent[i], kind, 1'b0);
+        fill = (kind == "waiting" && i == count - 1) ? PoolSlots - (count - 1) * per_qp : per_qp;
+        for (int k = 0; k < fill; k++) post_stuck(silent[i], kind, 1'b0);
+        if (kind == "lsn") post_stuck(silent[i], "send", 1'b0);
         ring_doorbell(silent[i], posted[silent[i]]);
         repeat (400) @(posedge clk);
       end
       repeat (3000) @(posedge clk);
       $display("[%0d] %s: %0d silent QPs started %0d WQEs each and hold %0d of %0d slots", cycle,
                name, count, started, PoolSlots - pool_free(), PoolSlots);
+
+      // Each silent QP of the waiting kind posts one more Write, for which no slot is free
+      if (kind == "waiting") begin
+        foreach (silent[i]) begin
+          post_stuck(silent[i], kind, 1'b0);
+          ring_doorbell(silent[i], posted[silent[i]]);
+        end
+        repeat (3000) @(posedge clk);
+      end
 
       // The healthy QPs wait for slots round after round until no silent QP holds one
       round = 0;
@@ -3630,7 +3649,7 @@ module tb
       foreach (silent[i]) ack_stop[silent[i]] = 1'b0;
       drain(400000);
       foreach (silent[i]) begin
-        for (int k = 0; k < per_qp; k++) begin
+        for (int k = 0; k < posted[silent[i]]; k++) begin
           int status;
           status = comp_status.exists(key(silent[i], k)) ? comp_status[key(silent[i], k)] : -1;
           if (status != int'(WC_SUCCESS)) begin
@@ -4252,7 +4271,11 @@ module tb
       steps.phase_give_back_all("give_back_all_ring", "ring");
       steps.phase_give_back_all("give_back_all_window", "window");
       steps.phase_give_back_all("give_back_all_reads", "reads");
+      steps.phase_give_back_all("give_back_all_idle", "idle");
+      steps.phase_give_back_all("give_back_all_lsn", "lsn");
     end
+    // Run alone by dv/unit/sq_give_back_waiting
+    if (only == "give_back_waiting") steps.phase_give_back_all("give_back_waiting", "waiting");
     if (only == "give_back_order") begin
       steps.phase_give_back_head("give_back_head");
       steps.phase_give_back_lag("give_back_lag");

@@ -299,12 +299,6 @@ TOP_KNOWN_FAIL := \
   cmdhold_read_data.2 \
   cmdhold_mac_tx.1 \
   cmdhold_mac_tx.2 \
-  readpool_idle_reads.1 \
-  readpool_idle_reads.2 \
-  readpool_idle_reads.WQE_INFLIGHT-4.1 \
-  readpool_idle_reads.WQE_INFLIGHT-4.2 \
-  readpool_idle_reads.WQE_INFLIGHT-64.1 \
-  readpool_idle_reads.WQE_INFLIGHT-64.2 \
   unit/sq_give_back_waiting/default.1 \
   unit/sq_give_back_waiting/default.2
 

@@ -854,6 +854,25 @@ reviews above, and are kept here with the unit case that now covers each one.
      - top-level reread_error_two_wqes, passes at seeds 1 and 2 and failed at both before the
        fix. reread_error_two_started, which shows the second started WQE's loss, fails at seeds
        1 and 2. No unit case covers either yet
+   * - 13
+     - 18 QPs at PMTU 256, with their ACK timeouts off and their requests held on the link, each
+       post a 256-byte Read and 14 inline Writes and start all of them, so that together they
+       hold all 256 slots. No limit stops them, so they never went on the give-back list and
+       kept the slots of their started WQEs, and QP C's 8 Writes got no slot in 60,000 cycles.
+       A QP stopped at the LSN limit kept its started WQEs the same way.
+     - high
+     - Fixed. A visit or write-back that leaves a QP idle with a started WQE in its chain lists
+       it for the give-back, the LSN park counts as a park for the peer, and the pop and the
+       give-back release take an idle QP as waiting for its peer. A wake clears the give-back
+       mark with the given-back flag, so a doorbell lets an idle QP that gave back send its new
+       WQEs, and its next wait starts a new mark. "WQE pool" in the architecture and in the
+       interface specification state the rule. Silent QPs that each wait for a slot with
+       started WQEs still keep them, as the README's known issues say
+     - top-level readpool_idle_reads, passes at seeds 1 and 2 and at WQE_INFLIGHT 4 and 64,
+       C done in 1,136 to 1,680 cycles, and failed at all six before the fix.
+       dv/unit/sq_give_back_all (kinds idle and LSN) passes at every seed and parameter set and
+       failed at seed 1 of the default set without the fix. dv/unit/sq_give_back_waiting fails
+       at seeds 1 and 2
 
 Review of the read jobs kept in ERR and the visit list place taken at pop
 -------------------------------------------------------------------------

@@ -230,8 +230,10 @@ output.
        of a WQE started event behind the WQE's first packet and the local address it carries, 60 QPs sending one packet per visit
        behind a full visit FIFO, read errors on WQEs read again after a timeout with SQD during
        that read, two QPs stopped for silent peers at the ring, window or Read limit beside a
-       QP that needs slots, enough such QPs to fill the pool beside as many QPs that need slots
-       (+phase=give_back_all in dv/unit/sq_give_back_all), a give-back list whose head is the only QP waiting for slots,
+       QP that needs slots, enough such QPs to fill the pool beside as many QPs that need slots,
+       also QPs idle with every WQE started or stopped at the LSN limit
+       (+phase=give_back_all in dv/unit/sq_give_back_all), idle silent QPs that then all wait
+       for slots (+phase=give_back_waiting in dv/unit/sq_give_back_waiting), a give-back list whose head is the only QP waiting for slots,
        and a give-back request beside two hand-overs of 16,384 WQEs while its QP's timer
        releases (+phase=give_back_order in dv/unit/sq_give_back_order), new and re-sent
        descriptors held in
@@ -1121,8 +1123,8 @@ mid-traffic, and the first access after reset comes in the first cycle after it 
      - as readpool_stopped_reads, with QPs that have started every WQE they posted, a Read and
        fewer than ``WQE_INFLIGHT`` Writes (at most 14), so that no limit stops them, 18 QPs at
        the default and 86 at ``WQE_INFLIGHT`` 4
-     - fails at seeds 1 and 2 and at both ``WQE_INFLIGHT`` ends, known issue: a QP that no
-       limit stops keeps the slots of its started WQEs, so C gets no slot
+     - passes at seeds 1 and 2 and at both ``WQE_INFLIGHT`` ends, with C done in 1,136 to
+       1,680 cycles. It failed before a QP idle with started WQEs went on the give-back list
    * - readpool_slot_reuse
      - the pool full as in readpool_stopped_reads, QP D, with its requests held as well, posts
        240 one-packet Reads of 64 bytes and must read all 240 WQEs within 10,000 cycles, which

@@ -311,6 +311,9 @@ module tb
   int lag_qpn;
   int lag_from;
   int lag_seen;
+  // Flush entries of a watched QP that reach the tracker with its current generation
+  int watch_flush_qpn;
+  int watch_flushes;
 
   // Peer model
   packet_t link_queue[$];
@@ -811,6 +814,9 @@ module tb
     task automatic tracker_start(input wqe_start_t event_in);
       int qpn;
       qpn = int'(event_in.qpn);
+      if (qpn == watch_flush_qpn && event_in.flush && int'(event_in.gen) == qp_gen[qpn]) begin
+        watch_flushes++;
+      end
       if (reopening[qpn]) return;
       if (event_in.give_back) begin
         tracker_give_back(event_in);
@@ -1403,6 +1409,8 @@ module tb
       lag_qpn = -1;
       lag_from = -1;
       lag_seen = 0;
+      watch_flush_qpn = -1;
+      watch_flushes = 0;
       rewind_hold = 1'b0;
       check_bound_frees = 1'b0;
     endtask
@@ -3830,6 +3838,93 @@ module tb
       finish_phase(name);
     endtask
 
+    // The tracker holds its start port at a group of QP A's flush hand-over, and QP B's
+    // hand-over waits in the flush unit's job queue behind it. B is then created again 256 times,
+    // so its generation comes round to the one its queued job carries. "Generations and stale
+    // events" in the architecture has the row reset mark the queued job, so no flush entry of B's
+    // old life may reach the tracker once the port is free, and B's new WQEs must complete.
+    task automatic phase_flush_queue_wrap(input string name);
+      localparam int HandoverWqes = 200;
+      localparam int Resets = 256;
+      localparam int NewWqes = 20;
+      int qpns[$];
+      int qpn_a;
+      int qpn_b;
+      int queued_gen;
+      longint start;
+      bit queued;
+      phase_name = name;
+      default_knobs();
+      reset_all();
+      pick_qpns(2, qpns);
+      qpn_a = qpns[0];
+      qpn_b = qpns[1];
+      open_qp(qpn_a, 3, 4, 9);
+      open_qp(qpn_b, 3, 4, 9);
+
+      // Post in SQD, where nothing starts
+      send_cfg(qpn_a, CFG_STATE, QPS_SQD);
+      send_cfg(qpn_b, CFG_STATE, QPS_SQD);
+      for (int k = 0; k < HandoverWqes; k++) begin
+        post_wqe(qpn_a, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+        post_wqe(qpn_b, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      end
+      ring_doorbell(qpn_a, posted[qpn_a]);
+      ring_doorbell(qpn_b, posted[qpn_b]);
+
+      // Stop A's hand-over at the port
+      send_cfg(qpn_a, CFG_STATE, QPS_ERR);
+      hold_start(qpn_a, 1'b0, "flush hand-over group");
+
+      // Queue B's hand-over behind it
+      send_cfg(qpn_b, CFG_STATE, QPS_ERR);
+      start = cycle;
+      queued = 1'b0;
+      while (!queued && cycle - start < 5000) begin
+        @(posedge clk);
+        queued = dut.u_flush.active_q && int'(dut.u_flush.job_q.qpn) == qpn_a &&
+            dut.u_flush.job_pop_valid && int'(dut.u_flush.job_pop.qpn) == qpn_b;
+      end
+      if (!queued) begin
+        fail($sformatf("test setup: no hand-over of QP %0d waits behind QP %0d's", qpn_b, qpn_a));
+      end
+      queued_gen = int'(dut.u_flush.job_pop.gen);
+      $display("[%0d] %s: hand-over of QP %0d, generation %0d, queued behind QP %0d's", cycle,
+               name, qpn_b, queued_gen, qpn_a);
+
+      // Bring B's generation round while the port stays held
+      for (int n = 0; n < Resets; n++) open_qp(qpn_b, 3, 4, 9);
+      queued = dut.u_flush.job_pop_valid && int'(dut.u_flush.job_pop.qpn) == qpn_b &&
+          int'(dut.u_flush.job_pop.gen) == qp_gen[qpn_b];
+      if (!queued || !start_hold_match) begin
+        fail($sformatf("test setup: QP %0d's old hand-over no longer waits with generation %0d",
+                       qpn_b, qp_gen[qpn_b]));
+      end
+      $display("[%0d] %s: QP %0d created %0d times, generation %0d again", cycle, name, qpn_b,
+               Resets, qp_gen[qpn_b]);
+
+      // Free the port, then B's new life posts
+      watch_flush_qpn = qpn_b;
+      @(negedge clk);
+      start_hold_on = 1'b0;
+      ack_hold = 1'b0;
+      for (int k = 0; k < NewWqes; k++) post_wqe(qpn_b, int'(WQE_OP_WRITE), 64, 1'b1, 1'b0);
+      ring_doorbell(qpn_b, posted[qpn_b]);
+      drain(400000);
+      $display("[%0d] %s: %0d flush entries of QP %0d reached the tracker as current", cycle, name,
+               watch_flushes, qpn_b);
+      if (watch_flushes != 0) begin
+        fail($sformatf("%0d flush entries of QP %0d's old life reached the tracker as current",
+                       watch_flushes, qpn_b));
+      end
+      for (int k = 0; k < NewWqes; k++) begin
+        if (!comp_status.exists(key(qpn_b, k)) || comp_status[key(qpn_b, k)] != int'(WC_SUCCESS)) begin
+          fail($sformatf("QP %0d WQE %0d of the new life did not complete with SUCCESS", qpn_b, k));
+        end
+      end
+      finish_phase(name);
+    endtask
+
     // A give-back request must reach the tracker within a few releases of its QP, whatever the
     // flush hand-overs ahead of it. QPs Y and Z, each with 16,384 WQEs posted in SQD, move to
     // ERR, and their hand-overs then hold the tracker's start port for thousands of cycles. Silent
@@ -4393,6 +4488,7 @@ module tb
     end
     if (only == "hold_abort") steps.phase_hold_abort("hold_abort");
     if (only == "bcast_hold") steps.phase_bcast_hold("bcast_hold");
+    if (only == "flush_queue_wrap") steps.phase_flush_queue_wrap("flush_queue_wrap");
     if (only == "late_ack_read_error") steps.phase_late_ack_read_error("late_ack_read_error");
     if (only == "hold_credits") steps.phase_hold_credits("hold_credits");
     if (only == "reread_errors") begin

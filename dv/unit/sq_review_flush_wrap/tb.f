@@ -1,0 +1,1 @@
+-F ../sq_sched/tb.f

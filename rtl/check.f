@@ -30,3 +30,4 @@ check/rcz_retx_compl_chk.sv
 check/rcz_retx_compl_bind.sv
 check/rcz_sq_sched_chk.sv
 check/rcz_sq_sched_bind.sv
+check/rcz_sq_flush_bind.sv

@@ -24,17 +24,23 @@ module rcz_sq_flush
 );
 
   localparam int JobDepth = 4;
+  localparam int JobPointerWidth = $clog2(JobDepth);
+  localparam int JobCountWidth = $clog2(JobDepth + 1);
 
-  // Job queue
+  // Job queue with a reset mark per job
+  flush_job_t jobs[JobDepth];
+  logic [JobDepth-1:0] job_marks_q;
+  logic [JobDepth-1:0] job_reset_hits;
+  logic [JobPointerWidth-1:0] job_write_q;
+  logic [JobPointerWidth-1:0] job_read_q;
+  logic [JobCountWidth-1:0] job_count;
+  logic job_push_ready;
+  logic job_push_fire;
   logic job_pop_valid;
   logic job_pop_ready;
+  logic job_pop_fire;
   flush_job_t job_pop;
-  logic [$clog2(JobDepth+1)-1:0] job_count;
-
-  // Space is reserved for every op in flight before it issues
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic job_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic job_drop;
 
   // Hand-over in progress
   logic active_q;
@@ -62,22 +68,67 @@ module rcz_sq_flush
   logic take_request;
   logic take_flush;
 
-  rcz_fifo #(
-      .WIDTH($bits(flush_job_t)),
-      .DEPTH(JobDepth)
-  ) u_jobs (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(modify_flush_push_valid),
-      .push_ready(job_push_ready),
-      .push_data (modify_flush_push),
-      .pop_valid (job_pop_valid),
-      .pop_ready (job_pop_ready),
-      .pop_data  (job_pop),
-      .count     (job_count)
-  );
+  // Space is reserved for every op in flight before it issues
+  assign job_push_ready = job_count != JobCountWidth'(JobDepth);
+  assign job_push_fire = modify_flush_push_valid && job_push_ready;
+  assign job_pop_valid = job_count != '0;
+  assign job_pop_fire = job_pop_valid && job_pop_ready;
+  assign job_pop = jobs[job_read_q];
+  assign flush_sched_space = job_count <= JobCountWidth'(JobDepth - 3);
 
-  assign flush_sched_space = job_count <= ($clog2(JobDepth + 1))'(JobDepth - 3);
+  // Count jobs and step the ring pointers, which wrap at the power-of-two depth
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_count   <= '0;
+      job_write_q <= '0;
+      job_read_q  <= '0;
+    end else begin
+      if (job_push_fire && !job_pop_fire) begin
+        job_count <= job_count + 1'b1;
+      end else if (job_pop_fire && !job_push_fire) begin
+        job_count <= job_count - 1'b1;
+      end
+      if (job_push_fire) begin
+        job_write_q <= job_write_q + 1'b1;
+      end
+      if (job_pop_fire) begin
+        job_read_q <= job_read_q + 1'b1;
+      end
+    end
+  end
+
+  // Store the push word in the free slot on every cycle with room
+  always_ff @(posedge clk) begin
+    if (job_push_ready) begin
+      jobs[job_write_q] <= modify_flush_push;
+    end
+  end
+
+  // Mark every queued job of a QP whose row is reset, because a job can wait here behind
+  // another QP's hand-over while its generation comes round. A job pushed in the cycle the
+  // reset is seen was made after it, so the free slot's mark is cleared instead.
+  always_comb begin
+    for (int slot = 0; slot < JobDepth; slot++) begin
+      job_reset_hits[slot] = sched_flush_reset_valid && sched_flush_reset_qpn == jobs[slot].qpn;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_marks_q <= '0;
+    end else begin
+      for (int slot = 0; slot < JobDepth; slot++) begin
+        if (job_push_ready && job_write_q == JobPointerWidth'(slot)) begin
+          job_marks_q[slot] <= 1'b0;
+        end else if (job_reset_hits[slot]) begin
+          job_marks_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Drop a marked job as it leaves
+  assign job_drop = job_marks_q[job_read_q] || job_reset_hits[job_read_q];
 
   // Group the next WQEs, the errored WQE alone with its own status
   assign remaining = job_q.to - job_q.from;
@@ -146,7 +197,7 @@ module rcz_sq_flush
       request_valid_q <= 1'b0;
     end else begin
       if (!active_q) begin
-        active_q <= job_pop_valid;
+        active_q <= job_pop_valid && !job_drop;
       end else if (!job_more) begin
         active_q <= 1'b0;
       end

@@ -15,4 +15,5 @@
 ../../../rtl/check/rcz_qpc_slice_bind.sv
 ../../../rtl/check/rcz_sq_sched_chk.sv
 ../../../rtl/check/rcz_sq_sched_bind.sv
+../../../rtl/check/rcz_sq_flush_bind.sv
 ../sq_sched/tb.sv

@@ -302,13 +302,14 @@ for the rest of a frame that an underrun cut and the builder discards. Such a re
 carry the generation of the new QP. A read of these kinds that a row reset of its QP has made
 stale therefore reports no read error, whatever generation it carries, and a receive WQE that
 it returns is not used. Its holder keeps a reset mark, which the row reset sets and nothing
-clears.
+clears. A flush hand-over that waits for the tracker's start port keeps the same mark, because
+it can wait as long (see below).
 
 .. list-table::
    :header-rows: 1
    :widths: 36 32 32
 
-   * - Holder of the read
+   * - Holder
      - Mark set by
      - Effect
    * - request descriptor in the segmenter's new-request or retransmit queue or in the
@@ -328,6 +329,11 @@ clears.
        queue in the same cycle
      - the modify stage drops the fetch op as stale, so it neither fills the receive WQE cache
        nor reports a read error, and the read ID is freed as usual
+   * - flush hand-over job in the scheduler's flush unit job queue (4 entries)
+     - the row reset's epoch update at the flush unit, for every job of the QP in the queue and
+       for the job that leaves it in that cycle, but not for a job pushed in that cycle, which
+       the scheduler made after the reset
+     - the job is dropped as it leaves the queue and issues no flush event
 
 ``HOST_RD_ERRS`` still counts every such error, because the read DMA counts each error
 response. A Read response descriptor carries no reset mark, so its frame does not see a row
@@ -372,11 +378,12 @@ The tracker's start port can stay held for as long as the tracker's outputs lack
 command waits for it (see `WQE pool`_), so a started event, give-back request or hand-over group
 could wait for it while its QP is reset 256 times. The scheduler's row reset therefore drops the
 QP's event from the segmenter's group register and the QP's request from the flush unit's request
-register, and ends the QP's hand-over under way. The event in the output register cannot be
-withdrawn, so the tracker marks it when it takes a row reset of its QP to another generation and
-issues a marked event as stale. An event passes at most one row reset unmarked, on its way from
-the group register to the output register, because the command engine starts a broadcast only
-once every owner has taken the one before.
+register, ends the QP's hand-over under way, and marks the QP's hand-overs in the job queue (see
+the table above). The event in the output register cannot be withdrawn, so the tracker marks it
+when it takes a row reset of its QP to another generation and issues a marked event as stale. An
+event passes at most one row reset unmarked, on its way from the group register to the output
+register, because the command engine starts a broadcast only once every owner has taken the one
+before.
 
 The responder's other queues need no mark, because 256 row resets cannot pass what they hold, or
 what they hold does not act on the new QP.

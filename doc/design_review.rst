@@ -872,6 +872,20 @@ reviews above, and are kept here with the unit case that now covers each one.
        before the fix and pass after it. dv/unit/sq_review_bcast (+phase=bcast_hold) holds the
        tracker's start port under a start and under a give-back request and fails before the
        fix
+   * - 14
+     - The tracker's start port is held at a group of QP A's flush hand-over, and QP B's
+       hand-over waits behind it in the flush unit's job queue (4 entries). B is then created
+       again 256 times, so its generation comes round to the one the queued job carries. The fix
+       of row 13 ends only the hand-over under way, so once the port was free the 200 flush
+       entries of B's old life reached the tracker with B's current generation, as flushes of
+       the new QP's WQEs (unit case, seed 1).
+     - low
+     - Fixed. Each job in the queue keeps a reset mark, which the row reset of its QP sets, and
+       a marked job is dropped as it leaves the queue ("Generations and stale events" in the
+       architecture states the rule). The queue moved from the shared FIFO into the flush unit
+       to reach each job's QPN, and the FIFO checker is bound to it.
+     - dv/unit/sq_review_flush_wrap (+phase=flush_queue_wrap), fails before the fix and passes
+       at seeds 1 and 2 and every parameter set after it
 
 Review of the read jobs kept in ERR and the visit list place taken at pop
 -------------------------------------------------------------------------

@@ -235,7 +235,9 @@ output.
        and a give-back request beside two hand-overs of 16,384 WQEs while its QP's timer
        releases (+phase=give_back_order in dv/unit/sq_give_back_order), a change into ERR
        while a start or a give-back request waits at a held start port
-       (+phase=bcast_hold in dv/unit/sq_review_bcast), new and re-sent
+       (+phase=bcast_hold in dv/unit/sq_review_bcast), a hand-over queued behind another at a
+       held start port while its QP is created again 256 times (+phase=flush_queue_wrap in
+       dv/unit/sq_review_flush_wrap), new and re-sent
        descriptors held in
        the segmenter's queues while 16 Creates bring their QPs' send epochs round, latency and
        rate phases

@@ -2244,11 +2244,12 @@ the rule in the scheduler, found later on the built design.
        hand-over. Its WQEs must complete after the ring's entries and before the WQEs handed
        over, and each exactly once ("QP states" and "Ordering" in the interface specification).
      - low
-     - Open, documents. The order has to be stated with the RTL of the change. On the design in
-       this branch, eight QPs whose requests had stopped at 88 of 512 Writes, short of their
-       rings, and which all moved to ERR at once, complete every WQE once and in SSN order.
-     - rsmall_flush_waiting_starts, passes at seeds 1 and 2, and is to be run on the changed
-       tracker
+     - Fixed, documents. "WQE pool" in the architecture states that a start which finds its QP
+       in ERR is appended to the ring and flushed with it, at once if the ring has already been
+       reported flushed, so its WQEs complete after the ring's and before the hand-over's. Eight
+       QPs whose requests had stopped at 88 of 512 Writes, short of their rings, and which all
+       moved to ERR at once, complete every WQE once and in SSN order.
+     - rsmall_flush_waiting_starts, passes at seeds 1 and 2 on the changed tracker
    * - 4
      - A change into ERR taken without room, with the flush queued: the flush order, the SSN
        order and tags of its completions, the drain, and ACKs, Read responses and timer events

@@ -891,6 +891,20 @@ reviews above, and are kept here with the unit case that now covers each one.
        dv/unit/sq_give_back_all (kinds idle and LSN) passes at every seed and parameter set and
        failed at seed 1 of the default set without the fix. dv/unit/sq_give_back_waiting fails
        at seeds 1 and 2
+   * - 15
+     - The tracker's start port is held at a group of QP A's flush hand-over, and QP B's
+       hand-over waits behind it in the flush unit's job queue (4 entries). B is then created
+       again 256 times, so its generation comes round to the one the queued job carries. The fix
+       of row 13 ends only the hand-over under way, so once the port was free the 200 flush
+       entries of B's old life reached the tracker with B's current generation, as flushes of
+       the new QP's WQEs (unit case, seed 1).
+     - low
+     - Fixed. Each job in the queue keeps a reset mark, which the row reset of its QP sets, and
+       a marked job is dropped as it leaves the queue ("Generations and stale events" in the
+       architecture states the rule). The queue moved from the shared FIFO into the flush unit
+       to reach each job's QPN, and the FIFO checker is bound to it.
+     - dv/unit/sq_review_flush_wrap (+phase=flush_queue_wrap), fails before the fix and passes
+       at seeds 1 and 2 and every parameter set after it
 
 Review of the read jobs kept in ERR and the visit list place taken at pop
 -------------------------------------------------------------------------
@@ -2249,11 +2263,12 @@ the rule in the scheduler, found later on the built design.
        hand-over. Its WQEs must complete after the ring's entries and before the WQEs handed
        over, and each exactly once ("QP states" and "Ordering" in the interface specification).
      - low
-     - Open, documents. The order has to be stated with the RTL of the change. On the design in
-       this branch, eight QPs whose requests had stopped at 88 of 512 Writes, short of their
-       rings, and which all moved to ERR at once, complete every WQE once and in SSN order.
-     - rsmall_flush_waiting_starts, passes at seeds 1 and 2, and is to be run on the changed
-       tracker
+     - Fixed, documents. "WQE pool" in the architecture states that a start which finds its QP
+       in ERR is appended to the ring and flushed with it, at once if the ring has already been
+       reported flushed, so its WQEs complete after the ring's and before the hand-over's. Eight
+       QPs whose requests had stopped at 88 of 512 Writes, short of their rings, and which all
+       moved to ERR at once, complete every WQE once and in SSN order.
+     - rsmall_flush_waiting_starts, passes at seeds 1 and 2 on the changed tracker
    * - 4
      - A change into ERR taken without room, with the flush queued: the flush order, the SSN
        order and tags of its completions, the drain, and ACKs, Read responses and timer events

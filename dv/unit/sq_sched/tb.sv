@@ -754,7 +754,7 @@ module tb
       foreach (live_qpns[index]) begin
         int qpn;
         qpn = live_qpns[index];
-        if (flushing[qpn]) continue;
+        if (flushing[qpn] || reopening[qpn]) continue;
         if (credit_period != 0 && cycle % credit_period == 0) peer_credits[qpn]++;
         if (rnr_wait[qpn]) begin
           if (cycle >= rnr_until[qpn]) begin
@@ -973,7 +973,7 @@ module tb
       foreach (live_qpns[index]) begin
         int qpn;
         qpn = live_qpns[index];
-        if (!flushing[qpn] || flushed_sent[qpn]) continue;
+        if (!flushing[qpn] || flushed_sent[qpn] || reopening[qpn]) continue;
         while (ring[qpn].size() != 0) begin
           entry_t head;
           head = ring[qpn].pop_front();
@@ -4294,8 +4294,11 @@ module tb
         p.bind_epoch = epoch_t'(bind_epoch[qpn]);
         p.idle = ring[qpn].size() == 0;
         progress_reads[qpn] = 0;
-        retx_sched_progress <= p;
-        retx_sched_progress_valid <= 1'b1;
+        // Drop the old life's state, which would carry the new generation
+        if (!reopening[qpn]) begin
+          retx_sched_progress <= p;
+          retx_sched_progress_valid <= 1'b1;
+        end
       end
       if (!(retx_sched_rewind_valid && !sched_retx_rewind_ready) && rewind_queue.size() != 0 &&
           !rewind_hold) begin
@@ -4308,7 +4311,7 @@ module tb
         qpn = flushed_queue.pop_front();
         retx_sched_flushed_qpn   <= qpn_t'(qpn);
         retx_sched_flushed_gen   <= gen_t'(qp_gen[qpn]);
-        retx_sched_flushed_valid <= 1'b1;
+        retx_sched_flushed_valid <= !reopening[qpn];
       end
 
       // Backpressure

@@ -9,7 +9,8 @@
 # row resets, and may also go straight from RST or INIT to RTS, which only adds cases and
 # shortens the search. It follows the scheduler's rules: new WQEs start in RTS or SQD in index order on PSNs
 # that follow on, within the 8-packet window and the ring, and flushed WQEs are handed over in
-# ERR once every completion has left. Other QPs are unconstrained. Tags, MSNs, slots, addresses
+# ERR once every completion has left. Other QPs, and the scheduler's started end that a change
+# into SQD waits for, are unconstrained. Tags, MSNs, slots, addresses
 # and the upper length bits are tied to zero, and the arrival tag is 0 or 1, so a change into ERR
 # flushes at once or waits and a waiting flush may start in any cycle. The tracker completes on
 # PSN coverage alone, so the MSN takes no part. Bounded: checked by BMC to a depth of 10 cycles

@@ -18,6 +18,9 @@ module rcz_retx_front
     input  logic         sched_retx_start_valid,
     output logic         retx_sched_start_ready,
     input  wqe_start_t   sched_retx_start,
+    input  logic         sched_retx_sqd_valid,
+    input  qpn_t         sched_retx_sqd_qpn,
+    input  wqe_idx_t     sched_retx_sqd_end,
     input  logic         rx_retx_hdr_valid,
     output logic         retx_rx_hdr_ready,
     // The receive drain keeps the payload offset of its frames itself
@@ -58,7 +61,7 @@ module rcz_retx_front
   logic pick_start;
   logic rsp_turn_q;
   logic pick_valid;
-  op_t  pick_op;
+  op_t pick_op;
 
   // Handshake with the state slice, one op behind the PSN slice
   logic state_pending_q;
@@ -67,9 +70,9 @@ module rcz_retx_front
 
   // Stages s1 and s2
   logic op_valid_s1;
-  op_t  op_s1;
+  op_t op_s1;
   logic open_s1;
-  op_t  decoded_s1;
+  op_t decoded_s1;
 
   // Oldest header not taken, or the next tag to arrive, and the newest flush tag taken
   tag_t frontier_q;
@@ -91,13 +94,20 @@ module rcz_retx_front
   gen_t start_reset_gen_q;
   logic start_reset_hit;
 
+  // Started end that the scheduler reported with its change into SQD
+  logic sqd_mark_q;
+  qpn_t sqd_mark_qpn_q;
+  wqe_idx_t sqd_mark_end_q;
+  logic cfg_sqd;
+  logic cfg_marked;
+
   // Choose a source: commands first, then drains, flush starts, host errors and timers,
   // responses and starts in turn. Only a drain may issue while the drain queue is full, so
   // admission is part of the choice. The command engine waits for every owner, so a command
   // needs room only for a drained report. One that issues without room for the rest leaves its
-  // flush to a flush op.
+  // flush to a flush op. A change into SQD issues only with the scheduler's started end.
   always_comb begin
-    pick_cfg = qpc_retx_cfg_valid && cfg_issue_open;
+    pick_cfg = qpc_retx_cfg_valid && cfg_issue_open && cfg_marked;
     pick_drain = !pick_cfg && drain_front_valid && drain_issue_open;
     pick_flush = !pick_cfg && !pick_drain && flush_front_valid && flush_gate_q && issue_open;
     pick_host_error = !pick_cfg && !pick_drain && !pick_flush && host_error_valid && issue_open;
@@ -197,6 +207,26 @@ module rcz_retx_front
     end
   end
 
+  // Hold the scheduler's started end until its change into SQD issues. The scheduler reports it
+  // in the cycle it takes the change, and the command engine offers no further broadcast before
+  // this tracker has taken the change too, so one register serves.
+  assign cfg_sqd = qpc_retx_cfg.kind == CFG_STATE && qpc_retx_cfg.state == QPS_SQD;
+  assign cfg_marked = !cfg_sqd || (sqd_mark_q && sqd_mark_qpn_q == qpc_retx_cfg.qpn);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sqd_mark_q <= 1'b0;
+      sqd_mark_qpn_q <= '0;
+      sqd_mark_end_q <= '0;
+    end else if (sched_retx_sqd_valid) begin
+      sqd_mark_q <= 1'b1;
+      sqd_mark_qpn_q <= sched_retx_sqd_qpn;
+      sqd_mark_end_q <= sched_retx_sqd_end;
+    end else if (retx_qpc_cfg_ready && cfg_sqd) begin
+      sqd_mark_q <= 1'b0;
+    end
+  end
+
   // Alternate responses and starts when both wait
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,6 +254,7 @@ module rcz_retx_front
       pick_op.cfg_pmtu = qpc_retx_cfg.attr.pmtu;
       pick_op.cfg_sq_log_size = qpc_retx_cfg.queues.sq_log_size;
       pick_op.cfg_sq_psn = psn_t'(qpc_retx_cfg.attr.sq_psn);
+      pick_op.cfg_started_end = sqd_mark_end_q;
     end else if (pick_drain) begin
       pick_op.kind = OP_DRAIN;
       pick_op.qpn  = drain_front_op.qpn;

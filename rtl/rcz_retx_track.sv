@@ -183,6 +183,8 @@ module rcz_retx_track
   index_t                     oldest_index;
   cpl_group_t                 group;
   logic                       group_valid;
+  logic                       row_written;
+  logic                       sqd_drained;
 
   assign row = track_row_t'(state_mod_row);
   assign st = row.state;
@@ -737,6 +739,11 @@ module rcz_retx_track
         st_new.flush_wait = 1'b0;
         st_new.read_ordinal = '0;
         st_new.read_next_ordinal = '0;
+        st_new.sqd_wait = 1'b0;
+      end
+      if (enter_sqd) begin
+        st_new.sqd_wait = 1'b1;
+        st_new.sqd_end  = op_s3.cfg_started_end;
       end
       if (enter_err) begin
         st_new.rnr_wait = 1'b0;
@@ -821,12 +828,22 @@ module rcz_retx_track
     end
   end
 
+  // Report the SQ drained once per entry into SQD, when the ring is empty and every WQE that
+  // the scheduler had started when it took the change has reached the ring. Its started events
+  // can still wait for the start port when this tracker takes the change.
+  assign row_written = !(stale || (op_s3.kind == OP_TIMER && !timer_match));
+  assign sqd_drained = row_written && st_new.sqd_wait && st_new.state == QPS_SQD &&
+      live_after == '0 && st_new.next_wqe == st_new.sqd_end;
+
   // Apply completions after the state they depend on
   always_comb begin
     row_new = row;
     row_new.entries = entries_new;
     row_new.state = st_new;
     row_new.state.head = st_new.head + pos_t'(done_count);
+    if (sqd_drained) begin
+      row_new.state.sqd_wait = 1'b0;
+    end
     if (op_s3.kind == OP_DRAIN) begin
       row_new.state.drain_queued = drain_spawn;
     end else if (drain_spawn) begin
@@ -838,8 +855,7 @@ module rcz_retx_track
     end
   end
 
-  assign track_state_mod_write = state_mod_valid &&
-      !(stale || (op_s3.kind == OP_TIMER && !timer_match));
+  assign track_state_mod_write   = state_mod_valid && row_written;
   assign track_state_mod_row_new = ROW_W'(row_new);
 
   // Report the decisions to the output stages
@@ -895,8 +911,7 @@ module rcz_retx_track
     result_s3.timer_seq = st_new.timer_seq;
     result_s3.timer_code = (timer_action == TIMER_ARM_RNR) ? op_s3.syndrome[4:0] : st.timeout;
 
-    result_s3.drained_valid = !stale && st_new.state == QPS_SQD && live_after == '0 &&
-        (enter_sqd || done_count != '0);
+    result_s3.drained_valid = sqd_drained;
     result_s3.flushed_valid = st_new.state == QPS_ERR && !st_new.flush_wait &&
         live_after == '0 && !stale && !st.flush_reported && op_s3.kind != OP_RSP &&
         op_s3.kind != OP_TIMER;

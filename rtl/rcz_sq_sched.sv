@@ -55,6 +55,9 @@ module rcz_sq_sched
     output logic          sched_retx_start_valid,
     input  logic          retx_sched_start_ready,
     output wqe_start_t    sched_retx_start,
+    output logic          sched_retx_sqd_valid,
+    output qpn_t          sched_retx_sqd_qpn,
+    output wqe_idx_t      sched_retx_sqd_end,
     input  logic          retx_sched_rewind_valid,
     output logic          sched_retx_rewind_ready,
     input  rewind_t       retx_sched_rewind,
@@ -477,6 +480,13 @@ module rcz_sq_sched
   assign walk_done_ready = issue && source == SRC_WALK_DONE;
   assign wake_ready = issue && source == SRC_WAKE;
   assign sched_qpc_cfg_ready = cfg_done;
+
+  // Report the started end with each change into SQD. The tracker takes the change only with it,
+  // so its drained report counts the started events that still wait for its start port.
+  assign sched_retx_sqd_valid = cfg_done && qpc_sched_cfg.kind == CFG_STATE &&
+      qpc_sched_cfg.state == QPS_SQD;
+  assign sched_retx_sqd_qpn = stage_s2_q.op.qpn;
+  assign sched_retx_sqd_end = mod_row.started_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -218,6 +218,9 @@ module rcz_top
   logic                                                    sched_retx_start_valid;
   logic                                                    retx_sched_start_ready;
   wqe_start_t                                              sched_retx_start;
+  logic                                                    sched_retx_sqd_valid;
+  qpn_t                                                    sched_retx_sqd_qpn;
+  wqe_idx_t                                                sched_retx_sqd_end;
   logic                                                    retx_sched_rewind_valid;
   logic                                                    sched_retx_rewind_ready;
   rewind_t                                                 retx_sched_rewind;
@@ -497,6 +500,9 @@ module rcz_top
       .sched_retx_start_valid      (sched_retx_start_valid),
       .retx_sched_start_ready      (retx_sched_start_ready),
       .sched_retx_start            (sched_retx_start),
+      .sched_retx_sqd_valid        (sched_retx_sqd_valid),
+      .sched_retx_sqd_qpn          (sched_retx_sqd_qpn),
+      .sched_retx_sqd_end          (sched_retx_sqd_end),
       .retx_sched_rewind_valid     (retx_sched_rewind_valid),
       .sched_retx_rewind_ready     (sched_retx_rewind_ready),
       .retx_sched_rewind           (retx_sched_rewind),
@@ -774,6 +780,9 @@ module rcz_top
       .sched_retx_start_valid   (sched_retx_start_valid),
       .retx_sched_start_ready   (retx_sched_start_ready),
       .sched_retx_start         (sched_retx_start),
+      .sched_retx_sqd_valid     (sched_retx_sqd_valid),
+      .sched_retx_sqd_qpn       (sched_retx_sqd_qpn),
+      .sched_retx_sqd_end       (sched_retx_sqd_end),
       .rx_retx_hdr_valid        (rx_retx_hdr_valid),
       .retx_rx_hdr_ready        (retx_rx_hdr_ready),
       .rx_retx_hdr              (rx_retx_hdr),

@@ -18,6 +18,9 @@ module rcz_retx_chk
     input logic                start_valid,
     input logic                start_ready,
     input wqe_start_t          start,
+    input logic                sqd_valid,
+    input qpn_t                sqd_qpn,
+    input logic                sqd_mark,
     input logic                hdr_valid,
     input logic                hdr_ready,
     input rx_rsp_hdr_t         hdr,
@@ -166,6 +169,13 @@ module rcz_retx_chk
   start_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_valid |-> 32'(start.count) <= WQE_PER_START);
+
+  // The scheduler's started end comes with the change into SQD still offered here, and never
+  // while an earlier one waits
+  sqd_pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqd_valid |-> cfg_valid && cfg.kind == CFG_STATE && cfg.state == QPS_SQD &&
+      cfg.qpn == sqd_qpn && !sqd_mark);
 
   // Nothing is taken before the init sweeps end
   init_a :

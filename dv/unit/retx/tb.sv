@@ -30,6 +30,9 @@ module tb #(
   logic                            start_valid;
   logic                            start_ready;
   wqe_start_t                      start;
+  logic                            sqd_valid;
+  qpn_t                            sqd_qpn;
+  wqe_idx_t                        sqd_end;
   logic                            hdr_valid;
   logic                            hdr_ready;
   rx_rsp_hdr_t                     hdr;
@@ -73,6 +76,13 @@ module tb #(
   qp_cfg_t                         cfg_q            [           $];
   longint                          cfg_seq_q        [           $];
   wqe_start_t                      start_q          [           $];
+  // Scheduler stand-in's started end: as taken by the tracker, and as sent with SQD
+  int                              taken_end        [int];
+  int                              taken_gen        [int];
+  bit                              sqd_marked;
+  int                              sqd_end_sent;
+  bit                              hold_starts;
+  int                              drained_seen     [int];
   rx_rsp_hdr_t                     rsp_q            [           $];
   host_error_t                     host_error_q     [           $];
   int                              ready_pct;
@@ -150,6 +160,9 @@ module tb #(
       .sched_retx_start_valid   (start_valid),
       .retx_sched_start_ready   (start_ready),
       .sched_retx_start         (start),
+      .sched_retx_sqd_valid     (sqd_valid),
+      .sched_retx_sqd_qpn       (sqd_qpn),
+      .sched_retx_sqd_end       (sqd_end),
       .rx_retx_hdr_valid        (hdr_valid),
       .retx_rx_hdr_ready        (hdr_ready),
       .rx_retx_hdr              (hdr),
@@ -343,15 +356,45 @@ module tb #(
     if (auto_err) err_due[int'(e.qpn)] = cycle + $urandom_range(3, 40);
   endfunction
 
+  function automatic bit new_start(wqe_start_t s);
+    return !s.flush && !s.rebind && !s.give_back && !s.fail && s.count != 0;
+  endfunction
+
+  function automatic int started_end_of(wqe_start_t s);
+    return (int'(s.entries[int'(s.count)-1].wqe_idx) + 1) & 16'hffff;
+  endfunction
+
+  // The scheduler's started end as it takes a change into SQD: one past the newest WQE it has
+  // started, whether the tracker has taken that start or it still waits at the port
+  function automatic int scheduler_end(int qpn, gen_t gen);
+    int result;
+    result = (taken_gen.exists(qpn) && taken_gen[qpn] == int'(gen)) ? taken_end[qpn] : 0;
+    foreach (start_q[i]) begin
+      if (int'(start_q[i].qpn) == qpn && start_q[i].gen == gen && new_start(start_q[i])) begin
+        result = started_end_of(start_q[i]);
+      end
+    end
+    return result;
+  endfunction
+
   function automatic void observe();
     // Inputs taken by the tracker, in the order it took them
     if (cfg_valid && cfg_ready) begin
-      model.on_cfg(cfg_q[0], cfg_seq_q[0], cycle);
+      model.on_cfg(cfg_q[0], cfg_seq_q[0], cycle, sqd_end_sent);
+      if (cfg_q[0].kind == CFG_STATE && cfg_q[0].state == QPS_RTS &&
+          engine.qps.exists(int'(cfg_q[0].qpn))) begin
+        engine.qps[int'(cfg_q[0].qpn)].sqd = 0;
+      end
+      sqd_marked = 0;
       void'(cfg_q.pop_front());
       void'(cfg_seq_q.pop_front());
     end
     if (start_valid && start_ready) begin
       start_cycle[int'(start_q[0].qpn)] = cycle;
+      if (new_start(start_q[0])) begin
+        taken_end[int'(start_q[0].qpn)] = started_end_of(start_q[0]);
+        taken_gen[int'(start_q[0].qpn)] = int'(start_q[0].gen);
+      end
       model.on_start(start_q[0], cycle);
       engine.on_start_taken(start_q[0]);
       if (measure) measure_starts++;
@@ -428,6 +471,8 @@ module tb #(
       m_qp q;
       q = model.get(int'(drained_qpn));
       checked++;
+      drained_seen[int'(drained_qpn)] = drained_seen.exists(int'(drained_qpn)) ?
+          drained_seen[int'(drained_qpn)] + 1 : 1;
       if (q.drained == 0 || drained_gen != gen_t'(q.gen)) begin
         error($sformatf("qp %0d unexpected SQ drained", drained_qpn));
       end else begin
@@ -564,6 +609,9 @@ module tb #(
       cfg <= (cfg_q.size() != 0) ? cfg_q[0] : '0;
       start_valid <= 1'b0;
       start <= '0;
+      sqd_valid <= 1'b0;
+      sqd_qpn <= '0;
+      sqd_end <= '0;
       hdr_valid <= rsp_q.size() != 0;
       hdr <= (rsp_q.size() != 0) ? rsp_q[0] : '0;
       arrival_next <= tag_t'(tag_next);
@@ -583,8 +631,24 @@ module tb #(
       cq_step();
       cfg_valid <= cfg_q.size() != 0;
       cfg <= (cfg_q.size() != 0) ? cfg_q[0] : '0;
-      start_valid <= start_q.size() != 0;
+      start_valid <= start_q.size() != 0 && !hold_starts;
       start <= (start_q.size() != 0) ? start_q[0] : '0;
+      // Take a change into SQD in the scheduler some cycles after it is offered, and stop the
+      // QP's new starts there
+      sqd_valid <= 1'b0;
+      if (cfg_q.size() != 0 && !sqd_marked && cfg_q[0].kind == CFG_STATE &&
+          cfg_q[0].state == QPS_SQD && $urandom_range(0, 3) == 0) begin
+        int qpn;
+        qpn = int'(cfg_q[0].qpn);
+        sqd_marked = 1;
+        sqd_end_sent = scheduler_end(qpn, cfg_q[0].gen);
+        if (engine.qps.exists(qpn) && engine.qps[qpn].gen == int'(cfg_q[0].gen)) begin
+          engine.qps[qpn].sqd = 1;
+        end
+        sqd_valid <= 1'b1;
+        sqd_qpn <= cfg_q[0].qpn;
+        sqd_end <= wqe_idx_t'(sqd_end_sent);
+      end
       // Every tag given has arrived, so its header is offered until taken
       hdr_valid <= rsp_q.size() != 0;
       hdr <= (rsp_q.size() != 0) ? rsp_q[0] : '0;
@@ -1710,22 +1774,75 @@ module tb #(
     retire_all();
   endtask
 
-  // SQD raises the drained event once nothing is in flight
+  // SQD raises the drained event once nothing is in flight. The WQEs not started by then wait
+  // for the return to RTS.
   task automatic scenario_sqd();
     peer_qp p;
     int qpn = qp(120);
+    longint start_cycle;
     $display("scenario sqd: drained event");
     open_qp(qpn, 50, 1, 0, 7, 7, 4);
     p = engine.qps[qpn];
     repeat (8) void'(engine.post_one(p, 1, 600));
     p.link_delay = 40;
+    drained_seen.delete(qpn);
     engine_on = 1;
     repeat (60) @(posedge clk);
     push_state(qpn, QPS_SQD);
+    start_cycle = cycle;
+    while (!drained_seen.exists(qpn) && cycle - start_cycle < 100000) @(posedge clk);
+    expect_true(drained_seen.exists(qpn) && p.ring.size() == 0,
+                "sqd: SQ drained report expected once every started WQE completed");
+    $display("  sqd: drained %0d cycles after the change, %0d WQEs waiting", cycle - start_cycle,
+             p.posted.size());
+
+    // Back in RTS the rest start and complete, with no second report
+    push_state(qpn, QPS_RTS);
     run_traffic(100000);
     wait_quiet(50000);
+    expect_true(drained_seen.exists(qpn) && drained_seen[qpn] == 1,
+                "sqd: one SQ drained report expected");
     check_settled("sqd");
     retire_all();
+  endtask
+
+  // X, with an empty ring, starts two Writes whose event waits at the start port while X moves
+  // into SQD. The drained report waits until both have reached the ring and been acknowledged.
+  task automatic scenario_sqd_start_waits();
+    wqe_start_t s;
+    int qpn = qp(122);
+    int first = 24'hFFFFFE;
+    int slots[$];
+    $display("scenario sqd_start_waits: SQD taken while the started event waits at the port");
+    open_qp(qpn, first, 1, 0, 7, 7, 4);
+    engine.qps.delete(qpn);
+    wait_quiet(10000);
+    drained_seen.delete(qpn);
+    hold_starts = 1;
+    s = new_event(qpn, 0);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 0, first, 1, WQE_OP_WRITE, 200);
+    slots.push_back(engine.bind_slot(buffer()));
+    add_entry(s, slots[$], 1, first + 1, 1, WQE_OP_WRITE, 100);
+    start_q.push_back(s);
+    push_state(qpn, QPS_SQD);
+    while (cfg_q.size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    expect_true(!drained_seen.exists(qpn),
+                "sqd_start_waits: SQ drained reported while the started event waits");
+
+    // The event reaches the ring, one ACK completes both Writes, and one report follows
+    hold_starts = 0;
+    wait_quiet(10000);
+    expect_true(!drained_seen.exists(qpn),
+                "sqd_start_waits: SQ drained reported with both Writes outstanding");
+    void'(send_response(qpn, OP_ACKNOWLEDGE, first + 1, 0, {AETH_ACK, 5'd16}, 2));
+    wait_quiet(10000);
+    expect_true(count_status(qpn, WC_SUCCESS) == 2 && drained_seen.exists(qpn) &&
+                drained_seen[qpn] == 1,
+                "sqd_start_waits: two completions and one SQ drained report expected");
+    check_settled("sqd_start_waits");
+    foreach (slots[i]) engine.free_slot(slots[i]);
   endtask
 
   // Run an 8-entry SQ through three passes, four WQEs at a time, each batch done before the next
@@ -1898,7 +2015,10 @@ module tb #(
     engine = new();
     cfg_q.delete();
     cfg_seq_q.delete();
+    sqd_marked = 0;
     start_q.delete();
+    taken_end.delete();
+    taken_gen.delete();
     rsp_q.delete();
     err_due.delete();
     last_progress.delete();
@@ -2780,6 +2900,7 @@ module tb #(
     if (only == "all" || only == "timer_bound") scenario_timer_bound();
     if (only == "all" || only == "host_error") scenario_host_error();
     if (only == "all" || only == "sqd") scenario_sqd();
+    if (only == "all" || only == "sqd_start_waits") scenario_sqd_start_waits();
     if (only == "all" || only == "sq_wrap") scenario_sq_wrap();
     if (only == "all" || only == "reset") scenario_reset();
     if (only == "all" || only == "lossy") scenario_lossy();

@@ -80,6 +80,8 @@ package tb_retx_model_pkg;
     bit          armed_rnr;
     longint      deadline;
     int          next_wqe;
+    bit          sqd_wait;
+    int          sqd_end;
 
     // Expected outputs
     exp_cpl_t    cpls           [$];
@@ -160,21 +162,24 @@ package tb_retx_model_pkg;
       if (w.opcode == 2) q.ring_reads++;
     endfunction
 
-    function void note_drained(m_qp q, bit before_empty);
-      if (q.state == QPS_SQD && q.wq.size() == 0 && !before_empty) q.drained++;
+    // Once per entry into SQD, when the ring is empty and holds every WQE that the scheduler had
+    // started when it took the change
+    function void note_drained(m_qp q);
+      if (q.state == QPS_SQD && q.sqd_wait && q.wq.size() == 0 && q.next_wqe == q.sqd_end) begin
+        q.drained++;
+        q.sqd_wait = 0;
+      end
     endfunction
 
     // Complete, in order, every WQE whose last PSN lies before psn
     function void ack_before(m_qp q, int psn, int tag, longint seq);
-      bit was_empty;
-      was_empty = q.wq.size() == 0;
       while (q.wq.size() != 0 && psn_before(
           q.wq[0].last(), psn
       )) begin
         complete(q, q.wq[0], WC_SUCCESS, tag, seq);
         void'(q.wq.pop_front());
       end
-      note_drained(q, was_empty);
+      note_drained(q);
     endfunction
 
     // Oldest Read not yet completed, or -1
@@ -292,8 +297,9 @@ package tb_retx_model_pkg;
       if (psn_before(q.lsn, candidate)) q.lsn = candidate;
     endfunction
 
-    // Context broadcast; tag_seq is the arrival sequence number of its flush tag
-    function void on_cfg(qp_cfg_t c, longint tag_seq, longint cycle);
+    // Context broadcast; tag_seq is the arrival sequence number of its flush tag, and sqd_end the
+    // scheduler's started end that comes with a change into SQD
+    function void on_cfg(qp_cfg_t c, longint tag_seq, longint cycle, int sqd_end);
       m_qp q;
       bit  was_sqd;
       q = get(int'(c.qpn));
@@ -320,6 +326,7 @@ package tb_retx_model_pkg;
         q.wq.delete();
         q.armed = 0;
         q.next_wqe = 0;
+        q.sqd_wait = 0;
       end
       was_sqd = q.state == QPS_SQD;
       if (c.kind == CFG_STATE && c.state == QPS_ERR && q.state != QPS_ERR) begin
@@ -330,8 +337,10 @@ package tb_retx_model_pkg;
         flush_all(q);
       end
       q.state = c.state;
-      if (c.kind == CFG_STATE && c.state == QPS_SQD && !was_sqd && q.wq.size() == 0) begin
-        q.drained++;
+      if (c.kind == CFG_STATE && c.state == QPS_SQD && !was_sqd) begin
+        q.sqd_wait = 1;
+        q.sqd_end  = sqd_end;
+        note_drained(q);
       end
     endfunction
 
@@ -579,11 +588,9 @@ package tb_retx_model_pkg;
                 q.wq[0].received++;
                 moved = move_una(q, pm(psn + 1), h.tag);
                 if (psn == q.wq[0].last()) begin
-                  bit was_empty;
-                  was_empty = 0;
                   complete(q, q.wq[0], WC_SUCCESS, h.tag, seq);
                   void'(q.wq.pop_front());
-                  note_drained(q, was_empty);
+                  note_drained(q);
                 end
               end
             end

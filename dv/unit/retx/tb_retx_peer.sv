@@ -58,6 +58,8 @@ package tb_retx_peer_pkg;
     int send_psn;
     int rebinds_waiting;
     bit stopped;
+    // In SQD the scheduler starts no new WQE
+    bit sqd;
     int completed_ok;
     int completed_err;
     int started;
@@ -459,7 +461,7 @@ package tb_retx_peer_pkg;
           post(p, 1);
           p.to_post--;
         end
-        if (!p.stopped && p.rebinds_waiting == 0 && p.posted.size() != 0 &&
+        if (!p.stopped && !p.sqd && p.rebinds_waiting == 0 && p.posted.size() != 0 &&
             p.ring.size() < p.depth && start_out.size() < start_budget) begin
           start_some(p, 4);
         end

@@ -129,6 +129,9 @@ module tb
   logic sched_retx_start_valid;
   logic retx_sched_start_ready;
   wqe_start_t sched_retx_start;
+  logic sched_retx_sqd_valid;
+  qpn_t sched_retx_sqd_qpn;
+  wqe_idx_t sched_retx_sqd_end;
   logic retx_sched_rewind_valid;
   logic sched_retx_rewind_ready;
   rewind_t retx_sched_rewind;
@@ -189,6 +192,9 @@ module tb
       .sched_retx_start_valid      (sched_retx_start_valid),
       .retx_sched_start_ready      (retx_sched_start_ready),
       .sched_retx_start            (sched_retx_start),
+      .sched_retx_sqd_valid        (sched_retx_sqd_valid),
+      .sched_retx_sqd_qpn          (sched_retx_sqd_qpn),
+      .sched_retx_sqd_end          (sched_retx_sqd_end),
       .retx_sched_rewind_valid     (retx_sched_rewind_valid),
       .sched_retx_rewind_ready     (sched_retx_rewind_ready),
       .retx_sched_rewind           (retx_sched_rewind),
@@ -274,6 +280,9 @@ module tb
   // Tracker model
   entry_t ring[NUM_QP][$];
   int next_start[NUM_QP];
+  // Started end reported with the last change into SQD, until the QP's next change
+  bit sqd_end_due[NUM_QP];
+  int sqd_end[NUM_QP];
   int completed[NUM_QP];
   int una[NUM_QP];
   int hi_psn[NUM_QP];
@@ -463,11 +472,26 @@ module tb
       cfg.attr.sq_psn = wire_psn_t'(qp_sq_psn[qpn]);
       cfg.queues.sq_base = addr_t'(qp_sq_base[qpn]);
       cfg.queues.sq_log_size = 4'(qp_log_size[qpn]);
+      // Every started event from before the change into SQD has reached the tracker by now
+      if (sqd_end_due[qpn] && (next_start[qpn] & 16'hFFFF) != sqd_end[qpn]) begin
+        fail($sformatf("QP %0d reported started end %0d with SQD, started %0d", qpn,
+                       sqd_end[qpn], next_start[qpn] & 16'hFFFF));
+      end
+      sqd_end_due[qpn] = 1'b0;
       @(posedge clk);
       qpc_sched_cfg_valid <= 1'b1;
       qpc_sched_cfg <= cfg;
       do @(posedge clk); while (!sched_qpc_cfg_ready);
       qpc_sched_cfg_valid <= 1'b0;
+      if (kind == CFG_STATE && state == QPS_SQD) begin
+        if (!sched_retx_sqd_valid || int'(sched_retx_sqd_qpn) != qpn) begin
+          fail($sformatf("QP %0d change into SQD taken without its started end", qpn));
+        end
+        sqd_end_due[qpn] = 1'b1;
+        sqd_end[qpn] = int'(sched_retx_sqd_end);
+      end else if (sched_retx_sqd_valid) begin
+        fail($sformatf("QP %0d started end reported with another change", qpn));
+      end
       if (kind != CFG_ATTR) qp_state[qpn] = int'(state);
       // The epoch update reaches the sink a cycle after the command completes
       if (kind == CFG_STATE) begin
@@ -1317,6 +1341,7 @@ module tb
         flushing[qpn] = 1'b0;
         ring_block_progress[qpn] = -1;
         quiet[qpn] = 1'b0;
+        sqd_end_due[qpn] = 1'b0;
       end
       wqes.delete();
       host_mem.delete();

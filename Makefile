@@ -298,9 +298,7 @@ TOP_KNOWN_FAIL := \
   readpool_idle_reads.WQE_INFLIGHT-4.1 \
   readpool_idle_reads.WQE_INFLIGHT-4.2 \
   readpool_idle_reads.WQE_INFLIGHT-64.1 \
-  readpool_idle_reads.WQE_INFLIGHT-64.2 \
-  rfour_sqd_start_drained.1 \
-  rfour_sqd_start_drained.2
+  readpool_idle_reads.WQE_INFLIGHT-64.2
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk

@@ -828,6 +828,25 @@ follows it through the output register. A give-back request that finds the QP in
 declined without an answer. An event that a row reset of its QP has passed is stale (see
 `Generations and stale events`_).
 
+A started event can thus still wait for the port when the tracker takes a change into SQD, and
+the tracker cannot judge the SQ drained from its ring alone. In the cycle the scheduler takes a
+change into SQD, it reports the QP's started end (the index one past its newest started WQE) to
+the tracker. The tracker's front holds it in a register and takes the change only together with
+it. The command engine offers no further broadcast until every owner has taken this one, so one
+register serves, and the command gains no wait on traffic, because it waits for the scheduler
+anyway. The tracker keeps the started end in the QP's row and reports the SQ drained
+in the first op that leaves the ring empty with its next WQE index at the started end. Every
+WQE started before the change has then reached the ring and completed. The report clears the
+wait, which makes it once per entry into SQD, and a later entry sets a new started end.
+
+The scheduler starts no WQE in SQD, so the next WQE index stops at the started end, and with at
+most WQE_INFLIGHT WQEs in flight the 16-bit indexes cannot wrap past each other. A start of an
+older bind epoch is appended unbound and counts like any other. A stale or marked start (see
+`Generations and stale events`_) is never appended, and the started end never counts one,
+because the scheduler's row reset sets its started end to 0 as the tracker's sets the next WQE
+index to 0 and clears the wait. A change into ERR or RST before the report ends the wait
+without one, because no report is made outside SQD.
+
 Segmenter
 ~~~~~~~~~
 
@@ -1424,7 +1443,8 @@ Flush
 
 In ERR the tracker completes every ring entry with WC_WR_FLUSH_ERR in SSN order. The front takes
 a broadcast ahead of every other op and waits only for room in the queue of SQ drained reports,
-which a change into SQD can push and which the command engine empties at any time. A change into
+which a change into SQD can push and which the command engine empties at any time, and, for a
+change into SQD, for the scheduler's started end (see `WQE pool`_). A change into
 ERR from another state flushes at once if its flush tag lay before the front's frontier when the
 front took it (see `Receive path`_) and its op issued with room at every output for the ops in
 flight. Otherwise the change moves the QP to ERR, marks its flush as waiting and queues its QPN,
@@ -1666,6 +1686,11 @@ and the producer holds the struct stable while valid is high and ready is low.
      - rcz_retx
      - rcz_qpc
      - valid and ready. rcz_qpc raises EV_SQ_DRAINED
+   * - started end at a change into SQD (QPN and WQE index)
+     - rcz_sq_sched
+     - rcz_retx
+     - valid alone, in the cycle the scheduler takes the change. The tracker holds it until it
+       takes the change
    * - async_event_t
      - rcz_qpc, rcz_sq_sched, rcz_dma_wr
      - rcz_csr

@@ -3067,11 +3067,11 @@ the tracker, so that only the starts of QP X wait at the port.
        to SQD, which ``SQ_DRAINED`` allows, does so under WQEs in flight. On the design before
        the change the Modify into SQD itself waited for the write responses.
      - medium
-     - Open. The tracker decides the drained report from its ring alone, and an SQD broadcast no
-       longer waits for the QP's starts. The report should wait until every start that the
-       scheduler made before it took the change has reached the tracker, for example by a
-       marker that the scheduler sends through the start port behind them
-     - top-level rfour_sqd_start_drained, fails at seeds 1 and 2, known issue
+     - Fixed. The scheduler reports the QP's started end as it takes a change into SQD, the
+       tracker takes the change only with it, and reports the SQ drained once its ring is empty
+       and holds every WQE up to that end ("WQE pool" in the architecture)
+     - top-level rfour_sqd_start_drained, seeds 1 and 2, and unit retx scenario
+       sqd_start_waits
    * - 2
      - The idle give-back sets the given-back flag, with which slot wakes fetch nothing, and
        "WQE pool" in the architecture now lets wakes and rewinds clear it. A slot wake is a

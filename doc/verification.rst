@@ -204,7 +204,8 @@ output.
    * - rcz_retx (dv/unit/retx)
      - a peer and link model with loss and delay, mid-message NAK, RNR waits, lost ACK and Read
        response, error NAK, ghost ACKs, flush with a full ring, row reset, retry exhaustion,
-       SQD, full-rate ACKs, reset in mid-traffic, stale starts and rebinds around releases,
+       SQD, SQD taken while the QP's started event waits at the start port, full-rate ACKs,
+       reset in mid-traffic, stale starts and rebinds around releases,
        timer bounds against a completion drain, request payload read errors, an 8-entry SQ
        through three passes, a change into ERR while a model of the completion writer holds
        completions and ACKs of other QPs wait, Read responses and an ACK timer deadline while
@@ -243,7 +244,8 @@ output.
        of the SQ entry of a completed WQE, no QP with fetched work passed over in a round, no
        stopped QP holding more than its started WQEs and a batch once another QP has waited,
        and none holding any slot while others keep waiting, no slot freed while the tracker
-       model holds it bound, rate and latency targets
+       model holds it bound, a started end reported with each change into SQD that the QP's
+       started events reach exactly, rate and latency targets
      - NUM_QP 64, 1,024 and 4,096, WQE_INFLIGHT 4, 16 and 64, three seeds
    * - rcz_qpc, rcz_csr (dv/unit/qpc)
      - every register, doorbells, every command and transition, SQD drain, flush wait on the

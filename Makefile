@@ -293,8 +293,6 @@ TOP_KNOWN_FAIL := \
   cmdhold_read_data.2 \
   cmdhold_mac_tx.1 \
   cmdhold_mac_tx.2 \
-  rfour_sqd_start_drained.1 \
-  rfour_sqd_start_drained.2 \
   unit/sq_give_back_waiting/default.1 \
   unit/sq_give_back_waiting/default.2
 

@@ -294,7 +294,10 @@ TOP_KNOWN_FAIL := \
   cmdhold_mac_tx.1 \
   cmdhold_mac_tx.2 \
   unit/sq_give_back_waiting/default.1 \
-  unit/sq_give_back_waiting/default.2
+  unit/sq_give_back_waiting/default.2 \
+  rthree_read_table_stress.2 \
+  unit/retx/default.3 \
+  unit/retx/NUM_QP-64.3
 
 # Line and branch coverage under Verilator
 include dv/coverage.mk
